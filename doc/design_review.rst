@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it, recomputed
+its budgets and reported only faults they could show with a failing case. A
+second reading of the plan added S1 to S6. Every row below changed the plan
+or the specification, except where the fix column says otherwise.
+
+The last column names the test, assertion or run that covers the row. A name
+marked "planned" does not exist yet, and the row is open until it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A group streams at line rate and its cumulative ACK moves once per
+       block (214 µs). A tail timer armed on "no ACK progress for 50 µs"
+       fires four times per block and sends a full segment each time.
+       Goodput drops to 87.7 % and repairs per lost PSN rise to about 1.4.
+       Sixteen groups need more than the line for probes alone.
+     - high
+     - The tail timer runs only when no DATA can be sent, is restarted by
+       DATA, and doubles up to eight times. Nodes send their ACK after a
+       short quiet time following the last DATA.
+     - planned: ``top_tail_streaming`` (no probe while streaming),
+       ``top_tail_loss`` (last three segments lost at one receiver)
+   * - R2
+     - A receiver misses PSN 20, the cumulative ACK stays at 20 and the
+       source sends up to 531. Blocks 0 and 8 share slot 0 of the per-block
+       state, so the receiver discards 512 to 531 or corrupts block 0, and
+       the source's repair state for PSN 20 is overwritten.
+     - high
+     - The window is aligned to 64-PSN blocks on both sides, costing up to
+       63 PSNs.
+     - planned: ``top_window_wrap``; ``sal_pkg::in_window`` proof (planned)
+   * - R3
+     - Group 3 has 16 reads in flight when it is disabled and enabled again.
+       A new job on ARID 3 takes the old bursts and sends a valid PSN with
+       the wrong payload. Clearing the read count also allows 32 reads in
+       flight. An AXI error that stops a group does the same.
+     - high
+     - Jobs carry a group epoch. A canceled job keeps its buffer slot and
+       read tags until every read has returned and is never sent. Disable
+       completes only when no read is in flight. Receiver placement events
+       carry the epoch too.
+     - planned: ``top_disable_inflight``, ``top_axi_error``; DMA unit test
+       close and reopen with reads in flight
+   * - R4
+     - Leaf L1 misses PSN 100. Its aggregator is reset, rejoins at 140 and
+       reports only its own progress (192). The source releases 100 to 191
+       and L1 completes 100 as LOST although it never went silent.
+     - high
+     - After reset or enable every configured child is alive with an unknown
+       ACK, and no ACK goes upstream until each has reported or timed out. A
+       readmitted child's ACK behind the reported minimum counts as that
+       minimum.
+     - planned: ``top_aggr_reset``
+   * - R5
+     - A zero delay draw (2 % of draws at level 3) armed into the current
+       slot, which was already read at this tick, and waited a full 256 µs
+       turn, so over 1 % of single losses missed 100 µs.
+     - medium
+     - Arm into slot now + 1 + delay. SUPP_INTERVAL x deepest level and
+       RETRY_DELAY are limited to 254 µs.
+     - assertion in the timer wheel's checker; wheel unit test with a zero
+       draw; planned: ``top_latency``
+   * - R6
+     - With every slot filled, the multicast stream takes the whole line at
+       every node, and aggregator ports also carry their children's ACKs and
+       NACKs. Their switch queues fill, NACKs wait about 400 µs and both the
+       latency and single-NACK targets fail.
+     - high
+     - A token-bucket pacer holds the source below the line. The
+       specification gives the rule for PACE_RATE from fan-out and active
+       groups.
+     - frame engine unit test (pacer rate); planned: target tests report the
+       peak aggregator queue and see no queue drop
+   * - R7
+     - With shares 15 to 1, a repair of the light group waits up to 15 slots
+       (50 µs) for its turn, so about 16 % of its single losses exceed
+       100 µs.
+     - medium
+     - A group with a repair pending takes the next free slot ahead of
+       share order, charged to its credit.
+     - scheduler unit test (repair ahead of share order, long-run ratio);
+       planned: ``top_latency_shares``
+   * - R8
+     - Read-modify-write pipelines on single-port RAMs cannot issue every
+       cycle, and a child table of one word per child needs eight reads per
+       ACK, slower than minimum-size control frames.
+     - medium
+     - The tracker and aggregator issue one event every two cycles. The
+       child table is one word per group.
+     - tracker unit test (back-to-back events); planned: ``top_ctl_burst``
+   * - R9
+     - One time stamp per (group, block) either repairs a later PSN of the
+       block twice or keeps earlier PSNs held forever while new forwards move
+       the stamp, which absorbs retries after a lost repair.
+     - low
+     - Two bitmaps per entry, for the current and the previous holdoff
+       epoch, so each PSN is held one to two holdoff times. One module
+       serves the source holdoff and the NACK filter. RETRY_DELAY rises to
+       80 µs.
+     - ``common_held`` unit test at epoch boundaries; planned:
+       ``top_lost_repair_lost_confirm``
+   * - R10
+     - In join mode an old REPAIR could set the window base and open a gap of
+       up to 511 PSNs of repairs or LOST records.
+     - medium
+     - Only DATA (or SYNC) sets the base in join mode.
+     - tracker unit test (join by DATA and SYNC, never REPAIR); planned:
+       ``top_rejoin``
+   * - R11
+     - A RELEASED CONFIRM and an ordinary CONFIRM for the same block merged in
+       the queue and carried one flag.
+     - low
+     - CONFIRMs merge only when the RELEASED flag matches.
+     - repair engine unit test (NACK spanning released and live PSNs)
+   * - R12
+     - Budget figures were off: full-segment slots come every 321 cycles,
+       minimum control frames every 6.76 cycles, and the latency budget left
+       out the segment time before a gap shows and the repair counted at
+       ``tlast``.
+     - low
+     - Figures corrected.
+     - budget table of the interface specification
+   * - S1
+     - A burst ends at PSN 99 and the root's ACK 100 to the source is lost.
+       No ACK rule fires again, the REPAIR probe of PSN 99 is discarded as a
+       duplicate everywhere, and the ring is never released. If the lost ACK
+       would have reopened a closed window, the probe never even runs.
+     - high
+     - The tail probe is a SYNC, and every node repeats its ACK on SYNC. The
+       tail timer also runs while the window is closed.
+     - planned: ``top_lost_final_ack``
+   * - S2
+     - A REPAIR job for PSN 1150 waits behind other reads when ACK 1200
+       releases entry 1150. Software refills the slot with PSN 1662 and the
+       frame leaves as REPAIR 1150 with the new data, undetected.
+     - high
+     - The released PSN waits for every REPAIR being fetched or buffered.
+       Pending repairs below the cumulative ACK are discarded.
+     - repair engine unit test (release hold); planned:
+       ``top_release_hold``
+   * - S3
+     - A leaf paused at consumer PSN 1000 with a 512-entry ring is dropped
+       by its parent. DATA 1512 passes the window check and overwrites the
+       unread slot of PSN 1000 and its record.
+     - high
+     - The tracker refuses PSNs at or beyond consumer PSN + ring entries and
+       leaves them missing. LOST records obey the same limit.
+     - tracker unit test (ring limit); planned: ``top_ring_limit``
+   * - S4
+     - A leaf's link is down for 3 ms. DATA 1895 arrives beyond its window
+       and is dropped, no gap opens and no RELEASED CONFIRM ever comes, so the
+       leaf never recovers and, in an aggregator, holds down the minimum.
+     - high
+     - A segment beyond the window proves that PSNs before floor64(p) - 448
+       are released. They complete as LOST and the base moves there.
+     - tracker unit test (out-of-window sweep); planned:
+       ``top_long_outage``
+   * - S5
+     - The only receiver, the root, is reset for 5 ms. The source's window
+       closes, and the root in join mode waits for DATA that the source
+       cannot send.
+     - high
+     - The source's SYNC carries its next PSN and a joining node takes it as
+       its base.
+     - planned: ``top_root_rejoin``
+   * - S6
+     - Sixteen groups at equal shares put 53.6 µs between segments of one
+       group, over the 8 µs quiet time, so every child sends an ACK per
+       segment: 16.8 % of the line against a 3.5 % budget.
+     - high
+     - DATA carries LAST when nothing more is queued, and the quiet-time ACK
+       applies only after it. The pacer rule is recomputed from the
+       resulting ACK rate.
+     - planned: ``top_multi_group_ack_rate``

@@ -1,0 +1,1078 @@
+Saltarello-RDMA interface specification
+=======================================
+
+Saltarello-RDMA carries RDMA-write segments from one source to every node of
+a multicast group and repairs losses without each receiver asking the source.
+Two builds come from one tree. ``sal_source_top`` fetches segments from a host
+ring, sends them, answers NACKs with CONFIRMs and repairs, and releases ring
+entries on the group's cumulative ACK. ``sal_receiver_top`` places segments in
+host memory, tracks losses, sends suppressed NACKs, and merges the ACKs and
+NACKs of up to eight children into one stream towards its parent. Both builds
+have the same ports and run on one 96 MHz clock.
+
+This document is what a testbench needs. Everything seen at the ports, in
+host memory and in the registers is defined here. Internal structure is in
+``doc/design.rst``.
+
+Wire format
+-----------
+
+Every frame is Ethernet II, IPv4 without options, UDP with a zero checksum,
+and a 22-byte transport header, followed by 0 to 4,096 payload bytes. All
+headers end at byte 64, so payload beats stay aligned to the 128-bit bus.
+Multi-byte fields are in network order (most significant byte first). On the
+AXI4-Stream bus, byte 0 of a frame is ``tdata[7:0]`` of the first beat and
+byte 15 is ``tdata[127:120]``. The FCS is not on the bus.
+
+.. list-table:: Frame header
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Bytes
+     - Field
+     - Bits
+     - Value sent; check on receive
+   * - 0-5
+     - destination MAC
+     - 48
+     - group frames: 01:00:5e and the low 23 bits of the group IP;
+       ACK and NACK: the group's parent MAC. Received: node MAC or the mapped
+       group address
+   * - 6-11
+     - source MAC
+     - 48
+     - node MAC; not checked
+   * - 12-13
+     - EtherType
+     - 16
+     - 0x0800; checked
+   * - 14
+     - version, IHL
+     - 8
+     - 0x45; checked
+   * - 15
+     - TOS
+     - 8
+     - 0; not checked
+   * - 16-17
+     - IP total length
+     - 16
+     - 50 + payload bytes; checked against the frame
+   * - 18-19
+     - identification
+     - 16
+     - 0; not checked
+   * - 20-21
+     - flags, fragment offset
+     - 16
+     - 0x4000 (DF); MF and offset must be 0
+   * - 22
+     - TTL
+     - 8
+     - IP_TTL register; not checked
+   * - 23
+     - protocol
+     - 8
+     - 17; checked
+   * - 24-25
+     - header checksum
+     - 16
+     - IPv4 header checksum; checked
+   * - 26-29
+     - source IP
+     - 32
+     - node IP; a child's ACK and NACK must come from its configured address
+   * - 30-33
+     - destination IP
+     - 32
+     - group frames: group IP; ACK and NACK: parent IP. Received: node IP or
+       the group's IP
+   * - 34-35
+     - UDP source port
+     - 16
+     - UDP_PORT register; not checked
+   * - 36-37
+     - UDP destination port
+     - 16
+     - UDP_PORT register; checked
+   * - 38-39
+     - UDP length
+     - 16
+     - 30 + payload bytes; checked
+   * - 40-41
+     - UDP checksum
+     - 16
+     - 0; not checked
+   * - 42
+     - opcode
+     - 8
+     - see the opcode table
+   * - 43
+     - flags
+     - 8
+     - bit 0 RELEASED, bit 1 LAST, others 0
+   * - 44
+     - group
+     - 8
+     - 0 to 15 in bits 3:0, upper bits 0
+   * - 45
+     - child index
+     - 8
+     - sender's index under its parent, bits 2:0
+   * - 46
+     - tree level
+     - 8
+     - sender's level in this group, bits 3:0
+   * - 47
+     - reserved
+     - 8
+     - 0; ignored
+   * - 48-50
+     - PSN
+     - 24
+     - see the opcode table
+   * - 51
+     - reserved
+     - 8
+     - 0; ignored
+   * - 52-53
+     - payload length
+     - 16
+     - payload bytes; 0 for control frames
+   * - 54-61
+     - bitmap
+     - 64
+     - NACK and CONFIRM: bit *i* (bit 0 is the least significant bit of
+       byte 61) stands for PSN base + *i*; 0 otherwise
+   * - 62-63
+     - reserved
+     - 16
+     - 0; ignored
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - From, to
+     - PSN field
+     - Bitmap
+     - Flags
+     - Payload
+   * - 1
+     - DATA
+     - source, group
+     - segment PSN
+     - 0
+     - LAST when nothing more was queued for the group when it was sent
+     - 0 to 4,096 bytes
+   * - 2
+     - REPAIR
+     - source, group
+     - segment PSN
+     - 0
+     - 0
+     - as the original DATA
+   * - 3
+     - NACK
+     - node, parent
+     - block base
+     - PSNs missing
+     - 0
+     - none
+   * - 4
+     - ACK
+     - node, parent
+     - cumulative PSN
+     - 0
+     - 0
+     - none
+   * - 5
+     - CONFIRM
+     - source, group
+     - block base
+     - PSNs covered
+     - RELEASED when the PSNs are gone and will never be repaired
+     - none
+   * - 6
+     - SYNC
+     - source, group
+     - source's next PSN
+     - 0
+     - 0
+     - none
+
+An ACK of value *a* states that every PSN before *a* is placed at every live
+node of the sender's subtree. A CONFIRM without RELEASED states that the
+source has the NACK and a repair is queued or was just sent.
+
+Protocol rules
+--------------
+
+PSN and window
+~~~~~~~~~~~~~~
+
+- PSNs are 24 bits. Every comparison is made as an offset from a window base,
+  modulo 2^24. "a before b" means (b - a) mod 2^24 is between 1 and 2^23 - 1.
+- A block is 64 PSNs with a base that is a multiple of 64. The block index of
+  PSN *p* is (p / 64) mod 8, and per-block state carries the block's base.
+- The source sends DATA *p* only while p - floor64(cumulative ACK) < 512.
+  A receiver accepts *p* only while p - floor64(window base) < 512. The
+  window therefore covers at most eight blocks, at a cost of up to 63 PSNs.
+- NACK and CONFIRM bases must be multiples of 64. Any other base is a
+  protocol error, counted (UNALIGNED) and dropped.
+
+Source
+~~~~~~
+
+- Software fills the 4 KiB ring slot ``p mod ring entries`` for each PSN and
+  then writes the group's producer PSN. Every segment of a group carries
+  SEG_LEN bytes.
+- The next PSN starts at START_PSN when the group is enabled, as do the
+  cumulative ACK and the released PSN.
+- Each NACK bit for PSN *p* is classified against the cumulative ACK *c* and
+  the next PSN *n*:
+
+  - *p* before *c*: released. Counted (RELEASED_ERROR), error interrupt, and
+    the bit is answered in a CONFIRM with RELEASED.
+  - *p* at or beyond *n*: counted (BEYOND_NEXT_ERROR) and ignored.
+  - otherwise: the bit goes into a CONFIRM for the block and, unless it is
+    held off, into the repair-pending set.
+
+- Holdoff: a PSN that was put up for repair is held for between one and two
+  HOLDOFF times. A held PSN is confirmed again but not repaired again
+  (REPAIR_HELD counts NACKs with held bits).
+- CONFIRMs wait in a queue of four. A new CONFIRM for a (group, block) that
+  is queued with the same RELEASED flag is merged into it by OR of the
+  bitmaps. CONFIRMs with different flags never merge.
+- An ACK of value *a* with *a* in (c, n] advances the cumulative ACK. An ACK
+  beyond *n* is an error (ACK_ERROR, error interrupt) and is ignored. An older
+  or equal ACK is ignored (ACK_OLD). As the cumulative ACK passes a block, the
+  block's repair and holdoff state is cleared. Repairs pending below the
+  cumulative ACK are never sent.
+- The released PSN is the lesser of the cumulative ACK and the PSN of every
+  REPAIR that is being fetched or waits in the transmit buffer. Software may
+  reuse ring slots before the released PSN only. When it advances, the
+  release record is written and the completion interrupt is raised.
+- Tail timer: it runs while PSNs are unacknowledged (c differs from n) and
+  no DATA can be sent (n equals the producer PSN, or the window is closed).
+  Sending DATA restarts it at TAIL_INTERVAL. On expiry the source multicasts
+  a SYNC carrying *n*, counts TAIL_PROBE, and doubles the interval, up to eight
+  times TAIL_INTERVAL. The interval returns to TAIL_INTERVAL when the group is
+  fully acknowledged.
+- Within a group a repair goes before new data. A group with a repair pending
+  takes the next free transmit slot ahead of share order, charged to its
+  share.
+- Shares: over any interval in which a set of groups stays eligible, their
+  slots are in proportion to their SHARE values (0 counts as 1) within one slot
+  per group. Ties go to the group with the fewest reads in flight, then to the
+  lowest group number.
+- A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
+  parking) and yields its slots meanwhile.
+
+Receiver
+~~~~~~~~
+
+- Per group the tracker holds the window base *b* (the oldest PSN not yet
+  complete), the highest PSN seen *h* and one bit per PSN of the window.
+- DATA or REPAIR *p*:
+
+  - before *b*, or already received: duplicate, counted and discarded;
+  - at or beyond consumer PSN + ring entries: refused, left missing and
+    counted (RING_FULL), so the block never overwrites a slot that software
+    has not consumed;
+  - beyond the window (p - floor64(b) >= 512): the source can only send *p*
+    after floor64(cumulative ACK) passed p - 512, so every PSN before
+    floor64(p) - 448 is released. The missing ones are completed as LOST, one
+    record each, the base moves to floor64(p) - 448, OUT_OF_WINDOW is counted
+    once, and *p* is then accepted;
+  - otherwise *p* is accepted and placed, and *h* moves up to *p*.
+
+- A PSN beyond *h* + 1 opens a gap. Every block that gains missing PSNs arms
+  its pending range with a delay drawn uniformly from [0, SUPP_INTERVAL x
+  level) microseconds. The timer fires after 1 + delay microsecond ticks.
+- A range is IDLE, ARMED or WAIT. When it fires, it builds a NACK from the
+  block's PSNs that are missing now (at or above *b*, below *h*). If none are
+  missing it goes IDLE and sends nothing. Otherwise the NACK goes to the
+  aggregator and the range goes WAIT, firing again after RETRY_DELAY.
+- A CONFIRM without RELEASED that covers every missing PSN of a block moves
+  its range to WAIT with the retry delay. A new gap in a WAIT block re-arms
+  it with a fresh draw.
+- A CONFIRM with RELEASED completes each listed PSN that is missing as LOST,
+  with one completion record each. Listed PSNs that were received are
+  unaffected.
+- When a block has no missing PSN left, its range goes IDLE and its timer is
+  canceled.
+- The base advances over PSNs whose placement is complete (record written)
+  or that were completed as LOST.
+- The node's own ACK value is the lesser of *b* and consumer PSN + ring
+  entries - 512.
+- SYNC *s*: a joining group without a base takes *s* as its base. If *h* is
+  before *s* - 1, every PSN up to *s* - 1 counts as seen, which opens a gap as
+  above. Every node that gets a SYNC repeats its ACK upstream.
+- Join mode: a group enabled with its JOIN bit set takes the first DATA PSN
+  or SYNC PSN as its base. A REPAIR never sets the base. Frames before the
+  base is set are counted as duplicates. Earlier PSNs never count as lost.
+  This is how a node that was reset rejoins at the current PSN.
+- Without join mode the base and the next expected PSN are START_PSN.
+
+Aggregator
+~~~~~~~~~~
+
+- Per group the aggregator keeps, for each of its eight children, the last
+  ACK, an alive bit, a known bit, a missed-interval count and a heard bit.
+  The node's own tracker is a ninth input that is always alive.
+- A child's ACK or NACK must come from the IP address configured for its
+  child index, with the index enabled in CHILD_MASK. Anything else is counted
+  (CHILD_BAD_IP) and dropped.
+- A child ACK before the child's stored ACK, or beyond the last reported
+  minimum + 512, is ignored (ACK_IGNORED).
+- The subtree minimum *m* is taken over the own value and every alive child.
+- Restart gate: after reset or group enable every child in CHILD_MASK is
+  alive with its ACK unknown, and the node sends no ACK upstream until every
+  such child has reported or MISSED_LIMIT ACK intervals have passed, after
+  which the silent ones are dropped.
+- An ACK carrying *m* goes to the parent, once the gate is open, when *m*
+  differs from the last reported value *r* and one of these holds:
+
+  - *m* and *r* lie in different 64-PSN blocks;
+  - ACK_INTERVAL has passed since the last ACK;
+  - a DATA with LAST was seen and no DATA of the group arrived for ACK_QUIET
+    since.
+
+  Also, while *m* is before *h* + 1, an ACK goes every ACK_INTERVAL as a
+  keepalive even when unchanged, and a SYNC makes the node send *m* once
+  even when unchanged.
+- NACK filter: every NACK, from a child or from the own tracker, is forwarded
+  upstream carrying only the PSNs not forwarded within the HOLDOFF (each PSN
+  stays held for one to two holdoff times). A NACK with nothing left is
+  absorbed (NACK_ABSORBED). NACK_SENT counts NACK frames sent upstream.
+- Liveness: at every ACK interval, for each group with PSNs outstanding, an
+  alive child that sent nothing in the interval and whose ACK is before
+  *h* + 1 counts a miss. At MISSED_LIMIT misses the child leaves the minimum
+  (CHILD_DROP, child-drop interrupt). Its next ACK admits it again
+  (CHILD_READMIT). If that ACK is before *r*, it counts as *r*, because the
+  PSNs between were released without it and will be completed there as LOST.
+
+Ports
+-----
+
+Both builds have this port list. Unused outputs are driven low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Bits
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 96 MHz clock for the whole block and the MAC client
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside
+   * - ``sal_mac_tdata``, ``sal_mac_tkeep``, ``sal_mac_tvalid``, ``sal_mac_tlast``
+     - out
+     - 128, 16, 1, 1
+     - frames to the MAC. ``tvalid`` stays high from the first beat to
+       ``tlast``. ``tkeep`` is all ones except on the last beat
+   * - ``mac_sal_tready``
+     - in
+     - 1
+     - MAC ready
+   * - ``mac_sal_tdata``, ``mac_sal_tkeep``, ``mac_sal_tvalid``, ``mac_sal_tlast``
+     - in
+     - 128, 16, 1, 1
+     - frames from the MAC, with no ready. Every beat is taken
+   * - ``mac_sal_tuser``
+     - in
+     - 1
+     - bad frame (FCS or PHY error), sampled with ``tlast``
+   * - ``sal_mem_aw*``, ``sal_mem_w*``, ``sal_mem_bready``
+     - out
+     - AXI4
+     - write address and data: ``awid`` 4, ``awaddr`` 48, ``awlen`` 8,
+       ``awsize`` 3, ``awburst`` 2, ``wdata`` 128, ``wstrb`` 16
+   * - ``mem_sal_awready``, ``mem_sal_wready``, ``mem_sal_b*``
+     - in
+     - AXI4
+     - ``bid`` 4, ``bresp`` 2
+   * - ``sal_mem_ar*``, ``sal_mem_rready``
+     - out
+     - AXI4
+     - read address: ``arid`` 4, ``araddr`` 48, ``arlen`` 8, ``arsize`` 3,
+       ``arburst`` 2
+   * - ``mem_sal_arready``, ``mem_sal_r*``
+     - in
+     - AXI4
+     - ``rid`` 4, ``rdata`` 128, ``rresp`` 2, ``rlast``
+   * - ``apb_sal_psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``
+     - in
+     - 1, 1, 1, 16, 32, 4
+     - APB4 register slave
+   * - ``sal_apb_prdata``, ``sal_apb_pready``, ``sal_apb_pslverr``
+     - out
+     - 32, 1, 1
+     - APB read data, ready and error
+   * - ``sal_host_irq``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled causes
+
+AXI bursts are INCR with 16-byte beats (``awsize`` and ``arsize`` 4) and never
+cross a 4 KiB boundary. Reads use ARID = group, so each group's data returns
+in order and groups overtake one another. Writes use AWID 0, so B responses
+return in order. The W beats of a burst follow its AW in issue order. At most
+16 reads and 16 writes are in flight.
+
+Host memory
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Build
+     - Address of PSN *p*
+     - Content
+   * - ring slot
+     - both
+     - RING_BASE + (p mod 2^RING_LOG2) x 4,096
+     - segment payload, read by the source, written by a receiver
+   * - completion record
+     - receiver
+     - RECORD_BASE + (p mod 2^RING_LOG2) x 16
+     - one record per PSN, written after every B response of its payload
+   * - release record
+     - source
+     - RECORD_BASE
+     - rewritten whenever the released PSN advances
+
+Records are 16 bytes, written as one beat with all strobes, little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Completion record
+     - Release record
+   * - 0-2
+     - PSN
+     - released PSN
+   * - 3
+     - status: 1 OK, 2 LOST
+     - 3
+   * - 4-5
+     - payload length (0 for LOST)
+     - 0
+   * - 6
+     - opcode of the placed frame (1 DATA, 2 REPAIR, 0 for LOST)
+     - 0
+   * - 7
+     - group
+     - group
+   * - 8-15
+     - 0
+     - 0
+
+Software finds new completion records by their PSN field. Every PSN gets
+exactly one record. Records of one group are written in the order the
+placements finish, which need not be PSN order.
+
+Registers
+---------
+
+The APB slave decodes ``paddr[15:0]``. Accesses are 32-bit; ``pstrb`` selects
+the bytes written. Registers in flops answer with ``pready`` in the access
+phase. Child addresses, which sit in the aggregator's RAM, hold ``pready`` low
+until the access is done. ``pready`` is low until initialisation is done. An
+address that no register decodes in the build, or a write to a read-only
+register, completes with ``pslverr`` and has no effect. A write takes effect
+for frames that start after its ``pready``.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5341_01xx
+     - [7:0] build (1 source, 2 receiver), [15:8] version 1, [31:16] 0x5341
+   * - 0x004
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE
+   * - 0x008
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] COMPLETION, [1] ERROR, [2] CHILD_DROP
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x010
+     - NODE_MAC_LO
+     - RW
+     - 0
+     - node MAC bits 31:0
+   * - 0x014
+     - NODE_MAC_HI
+     - RW
+     - 0
+     - [15:0] node MAC bits 47:32
+   * - 0x018
+     - NODE_IP
+     - RW
+     - 0
+     - node IPv4 address
+   * - 0x01C
+     - UDP_PORT
+     - RW
+     - 0xD5A0
+     - [15:0] UDP port sent and accepted
+   * - 0x020
+     - IP_TTL
+     - RW
+     - 64
+     - [7:0]
+   * - 0x024
+     - PRESCALE
+     - RW
+     - 95
+     - [6:0] clock cycles per microsecond minus one
+   * - 0x028
+     - SUPP_INTERVAL
+     - RW
+     - 16
+     - [7:0] suppression interval per level, µs
+   * - 0x02C
+     - RETRY_DELAY
+     - RW
+     - 80
+     - [7:0] µs
+   * - 0x030
+     - HOLDOFF
+     - RW
+     - 24
+     - [7:0] repair holdoff (source) or NACK holdoff (receiver), µs
+   * - 0x034
+     - ACK_INTERVAL
+     - RW
+     - 256
+     - [11:0] µs
+   * - 0x038
+     - ACK_QUIET
+     - RW
+     - 8
+     - [7:0] µs
+   * - 0x03C
+     - MISSED_LIMIT
+     - RW
+     - 4
+     - [3:0] ACK intervals
+   * - 0x040
+     - TAIL_INTERVAL
+     - RW
+     - 50
+     - [11:0] µs
+   * - 0x044
+     - PACE_RATE
+     - RW
+     - 0x0CE4
+     - [15:0] wire bytes per clock cycle, 8.8 fixed point (source)
+   * - 0x048
+     - PARK_LIMIT
+     - RW
+     - 2
+     - [2:0] jobs (source)
+   * - 0x04C
+     - GROUP_ENABLE
+     - RW
+     - 0
+     - [15:0] one bit per group
+   * - 0x050
+     - GROUP_JOIN
+     - RW
+     - 0
+     - [15:0] join mode, sampled when the group is enabled (receiver)
+   * - 0x054
+     - GROUP_DISABLE_DONE
+     - RO
+     - 0xFFFF
+     - [15:0] group disabled with nothing in flight
+   * - 0x058
+     - GROUP_ERROR
+     - RO
+     - 0
+     - [15:0] group stopped by an AXI error, cleared when it is enabled
+   * - 0x05C
+     - STATS_CLEAR
+     - WO
+     - 
+     - writing bit 0 as 1 clears every statistics counter
+
+Per-group registers sit at 0x400 + group x 0x40. Fields other than
+GROUP_ENABLE should only be changed while the group is disabled, except
+DOORBELL and SHARE. A change to an enabled group applies to frames started
+after it and has no other defined effect.
+
+.. list-table:: Group registers
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset 0, RING_LOG2 resets to 9)
+   * - 0x00
+     - GROUP_IP
+     - RW
+     - group IPv4 address
+   * - 0x04
+     - PARENT_IP
+     - RW
+     - parent IPv4 address (receiver)
+   * - 0x08
+     - PARENT_MAC_LO
+     - RW
+     - parent MAC bits 31:0 (receiver)
+   * - 0x0C
+     - PARENT_MAC_HI
+     - RW
+     - [15:0] parent MAC bits 47:32 (receiver)
+   * - 0x10
+     - TREE
+     - RW
+     - [2:0] own child index, [11:8] own level, [23:16] CHILD_MASK
+       (receiver), [27:24] SHARE (source)
+   * - 0x14
+     - RING_BASE_LO
+     - RW
+     - [31:12] ring base address bits 31:12; bits 11:0 read 0
+   * - 0x18
+     - RING_BASE_HI
+     - RW
+     - [15:0] ring base address bits 47:32
+   * - 0x1C
+     - RING_LOG2
+     - RW
+     - [4:0] log2 of the ring entries, 9 to 24; a write outside that range is
+       clamped to it
+   * - 0x20
+     - RECORD_BASE_LO
+     - RW
+     - [31:4] record base bits 31:4; bits 3:0 read 0
+   * - 0x24
+     - RECORD_BASE_HI
+     - RW
+     - [15:0] record base bits 47:32
+   * - 0x28
+     - SEG_LEN
+     - RW
+     - [12:0] payload bytes per segment, 0 to 4,096 (source)
+   * - 0x2C
+     - START_PSN
+     - RW
+     - [23:0] first PSN, sampled when the group is enabled
+   * - 0x30
+     - DOORBELL
+     - RW
+     - [23:0] producer PSN (source) or consumer PSN (receiver)
+   * - 0x34
+     - STATUS_A
+     - RO
+     - [23:0] cumulative ACK (source) or window base (receiver)
+   * - 0x38
+     - STATUS_B
+     - RO
+     - [23:0] next PSN (source) or highest PSN seen (receiver)
+   * - 0x3C
+     - STATUS_C
+     - RO
+     - [23:0] released PSN (source) or last reported ACK (receiver)
+
+Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
+32-bit IPv4 address each, reset 0 by the initialisation.
+
+Statistics counters are read-only, 32 bits, wrap at 2^32, and are cleared by
+STATS_CLEAR and by reset. Counter *n* is at 0x800 + 4 *n*. A counter that a
+build never moves reads 0.
+
+.. list-table:: Statistics counters
+   :header-rows: 1
+   :widths: 8 8 24 60
+
+   * - n
+     - Offset
+     - Name
+     - Counts
+   * - 0-5
+     - 0x800
+     - TX_DATA .. TX_SYNC
+     - frames sent, by opcode 1 to 6
+   * - 6-11
+     - 0x818
+     - RX_DATA .. RX_SYNC
+     - frames accepted, by opcode 1 to 6
+   * - 12
+     - 0x830
+     - DROP_MAC_STATUS
+     - frames with ``tuser`` at ``tlast``
+   * - 13
+     - 0x834
+     - DROP_RUNT
+     - frames under 64 bytes
+   * - 14
+     - 0x838
+     - DROP_OVERSIZE
+     - frames over 4,160 bytes
+   * - 15
+     - 0x83C
+     - DROP_ETHERTYPE
+     - EtherType not 0x0800
+   * - 16
+     - 0x840
+     - DROP_IP_VERSION
+     - version not 4 or IHL not 5
+   * - 17
+     - 0x844
+     - DROP_FRAGMENT
+     - MF set or fragment offset not 0
+   * - 18
+     - 0x848
+     - DROP_IP_CHECKSUM
+     - bad IPv4 header checksum
+   * - 19
+     - 0x84C
+     - DROP_PROTOCOL
+     - protocol not UDP
+   * - 20
+     - 0x850
+     - DROP_LENGTH
+     - frame, IP, UDP and transport lengths disagree, or a beat before
+       ``tlast`` without full ``tkeep``
+   * - 21
+     - 0x854
+     - DROP_UDP_PORT
+     - wrong UDP destination port
+   * - 22
+     - 0x858
+     - DROP_DST_MAC
+     - destination MAC neither own nor the group's
+   * - 23
+     - 0x85C
+     - DROP_DST_IP
+     - destination IP neither own nor the group's
+   * - 24
+     - 0x860
+     - DROP_GROUP
+     - group disabled
+   * - 25
+     - 0x864
+     - DROP_OPCODE
+     - opcode the build does not take
+   * - 26
+     - 0x868
+     - DROP_BAD_LEN
+     - payload over 4,096 bytes, or a control frame with payload
+   * - 27
+     - 0x86C
+     - DROP_NO_BUFFER
+     - no receive-buffer slot, or a full control queue
+   * - 28
+     - 0x870
+     - DUPLICATE
+     - segments discarded as duplicates
+   * - 29
+     - 0x874
+     - OUT_OF_WINDOW
+     - segments beyond the window
+   * - 30
+     - 0x878
+     - RING_FULL
+     - segments refused at the consumer limit
+   * - 31
+     - 0x87C
+     - LOST
+     - PSNs completed as LOST
+   * - 32
+     - 0x880
+     - NACK_SENT
+     - NACK frames requested upstream
+   * - 33
+     - 0x884
+     - NACK_FORWARDED
+     - child NACKs with at least one PSN forwarded
+   * - 34
+     - 0x888
+     - NACK_ABSORBED
+     - NACKs with nothing left to forward
+   * - 35
+     - 0x88C
+     - CHILD_DROP
+     - children dropped from the minimum
+   * - 36
+     - 0x890
+     - CHILD_READMIT
+     - dropped children admitted again
+   * - 37
+     - 0x894
+     - CHILD_BAD_IP
+     - child frames from an unexpected address or index
+   * - 38
+     - 0x898
+     - ACK_IGNORED
+     - child ACKs ignored
+   * - 39
+     - 0x89C
+     - REPAIR_HELD
+     - NACKs with held PSNs (source)
+   * - 40
+     - 0x8A0
+     - RELEASED_ERROR
+     - NACKs for released PSNs (source)
+   * - 41
+     - 0x8A4
+     - BEYOND_NEXT_ERROR
+     - NACKs for PSNs not yet sent (source)
+   * - 42
+     - 0x8A8
+     - UNALIGNED
+     - NACKs and CONFIRMs with an unaligned base
+   * - 43
+     - 0x8AC
+     - ACK_ERROR
+     - ACKs beyond the next PSN (source)
+   * - 44
+     - 0x8B0
+     - ACK_OLD
+     - ACKs at or before the cumulative ACK (source)
+   * - 45
+     - 0x8B4
+     - TAIL_PROBE
+     - SYNC frames sent on tail-timer expiry (source)
+   * - 46
+     - 0x8B8
+     - AXI_ERROR
+     - AXI error responses
+
+Interrupts
+~~~~~~~~~~
+
+``sal_host_irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set.
+
+- COMPLETION: a completion record was written (receiver) or the released
+  PSN advanced (source).
+- ERROR: an AXI error response, a NACK for a released PSN, or an ACK beyond
+  the next PSN.
+- CHILD_DROP: a child left the minimum.
+
+Reset, initialisation and group disable
+---------------------------------------
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and
+after it until the post-reset initialisation has cleared every control RAM
+table, ``sal_mac_tvalid``, ``sal_apb_pready`` and every AXI valid and ready
+output are low, and received frames are dropped whole without being counted.
+A frame whose first beat arrived before initialisation ended is dropped
+whole. STATUS.INIT_DONE then sets, and every register holds its reset value.
+The initialisation takes at most 300 cycles after ``rst_n`` rises.
+
+Clearing a group's enable bit is that group's reset. Its state is cleared,
+its queued jobs are discarded, and data already requested from host memory
+is drained and never sent or placed. A frame already started on the MAC
+completes. GROUP_DISABLE_DONE sets when the group has no read or write in
+flight. Enabling the group again starts it from START_PSN (or in join mode)
+with every counter of its state cleared.
+
+An AXI error response stops only the affected group. It sets GROUP_ERROR,
+raises the error interrupt, and drops that group's work as a disable would.
+Software clears the condition by disabling and enabling the group.
+
+Errors and their outcome
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - received frame fails validation
+     - dropped whole, one counter, in the order of the counter table
+   * - DATA with no free receive-buffer slot
+     - dropped, DROP_NO_BUFFER
+   * - duplicate or old segment
+     - discarded, DUPLICATE
+   * - segment beyond the window
+     - earlier missing PSNs completed LOST, then accepted
+   * - segment at the consumer limit
+     - refused, left missing, RING_FULL
+   * - NACK or CONFIRM with an unaligned base
+     - dropped, UNALIGNED
+   * - NACK for a released PSN (source)
+     - RELEASED_ERROR, error interrupt, CONFIRM with RELEASED; the group runs
+       on
+   * - NACK for a PSN not yet sent (source)
+     - BEYOND_NEXT_ERROR, ignored
+   * - ACK beyond the next PSN (source)
+     - ACK_ERROR, error interrupt, ignored
+   * - older ACK (source)
+     - ACK_OLD, ignored
+   * - child ACK behind its stored ACK or far ahead
+     - ACK_IGNORED
+   * - child frame from the wrong address
+     - CHILD_BAD_IP, dropped
+   * - AXI error response
+     - AXI_ERROR, GROUP_ERROR, error interrupt, that group stops
+   * - APB access to an unmapped address or a write to a read-only register
+     - ``pslverr``, no effect
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - CONFIRM and REPAIR for the same block
+     - the CONFIRM takes the next frame boundary ahead of data, so it
+       normally leaves first. Their order is otherwise free
+   * - timer cancel and expiry of one range in the same cycle
+     - the cancel wins: no NACK
+   * - REPAIR arriving in the cycle its range expires
+     - the NACK is built from the bits missing after the repair. If none,
+       no NACK
+   * - CONFIRM and a new gap in the same block
+     - both apply in arrival order; a new gap in a WAIT block re-arms it
+   * - NACK and ACK of one group at the source
+     - handled in arrival order. A NACK that follows an ACK is classified
+       against the advanced cumulative ACK
+   * - DOORBELL write and a scheduler pick
+     - new data is eligible from the cycle after ``pready``
+   * - APB write to an enabled group's configuration with frames in flight
+     - frames already started keep the old values; later frames take the new
+       ones
+   * - group disable with jobs queued or reads in flight
+     - jobs discarded, reads drained, nothing of the old epoch sent
+   * - placement done and a RELEASED CONFIRM for the same PSN
+     - a received PSN is never made LOST; the PSN completes once
+   * - APB read of a statistics counter in the cycle it counts
+     - the read returns the value before or after the count; the order is
+       free
+   * - two events of one group in the tracker or aggregator
+     - handled in arrival order; the second waits for the first's write back
+
+Budgets and default timing
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - clock
+     - 96 MHz, 10.42 ns
+   * - MAC bus
+     - 128 bits at 96 MHz, 12.29 Gb/s against the 10 Gb/s line
+   * - full segment on the wire
+     - 4,096 + 64 + 24 = 4,184 bytes, 3.35 µs
+   * - full segment on the bus
+     - 260 beats, 2.71 µs; full segments arrive at most every 321 cycles
+   * - line payload rate
+     - 97.9 % of 10 Gb/s for full segments
+   * - host reads
+     - 16 x 256 B in flight covers 2 µs at 1.25 GB/s
+   * - control frames received
+     - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
+       cycle). The tracker and aggregator take one event every two cycles
+   * - timer expiries
+     - up to 128 in one slot at one every two cycles, so a drain may span
+       three ticks
+   * - window
+     - 512 PSNs, 1.71 ms at line rate, at least 449 PSNs after alignment
+   * - idle
+     - under 1 % of flop enables per cycle and at most one RAM access per µs
+
+.. list-table:: Default timing parameters
+   :header-rows: 1
+
+   * - Register
+     - Default
+     - Rule
+   * - SUPP_INTERVAL
+     - 16 µs
+     - SUPP_INTERVAL x deepest level at most 254 µs
+   * - RETRY_DELAY
+     - 80 µs
+     - more than two holdoffs plus the repair round trip, at most 254 µs
+   * - HOLDOFF
+     - 24 µs
+     - longer than the spread of NACKs that a CONFIRM can still stop
+   * - ACK_INTERVAL
+     - 256 µs
+     - keeps keepalive ACKs within the control budget
+   * - ACK_QUIET
+     - 8 µs
+     - the final ACK of a burst reaches the source well inside TAIL_INTERVAL
+   * - MISSED_LIMIT
+     - 4
+     - a silent child is dropped well inside the window time
+   * - TAIL_INTERVAL
+     - 50 µs
+     - doubles to 400 µs; runs only when no DATA can be sent
+   * - PACE_RATE
+     - 99 %
+     - see below
+   * - PARK_LIMIT
+     - 2
+     - one fetch overlaps one send
+
+Pacer rule. The source's multicast stream and the ACKs and NACKs of an
+aggregator's children share that aggregator's port, so the source must leave
+room for them. An ACK costs 88 wire bytes. Each child sends about one ACK per
+block of 64 segments and one keepalive per group per ACK_INTERVAL, and NACKs
+take under 0.5 % of the line at 1 % loss. With fan-out *F* and *G* active
+groups, the fraction of the line for the source is
+
+   P = 1 - F x (88 / (64 x 4,184) + G x 88 / (ACK_INTERVAL x 1,250)) - 0.005
+
+with ACK_INTERVAL in µs and 1,250 the line's bytes per µs. PACE_RATE is
+P x 13.02 x 256. For *F* = 8 and *G* = 1 this gives 99 % (0x0CE4), the
+default. For *F* = 8 and *G* = 16 it gives 95.7 % (0x0C76).
+
+Departures from the plan
+------------------------
+
+- The tail probe is a SYNC frame, not a REPAIR of the highest PSN. A lost
+  final ACK was never repeated, because every node discards the probe REPAIR
+  as a duplicate without answering, and a root that rejoined after more than
+  the window time had no DATA to take a base from while the source's window
+  was closed. SYNC solves both, shows a trailing gap to every receiver, and
+  costs 88 bytes instead of a full segment. The tail timer also runs while
+  the window is closed.
+- DATA carries a LAST flag, and the quiet-time ACK applies only after it.
+  With several groups, segments of one group are further apart than the
+  quiet time, so the plain rule sent an ACK per segment per child.
+- The released PSN waits for repairs in flight, so a ring slot is never
+  refilled while a REPAIR of its old PSN is still being fetched.
+- A receiver refuses PSNs at or beyond the consumer limit, so a node dropped
+  from the minimum never overwrites unconsumed slots.
+- A segment beyond the window completes the released PSNs as LOST and
+  restarts reception, so a receiver that missed more than a window recovers.
+- Group configuration is about 210 bits per group, 3,360 bits in all, so it
+  is kept in flops rather than a RAM, which also removes a four-way read
+  arbiter. Child addresses, 4,096 bits, sit with the aggregator's tables.
