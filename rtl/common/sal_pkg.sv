@@ -1,0 +1,410 @@
+// Widths, wire format and inter-unit records shared by both builds.
+package sal_pkg;
+
+  // BUS WIDTHS
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned ADDR_W = 48;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // PROTOCOL SIZES
+  localparam int unsigned PSN_W = 24;
+  localparam int unsigned GROUPS = 16;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned CHILDREN = 8;
+  localparam int unsigned CHILD_W = 3;
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned BLOCK_PSNS = 64;
+  localparam int unsigned BLOCK_SHIFT = 6;
+  localparam int unsigned WINDOW_BLOCKS = 8;
+  localparam int unsigned BLOCK_IDX_W = 3;
+  localparam int unsigned WINDOW_PSNS = 512;
+  localparam int unsigned WINDOW_W = 9;
+  localparam int unsigned SEG_BYTES_MAX = 4096;
+  localparam int unsigned LEN_W = 13;
+  localparam int unsigned HDR_BYTES = 64;
+  localparam int unsigned HDR_BEATS = HDR_BYTES / KEEP_W;
+  localparam int unsigned SEG_BEATS_MAX = SEG_BYTES_MAX / KEEP_W;
+  localparam int unsigned WIRE_OVERHEAD_BYTES = 24;  // FCS, preamble and gap
+  localparam int unsigned EPOCH_W = 4;
+
+  // HOST MEMORY
+  localparam int unsigned BURST_BYTES = 256;
+  localparam int unsigned BURST_BEATS = BURST_BYTES / KEEP_W;
+  localparam int unsigned BURSTS_PER_SEG = SEG_BYTES_MAX / BURST_BYTES;
+  localparam int unsigned READS_MAX = 16;
+  localparam int unsigned WRITES_MAX = 16;
+  localparam int unsigned INFLIGHT_W = 5;
+  localparam int unsigned BUF_SLOTS = 4;
+  localparam int unsigned BUF_SLOT_W = 2;
+  localparam int unsigned BUF_WORDS = BUF_SLOTS * SEG_BEATS_MAX;
+  localparam int unsigned BUF_ADDR_W = 10;
+  localparam int unsigned SLOT_SHIFT = 12;  // 4 KiB ring slot
+  localparam int unsigned RECORD_SHIFT = 4;  // 16-byte record
+  localparam int unsigned RING_LOG2_W = 5;
+  localparam int unsigned RING_LOG2_MIN = 9;
+  localparam int unsigned RING_LOG2_MAX = 24;
+
+  // TIME
+  localparam int unsigned US_W = 16;
+  localparam int unsigned WHEEL_SLOTS = 256;
+  localparam int unsigned WHEEL_W = 8;
+  localparam int unsigned PRESCALE_W = 7;
+  localparam int unsigned TIMER_W = 8;  // delays and holdoffs in microseconds
+  localparam int unsigned LONG_TIMER_W = 12;  // ACK interval and tail interval
+  localparam int unsigned PACE_W = 16;
+
+  // PROTOCOL CONSTANTS
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [23:0] MCAST_OUI = 24'h01005e;
+  localparam logic [15:0] THDR_BYTES = 16'd22;
+  localparam logic [15:0] IP_HDR_BYTES = 16'd20;
+  localparam logic [15:0] UDP_HDR_BYTES = 16'd8;
+
+  // BASIC TYPES
+  typedef logic [PSN_W-1:0] psn_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [CHILD_W-1:0] child_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [BLOCK_PSNS-1:0] bitmap_t;
+  typedef logic [BLOCK_IDX_W-1:0] block_idx_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [US_W-1:0] usec_t;
+  typedef logic [47:0] mac_t;
+  typedef logic [31:0] ip_t;
+  typedef logic [BUF_SLOT_W-1:0] buf_slot_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [TIMER_W-1:0] timer_t;
+  typedef logic [LONG_TIMER_W-1:0] long_timer_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
+
+  // WIRE FORMAT
+  typedef enum logic [7:0] {
+    OP_NONE    = 8'h00,
+    OP_DATA    = 8'h01,
+    OP_REPAIR  = 8'h02,
+    OP_NACK    = 8'h03,
+    OP_ACK     = 8'h04,
+    OP_CONFIRM = 8'h05,
+    OP_SYNC    = 8'h06
+  } opcode_e;
+
+  typedef struct packed {
+    logic [5:0] reserved;
+    logic       last;      // DATA: nothing more queued for the group
+    logic       released;  // CONFIRM: the listed PSNs are gone
+  } flags_t;
+
+  // Transport header, 22 bytes, bytes 42 to 63 of the frame.
+  typedef struct packed {
+    opcode_e                  opcode;
+    flags_t                   flags;
+    logic [7-GROUP_W:0]       group_pad;
+    group_t                   group;
+    logic [7-CHILD_W:0]       child_pad;
+    child_t                   child;
+    logic [7-LEVEL_W:0]       level_pad;
+    level_t                   level;
+    logic [7:0]               reserved0;
+    psn_t                     psn;
+    logic [7:0]               reserved1;
+    logic [15:0]              length;
+    bitmap_t                  bitmap;
+    logic [15:0]              reserved2;
+  } thdr_t;
+
+  // Whole 64-byte header; the first field is byte 0 on the wire.
+  typedef struct packed {
+    mac_t        eth_dst;
+    mac_t        eth_src;
+    logic [15:0] eth_type;
+    logic [3:0]  ip_version;
+    logic [3:0]  ip_ihl;
+    logic [7:0]  ip_tos;
+    logic [15:0] ip_total_len;
+    logic [15:0] ip_id;
+    logic [2:0]  ip_flags;
+    logic [12:0] ip_frag_off;
+    logic [7:0]  ip_ttl;
+    logic [7:0]  ip_proto;
+    logic [15:0] ip_checksum;
+    ip_t         ip_src;
+    ip_t         ip_dst;
+    logic [15:0] udp_src_port;
+    logic [15:0] udp_dst_port;
+    logic [15:0] udp_len;
+    logic [15:0] udp_checksum;
+    thdr_t       thdr;
+  } hdr_t;
+
+  localparam int unsigned HDR_W = $bits(hdr_t);
+
+  // Byte 0 of the frame travels in tdata[7:0] of the first beat, while a
+  // packed header holds byte 0 in its top bits, so every header crosses the
+  // bus through this swap.
+  function automatic logic [HDR_W-1:0] hdr_swap(input logic [HDR_W-1:0] bytes_in);
+    logic [HDR_W-1:0] bytes_out;
+    for (int i = 0; i < HDR_BYTES; i++) begin
+      bytes_out[8*i+:8] = bytes_in[HDR_W-8-8*i+:8];
+    end
+    return bytes_out;
+  endfunction
+
+  // Helpers below take whole fields and use only some of their bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // IPv4 multicast MAC: 01:00:5e plus the low 23 bits of the group address
+  function automatic mac_t mcast_mac(input ip_t group_ip);
+    return {MCAST_OUI, 1'b0, group_ip[22:0]};
+  endfunction
+
+  // PSN WINDOW ARITHMETIC
+  function automatic psn_t block_base(input psn_t psn);
+    return {psn[PSN_W-1:BLOCK_SHIFT], {BLOCK_SHIFT{1'b0}}};
+  endfunction
+
+  function automatic block_idx_t block_idx(input psn_t psn);
+    return psn[BLOCK_SHIFT+:BLOCK_IDX_W];
+  endfunction
+
+  // True when psn lies inside the block-aligned window that starts at base.
+  function automatic logic in_window(input psn_t base, input psn_t psn);
+    psn_t offset;
+    offset = psn - block_base(base);
+    return offset < psn_t'(WINDOW_PSNS);
+  endfunction
+
+  // True when a is strictly before b within half the PSN space.
+  function automatic logic psn_before(input psn_t a, input psn_t b);
+    psn_t diff;
+    diff = b - a;
+    return (diff != '0) && !diff[PSN_W-1];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CONFIGURATION
+  typedef struct packed {
+    mac_t                  node_mac;
+    ip_t                   node_ip;
+    logic [15:0]           udp_port;
+    logic [7:0]            ip_ttl;
+    logic [PRESCALE_W-1:0] prescale;          // cycles per microsecond minus one
+    timer_t                supp_interval_us;  // suppression interval per level
+    timer_t                retry_us;
+    timer_t                holdoff_us;
+    long_timer_t           ack_interval_us;
+    timer_t                ack_quiet_us;
+    logic [3:0]            missed_limit;
+    long_timer_t           tail_interval_us;
+    logic [PACE_W-1:0]     pace_rate;         // wire bytes per cycle, 8.8 fixed point
+    logic [2:0]            park_limit;
+  } gcfg_t;
+
+  typedef struct packed {
+    ip_t                    group_ip;
+    ip_t                    parent_ip;
+    mac_t                   parent_mac;
+    child_t                 child_index;  // own index under the parent
+    level_t                 level;        // own tree level in this group
+    logic [ADDR_W-1:SLOT_SHIFT] ring_base;
+    logic [RING_LOG2_W-1:0] ring_log2;
+    logic [ADDR_W-1:RECORD_SHIFT] record_base;  // completion ring or release record
+    len_t                   seg_len;
+  } grp_cfg_t;
+
+  typedef struct packed {
+    logic                  enable;
+    logic                  join_mode;
+    logic [3:0]            share;
+    logic [CHILDREN-1:0]   child_mask;
+    psn_t                  start_psn;
+    psn_t                  doorbell_psn;  // producer on the source, consumer on a receiver
+  } grp_ctl_t;
+
+  // SOURCE RECORDS
+  typedef struct packed {
+    group_t group;
+    psn_t   psn;
+    logic   repair;
+    logic   last;
+    epoch_t epoch;
+  } tx_job_t;
+
+  typedef struct packed {
+    group_t    group;
+    psn_t      psn;
+    logic      repair;
+    logic      last;
+    len_t      len;
+    buf_slot_t slot;
+  } tx_seg_t;
+
+  typedef struct packed {
+    logic   valid;
+    group_t group;
+    psn_t   psn;
+  } psn_hold_t;
+
+  typedef struct packed {
+    group_t group;
+    psn_t   psn;
+  } group_psn_t;
+
+  // Control frame request into the frame transmitter. ACK and NACK go to the
+  // group's parent, CONFIRM and SYNC to the group address.
+  typedef struct packed {
+    opcode_e opcode;
+    flags_t  flags;
+    group_t  group;
+    psn_t    psn;
+    bitmap_t bitmap;
+  } tx_ctl_t;
+
+  // RECEIVE RECORDS
+  typedef struct packed {
+    opcode_e opcode;
+    flags_t  flags;
+    group_t  group;
+    child_t  child;
+    level_t  level;
+    psn_t    psn;
+    bitmap_t bitmap;
+    ip_t     src_ip;
+  } ctl_evt_t;
+
+  typedef struct packed {
+    opcode_e   opcode;
+    flags_t    flags;
+    group_t    group;
+    psn_t      psn;
+    len_t      len;
+    buf_slot_t slot;
+  } rx_seg_t;
+
+  typedef enum logic [1:0] {
+    CPL_NONE = 2'd0,
+    CPL_OK   = 2'd1,
+    CPL_LOST = 2'd2
+  } cpl_status_e;
+
+  // Placement job: payload from a buffer slot, then the completion record.
+  // A LOST job writes the record alone.
+  typedef struct packed {
+    group_t      group;
+    psn_t        psn;
+    len_t        len;
+    buf_slot_t   slot;
+    cpl_status_e status;
+    opcode_e     opcode;
+    epoch_t      epoch;
+  } place_job_t;
+
+  typedef struct packed {
+    group_t group;
+    psn_t   psn;
+    epoch_t epoch;
+    logic   error;
+  } place_done_t;
+
+  typedef struct packed {
+    group_t     group;
+    block_idx_t block;
+  } range_t;
+
+  typedef enum logic {
+    WHEEL_ARM    = 1'b0,
+    WHEEL_CANCEL = 1'b1
+  } wheel_op_e;
+
+  // Timer wheel command. An arm targets slot now + 1 + delay, which the
+  // tracker computes from the wheel's current slot.
+  typedef struct packed {
+    wheel_op_e              op;
+    group_t                 group;
+    block_idx_t             block;
+    logic [WHEEL_W-1:0]     slot;
+  } wheel_cmd_t;
+
+  typedef struct packed {
+    group_t             group;
+    block_idx_t         block;
+    logic [WHEEL_W-1:0] slot;
+  } expiry_t;
+
+  typedef struct packed {
+    group_t  group;
+    psn_t    base;
+    bitmap_t bitmap;
+  } nack_t;
+
+  // STATISTICS
+  typedef enum logic [5:0] {
+    ST_TX_DATA,
+    ST_TX_REPAIR,
+    ST_TX_NACK,
+    ST_TX_ACK,
+    ST_TX_CONFIRM,
+    ST_TX_SYNC,
+    ST_RX_DATA,
+    ST_RX_REPAIR,
+    ST_RX_NACK,
+    ST_RX_ACK,
+    ST_RX_CONFIRM,
+    ST_RX_SYNC,
+    ST_DROP_MAC_STATUS,
+    ST_DROP_RUNT,
+    ST_DROP_OVERSIZE,
+    ST_DROP_ETHERTYPE,
+    ST_DROP_IP_VERSION,
+    ST_DROP_FRAGMENT,
+    ST_DROP_IP_CHECKSUM,
+    ST_DROP_PROTOCOL,
+    ST_DROP_LENGTH,
+    ST_DROP_UDP_PORT,
+    ST_DROP_DST_MAC,
+    ST_DROP_DST_IP,
+    ST_DROP_GROUP,
+    ST_DROP_OPCODE,
+    ST_DROP_BAD_LEN,
+    ST_DROP_NO_BUFFER,
+    ST_DUPLICATE,
+    ST_OUT_OF_WINDOW,
+    ST_RING_FULL,
+    ST_LOST,
+    ST_NACK_SENT,
+    ST_NACK_FORWARDED,
+    ST_NACK_ABSORBED,
+    ST_CHILD_DROP,
+    ST_CHILD_READMIT,
+    ST_CHILD_BAD_IP,
+    ST_ACK_IGNORED,
+    ST_REPAIR_HELD,
+    ST_RELEASED_ERROR,
+    ST_BEYOND_NEXT_ERROR,
+    ST_UNALIGNED,
+    ST_ACK_ERROR,
+    ST_ACK_OLD,
+    ST_TAIL_PROBE,
+    ST_AXI_ERROR,
+    ST_COUNT
+  } stat_e;
+
+  localparam int unsigned STATS = int'(ST_COUNT);
+
+  // INTERRUPT CAUSES
+  localparam int unsigned IRQ_COMPLETION = 0;
+  localparam int unsigned IRQ_ERROR = 1;
+  localparam int unsigned IRQ_CHILD_DROP = 2;
+  localparam int unsigned IRQ_CAUSES = 3;
+
+  // BUILDS
+  localparam int unsigned BUILD_SOURCE = 1;
+  localparam int unsigned BUILD_RECEIVER = 2;
+
+endpackage
