@@ -1,0 +1,435 @@
+// APB register file with statistics counters and interrupt status.
+module sal_regs
+  import sal_pkg::*;
+#(
+  parameter int unsigned BUILD = BUILD_SOURCE
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // APB SLAVE
+  input  logic                       apb_regs_psel,
+  input  logic                       apb_regs_penable,
+  input  logic                       apb_regs_pwrite,
+  input  logic [APB_ADDR_W-1:0]      apb_regs_paddr,
+  input  logic [APB_DATA_W-1:0]      apb_regs_pwdata,
+  input  logic [3:0]                 apb_regs_pstrb,
+  output logic [APB_DATA_W-1:0]      regs_apb_prdata,
+  output logic                       regs_apb_pready,
+  output logic                       regs_apb_pslverr,
+
+  // CONFIGURATION TO THE UNITS
+  input  logic                       unit_regs_init_done,
+  output gcfg_t                      regs_unit_gcfg,
+  output grp_cfg_t [GROUPS-1:0]      regs_unit_grp_cfg,
+  output grp_ctl_t [GROUPS-1:0]      regs_unit_grp_ctl,
+  output logic     [GROUPS-1:0]      regs_unit_grp_open,
+  output logic     [GROUPS-1:0]      regs_unit_grp_close,
+
+  // STATUS FROM THE UNITS
+  input  psn_t     [GROUPS-1:0]      unit_regs_psn_a,
+  input  psn_t     [GROUPS-1:0]      unit_regs_psn_b,
+  input  psn_t     [GROUPS-1:0]      unit_regs_psn_c,
+  input  logic     [GROUPS-1:0]      unit_regs_disable_done,
+  input  logic     [GROUPS-1:0]      unit_regs_group_error,
+  input  logic     [STATS-1:0]       unit_regs_stat,
+  input  logic     [IRQ_CAUSES-1:0]  unit_regs_irq,
+
+  // REGISTERS HELD IN A UNIT
+  output logic                       regs_unit_req_valid,
+  output logic                       regs_unit_req_write,
+  output logic [11:0]                regs_unit_req_addr,
+  output logic [APB_DATA_W-1:0]      regs_unit_req_wdata,
+  input  logic                       unit_regs_rsp_valid,
+  input  logic [APB_DATA_W-1:0]      unit_regs_rsp_data,
+
+  output logic                       regs_host_irq
+);
+
+  // REGISTER INDICES
+  typedef enum logic [4:0] {
+    G_ID,
+    G_STATUS,
+    G_IRQ_STATUS,
+    G_IRQ_ENABLE,
+    G_NODE_MAC_LO,
+    G_NODE_MAC_HI,
+    G_NODE_IP,
+    G_UDP_PORT,
+    G_IP_TTL,
+    G_PRESCALE,
+    G_SUPP_INTERVAL,
+    G_RETRY_DELAY,
+    G_HOLDOFF,
+    G_ACK_INTERVAL,
+    G_ACK_QUIET,
+    G_MISSED_LIMIT,
+    G_TAIL_INTERVAL,
+    G_PACE_RATE,
+    G_PARK_LIMIT,
+    G_GROUP_ENABLE,
+    G_GROUP_JOIN,
+    G_DISABLE_DONE,
+    G_GROUP_ERROR,
+    G_STATS_CLEAR,
+    G_COUNT
+  } global_reg_e;
+
+  typedef enum logic [3:0] {
+    R_GROUP_IP,
+    R_PARENT_IP,
+    R_PARENT_MAC_LO,
+    R_PARENT_MAC_HI,
+    R_TREE,
+    R_RING_BASE_LO,
+    R_RING_BASE_HI,
+    R_RING_LOG2,
+    R_RECORD_BASE_LO,
+    R_RECORD_BASE_HI,
+    R_SEG_LEN,
+    R_START_PSN,
+    R_DOORBELL,
+    R_STATUS_A,
+    R_STATUS_B,
+    R_STATUS_C
+  } group_reg_e;
+
+  localparam int unsigned GLOBAL_REGS = int'(G_COUNT);
+  localparam int unsigned GROUP_REGS = 16;
+  localparam logic [15:0] ID_MAGIC = 16'h5341;
+  localparam logic [7:0] ID_VERSION = 8'd1;
+
+  // Writable bits and reset value of each plain read-write register.
+  localparam logic [31:0] GLOBAL_WMASK[GLOBAL_REGS] = '{
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0007,
+    32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff, 32'h0000_ffff,
+    32'h0000_00ff, 32'h0000_007f, 32'h0000_00ff, 32'h0000_00ff,
+    32'h0000_00ff, 32'h0000_0fff, 32'h0000_00ff, 32'h0000_000f,
+    32'h0000_0fff, 32'h0000_ffff, 32'h0000_0007, 32'h0000_ffff,
+    32'h0000_ffff, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+  };
+
+  localparam logic [31:0] GLOBAL_RESET[GLOBAL_REGS] = '{
+    32'd0, 32'd0, 32'd0, 32'd0,
+    32'd0, 32'd0, 32'd0, 32'h0000_d5a0,
+    32'd64, 32'd95, 32'd16, 32'd80,
+    32'd24, 32'd256, 32'd8, 32'd4,
+    32'd50, 32'h0000_0ce4, 32'd2, 32'd0,
+    32'd0, 32'd0, 32'd0, 32'd0
+  };
+
+  localparam logic [31:0] GROUP_WMASK[GROUP_REGS] = '{
+    32'hffff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'h0000_ffff,
+    32'h0fff_0f07, 32'hffff_f000, 32'h0000_ffff, 32'h0000_001f,
+    32'hffff_fff0, 32'h0000_ffff, 32'h0000_1fff, 32'h00ff_ffff,
+    32'h00ff_ffff, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+  };
+
+  // APB PHASES
+  logic                  apb_setup;
+  logic                  apb_access;
+  logic                  init_done_q;
+  logic [31:0]           apb_wmask;
+  logic                  sel_global;
+  logic                  sel_group;
+  logic                  sel_stat;
+  logic                  sel_child;
+  logic                  sel_mapped;
+  logic                  sel_read_only;
+  global_reg_e           global_index;
+  group_reg_e            group_index;
+  group_t                group_sel;
+  logic [5:0]            stat_index;
+  logic                  child_done_q;
+  logic                  child_busy_q;
+  logic [31:0]           child_data_q;
+  logic                  transfer_done;
+  logic                  write_commit;
+  logic [31:0]           read_data_s0;
+  logic [31:0]           read_data_q;
+
+  // Accesses are whole words, so the byte offset is not decoded
+  logic unused_byte_offset;
+
+  assign unused_byte_offset = ^apb_regs_paddr[1:0];
+  assign apb_setup    = apb_regs_psel && !apb_regs_penable;
+  assign apb_access   = apb_regs_psel && apb_regs_penable;
+  assign apb_wmask    = {{8{apb_regs_pstrb[3]}}, {8{apb_regs_pstrb[2]}},
+                         {8{apb_regs_pstrb[1]}}, {8{apb_regs_pstrb[0]}}};
+  assign global_index = global_reg_e'(apb_regs_paddr[6:2]);
+  assign group_index  = group_reg_e'(apb_regs_paddr[5:2]);
+  assign group_sel    = apb_regs_paddr[9:6];
+  assign stat_index   = apb_regs_paddr[7:2];
+
+  // ADDRESS DECODE
+  assign sel_global = (apb_regs_paddr[15:7] == '0) && (apb_regs_paddr[6:2] < 5'(GLOBAL_REGS));
+  assign sel_group  = apb_regs_paddr[15:10] == 6'b000001;
+  assign sel_stat   = (apb_regs_paddr[15:8] == 8'h08) && (stat_index < 6'(STATS));
+  assign sel_child  = (BUILD == BUILD_RECEIVER) && (apb_regs_paddr[15:9] == 7'b0000110);
+  assign sel_mapped = sel_global || sel_group || sel_stat || sel_child;
+
+  always_comb begin
+    sel_read_only = 1'b0;
+    if (sel_stat) begin
+      sel_read_only = 1'b1;
+    end else if (sel_global) begin
+      sel_read_only = global_index inside {G_ID, G_STATUS, G_DISABLE_DONE, G_GROUP_ERROR};
+    end else if (sel_group) begin
+      sel_read_only = group_index inside {R_STATUS_A, R_STATUS_B, R_STATUS_C};
+    end
+  end
+
+  // APB RESPONSE
+  assign regs_apb_pready  = apb_access && init_done_q && (!sel_child || child_done_q);
+  assign regs_apb_pslverr = regs_apb_pready && (!sel_mapped || (apb_regs_pwrite && sel_read_only));
+  assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
+                            ? (sel_child ? child_data_q : read_data_q) : '0;
+  assign transfer_done    = regs_apb_pready;
+  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only;
+
+  sal_reg #(
+    .WIDTH(1)
+  ) u_init_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (unit_regs_init_done != init_done_q),
+    .d    (unit_regs_init_done),
+    .q    (init_done_q)
+  );
+
+  // UNIT-HELD REGISTERS
+  // The child-address RAM belongs to the aggregator. One request goes out per
+  // access and pready waits for its answer.
+  assign regs_unit_req_valid = apb_access && init_done_q && sel_child && !child_busy_q && !child_done_q;
+  assign regs_unit_req_write = apb_regs_pwrite;
+  assign regs_unit_req_addr  = {5'd0, apb_regs_paddr[8:2]};
+  assign regs_unit_req_wdata = apb_regs_pwdata;
+
+  sal_reg #(
+    .WIDTH(2)
+  ) u_child_state (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (regs_unit_req_valid || unit_regs_rsp_valid || (transfer_done && sel_child)),
+    .d    ({unit_regs_rsp_valid && child_busy_q, regs_unit_req_valid}),
+    .q    ({child_done_q, child_busy_q})
+  );
+
+  sal_reg_nr #(
+    .WIDTH(32)
+  ) u_child_data (
+    .clk(clk),
+    .en (unit_regs_rsp_valid && child_busy_q),
+    .d  (unit_regs_rsp_data),
+    .q  (child_data_q)
+  );
+
+  // GLOBAL REGISTERS
+  logic [31:0] global_q   [GLOBAL_REGS];
+  logic        global_write[GLOBAL_REGS];
+  logic [31:0] irq_status_q;
+  logic [31:0] irq_status_d;
+  logic        irq_status_en;
+
+  for (genvar i = 0; i < GLOBAL_REGS; i++) begin : g_global
+    assign global_write[i] = write_commit && sel_global && (global_index == global_reg_e'(i));
+    if (GLOBAL_WMASK[i] != '0 && i != int'(G_IRQ_STATUS)) begin : g_rw
+      sal_reg #(
+        .WIDTH      (32),
+        .RESET_VALUE(GLOBAL_RESET[i])
+      ) u_reg (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (global_write[i]),
+        .d    ((global_q[i] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask & GLOBAL_WMASK[i])),
+        .q    (global_q[i])
+      );
+    end else begin : g_const
+      assign global_q[i] = '0;
+    end
+  end
+
+  // INTERRUPTS
+  always_comb begin
+    irq_status_d = irq_status_q;
+    if (global_write[G_IRQ_STATUS]) begin
+      irq_status_d = irq_status_d & ~(apb_regs_pwdata & apb_wmask);
+    end
+    irq_status_d[IRQ_CAUSES-1:0] = irq_status_d[IRQ_CAUSES-1:0] | unit_regs_irq;
+  end
+
+  assign irq_status_en = global_write[G_IRQ_STATUS] || (unit_regs_irq != '0);
+
+  sal_reg #(
+    .WIDTH(IRQ_CAUSES)
+  ) u_irq_status (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (irq_status_en),
+    .d    (irq_status_d[IRQ_CAUSES-1:0]),
+    .q    (irq_status_q[IRQ_CAUSES-1:0])
+  );
+
+  assign irq_status_q[31:IRQ_CAUSES] = '0;
+  assign regs_host_irq = |(irq_status_q[IRQ_CAUSES-1:0] & global_q[G_IRQ_ENABLE][IRQ_CAUSES-1:0]);
+
+  // GROUP ENABLE EDGES
+  logic [GROUPS-1:0] enable_new;
+  logic [GROUPS-1:0] enable_q;
+
+  assign enable_q            = global_q[G_GROUP_ENABLE][GROUPS-1:0];
+  assign enable_new          = ((enable_q & ~apb_wmask[GROUPS-1:0]) |
+                                (apb_regs_pwdata[GROUPS-1:0] & apb_wmask[GROUPS-1:0]));
+  assign regs_unit_grp_open  = global_write[G_GROUP_ENABLE] ? (enable_new & ~enable_q) : '0;
+  assign regs_unit_grp_close = global_write[G_GROUP_ENABLE] ? (enable_q & ~enable_new) : '0;
+
+  // GLOBAL CONFIGURATION
+  always_comb begin
+    regs_unit_gcfg                  = '0;
+    regs_unit_gcfg.node_mac         = {global_q[G_NODE_MAC_HI][15:0], global_q[G_NODE_MAC_LO]};
+    regs_unit_gcfg.node_ip          = global_q[G_NODE_IP];
+    regs_unit_gcfg.udp_port         = global_q[G_UDP_PORT][15:0];
+    regs_unit_gcfg.ip_ttl           = global_q[G_IP_TTL][7:0];
+    regs_unit_gcfg.prescale         = global_q[G_PRESCALE][PRESCALE_W-1:0];
+    regs_unit_gcfg.supp_interval_us = global_q[G_SUPP_INTERVAL][TIMER_W-1:0];
+    regs_unit_gcfg.retry_us         = global_q[G_RETRY_DELAY][TIMER_W-1:0];
+    regs_unit_gcfg.holdoff_us       = global_q[G_HOLDOFF][TIMER_W-1:0];
+    regs_unit_gcfg.ack_interval_us  = global_q[G_ACK_INTERVAL][LONG_TIMER_W-1:0];
+    regs_unit_gcfg.ack_quiet_us     = global_q[G_ACK_QUIET][TIMER_W-1:0];
+    regs_unit_gcfg.missed_limit     = global_q[G_MISSED_LIMIT][3:0];
+    regs_unit_gcfg.tail_interval_us = global_q[G_TAIL_INTERVAL][LONG_TIMER_W-1:0];
+    regs_unit_gcfg.pace_rate        = global_q[G_PACE_RATE][PACE_W-1:0];
+    regs_unit_gcfg.park_limit       = global_q[G_PARK_LIMIT][2:0];
+  end
+
+  // GROUP REGISTERS
+  logic [31:0] group_q[GROUPS][GROUP_REGS];
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar r = 0; r < GROUP_REGS; r++) begin : g_reg
+      if (GROUP_WMASK[r] != '0) begin : g_rw
+        logic        write_en;
+        logic [31:0] merged;
+        logic [31:0] write_value;
+
+        assign write_en = write_commit && sel_group && (group_sel == group_t'(g)) &&
+                          (group_index == group_reg_e'(r));
+        assign merged   = ((group_q[g][r] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask)) &
+                          GROUP_WMASK[r];
+
+        // Ring size and segment length are clamped to their legal ranges
+        always_comb begin
+          write_value = merged;
+          if (r == int'(R_RING_LOG2)) begin
+            if (merged[4:0] < 5'(RING_LOG2_MIN)) begin
+              write_value = 32'(RING_LOG2_MIN);
+            end else if (merged[4:0] > 5'(RING_LOG2_MAX)) begin
+              write_value = 32'(RING_LOG2_MAX);
+            end
+          end else if (r == int'(R_SEG_LEN)) begin
+            if (merged[12:0] > 13'(SEG_BYTES_MAX)) begin
+              write_value = 32'(SEG_BYTES_MAX);
+            end
+          end
+        end
+
+        sal_reg #(
+          .WIDTH      (32),
+          .RESET_VALUE((r == int'(R_RING_LOG2)) ? 32'(RING_LOG2_MIN) : 32'd0)
+        ) u_reg (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (write_en),
+          .d    (write_value),
+          .q    (group_q[g][r])
+        );
+      end else begin : g_status
+        assign group_q[g][r] = (r == int'(R_STATUS_A)) ? 32'(unit_regs_psn_a[g]) :
+                               (r == int'(R_STATUS_B)) ? 32'(unit_regs_psn_b[g]) :
+                                                         32'(unit_regs_psn_c[g]);
+      end
+    end
+
+    always_comb begin
+      regs_unit_grp_cfg[g]             = '0;
+      regs_unit_grp_cfg[g].group_ip    = group_q[g][R_GROUP_IP];
+      regs_unit_grp_cfg[g].parent_ip   = group_q[g][R_PARENT_IP];
+      regs_unit_grp_cfg[g].parent_mac  = {group_q[g][R_PARENT_MAC_HI][15:0], group_q[g][R_PARENT_MAC_LO]};
+      regs_unit_grp_cfg[g].child_index = group_q[g][R_TREE][CHILD_W-1:0];
+      regs_unit_grp_cfg[g].level       = group_q[g][R_TREE][8+:LEVEL_W];
+      regs_unit_grp_cfg[g].ring_base   = {group_q[g][R_RING_BASE_HI][15:0], group_q[g][R_RING_BASE_LO][31:12]};
+      regs_unit_grp_cfg[g].ring_log2   = group_q[g][R_RING_LOG2][RING_LOG2_W-1:0];
+      regs_unit_grp_cfg[g].record_base = {group_q[g][R_RECORD_BASE_HI][15:0], group_q[g][R_RECORD_BASE_LO][31:4]};
+      regs_unit_grp_cfg[g].seg_len     = group_q[g][R_SEG_LEN][LEN_W-1:0];
+
+      regs_unit_grp_ctl[g]              = '0;
+      regs_unit_grp_ctl[g].enable       = enable_q[g];
+      regs_unit_grp_ctl[g].join_mode    = global_q[G_GROUP_JOIN][g];
+      regs_unit_grp_ctl[g].share        = group_q[g][R_TREE][27:24];
+      regs_unit_grp_ctl[g].child_mask   = group_q[g][R_TREE][16+:CHILDREN];
+      regs_unit_grp_ctl[g].start_psn    = group_q[g][R_START_PSN][PSN_W-1:0];
+      regs_unit_grp_ctl[g].doorbell_psn = group_q[g][R_DOORBELL][PSN_W-1:0];
+    end
+  end
+
+  // STATISTICS
+  logic [31:0] stat_q[STATS];
+  logic        stats_clear;
+
+  assign stats_clear = global_write[G_STATS_CLEAR] && apb_regs_pwdata[0] && apb_regs_pstrb[0];
+
+  for (genvar s = 0; s < STATS; s++) begin : g_stat
+    sal_reg #(
+      .WIDTH(32)
+    ) u_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (unit_regs_stat[s] || stats_clear),
+      .d    (stats_clear ? 32'd0 : stat_q[s] + 32'd1),
+      .q    (stat_q[s])
+    );
+  end
+
+  // READ DATA
+  // Padded to the decoded index range, so a read never indexes past an array
+  logic [31:0] global_read[32];
+  logic [31:0] stat_read[64];
+
+  for (genvar i = 0; i < 32; i++) begin : g_global_read
+    assign global_read[i] = (i < GLOBAL_REGS) ? global_q[i % GLOBAL_REGS] : '0;
+  end
+
+  for (genvar i = 0; i < 64; i++) begin : g_stat_read
+    assign stat_read[i] = (i < STATS) ? stat_q[i % STATS] : '0;
+  end
+
+  // The read value is taken in the setup phase, so the access phase answers
+  // from a flop and the wide read multiplexer stays off the pready path.
+  always_comb begin
+    read_data_s0 = '0;
+    if (sel_global) begin
+      unique case (global_index)
+        G_ID:           read_data_s0 = {ID_MAGIC, ID_VERSION, 8'(BUILD)};
+        G_STATUS:       read_data_s0 = {31'd0, init_done_q};
+        G_IRQ_STATUS:   read_data_s0 = irq_status_q;
+        G_DISABLE_DONE: read_data_s0 = 32'(unit_regs_disable_done);
+        G_GROUP_ERROR:  read_data_s0 = 32'(unit_regs_group_error);
+        default:        read_data_s0 = global_read[global_index];
+      endcase
+    end else if (sel_group) begin
+      read_data_s0 = group_q[group_sel][group_index];
+    end else if (sel_stat) begin
+      read_data_s0 = stat_read[stat_index];
+    end
+  end
+
+  sal_reg_nr #(
+    .WIDTH(32)
+  ) u_read_data (
+    .clk(clk),
+    .en (apb_setup && !apb_regs_pwrite),
+    .d  (read_data_s0),
+    .q  (read_data_q)
+  );
+
+endmodule
