@@ -1,0 +1,392 @@
+// Aggregator: merges the children's ACKs and NACKs into one stream upstream.
+module sal_aggr
+  import sal_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  logic                    tick_us,
+
+  // CONFIGURATION
+  input  gcfg_t                   regs_aggr_gcfg,
+  input  grp_ctl_t [GROUPS-1:0]   regs_aggr_grp_ctl,
+  input  logic     [GROUPS-1:0]   regs_aggr_grp_open,
+  input  logic     [GROUPS-1:0]   regs_aggr_grp_close,
+  output logic                    aggr_init_done,
+
+  // CHILD FRAMES
+  input  logic                    rx_aggr_ctl_valid,
+  input  ctl_evt_t                rx_aggr_ctl,
+  output logic                    aggr_rx_ctl_ready,
+
+  // OWN TRACKER
+  input  logic                    track_aggr_ack_valid,
+  input  group_psn_t              track_aggr_ack,
+  input  logic                    track_aggr_nack_valid,
+  input  nack_t                   track_aggr_nack,
+  output logic                    aggr_track_nack_ready,
+  input  psn_t     [GROUPS-1:0]   track_aggr_highest,
+  input  logic                    track_aggr_data_valid,
+  input  group_t                  track_aggr_data_group,
+  input  logic                    track_aggr_data_last,
+  input  logic                    track_aggr_sync_valid,
+  input  group_t                  track_aggr_sync_group,
+
+  // UPSTREAM FRAMES
+  output logic                    aggr_tx_ctl_valid,
+  output tx_ctl_t                 aggr_tx_ctl,
+  input  logic                    tx_aggr_ctl_ready,
+
+  // CHILD ADDRESS REGISTERS
+  input  logic                    regs_aggr_req_valid,
+  input  logic                    regs_aggr_req_write,
+  input  logic [11:0]             regs_aggr_req_addr,
+  input  logic [APB_DATA_W-1:0]   regs_aggr_req_wdata,
+  output logic                    aggr_regs_rsp_valid,
+  output logic [APB_DATA_W-1:0]   aggr_regs_rsp_data,
+
+  output psn_t     [GROUPS-1:0]   aggr_regs_reported,
+  output logic     [STATS-1:0]    aggr_regs_stat,
+  output logic [IRQ_CAUSES-1:0]   aggr_regs_irq
+);
+
+  localparam int unsigned NACK_QUEUE = 4;
+  localparam int unsigned HELD_INFLIGHT = 2;
+
+  typedef struct packed {
+    psn_t        own_ack;
+    logic        own_known;
+    psn_t        reported;
+    psn_t        minimum;
+    long_timer_t since_ack;
+    timer_t      quiet;
+    logic        last_seen;
+    logic        sync_pending;
+  } send_state_t;
+
+  typedef struct packed {
+    group_t group;
+    psn_t   base;
+    logic   from_child;
+  } held_tag_t;
+
+  // CHILD TABLE
+  psn_t  [GROUPS-1:0] table_child_min;
+  logic  [GROUPS-1:0] table_child_valid;
+  logic  [GROUPS-1:0] table_gate_pending;
+  logic  [GROUPS-1:0] table_need_scan;
+  logic  [GROUPS-1:0] send_scan;
+  logic  [GROUPS-1:0] own_known;
+  psn_t  [GROUPS-1:0] reported;
+  logic               table_init_done;
+  logic               held_init_done;
+  logic               table_nack_valid;
+  nack_t              table_nack;
+  logic               table_nack_ready;
+  logic [STATS-1:0]   table_stat;
+  logic [IRQ_CAUSES-1:0] table_irq;
+  // Only the child index of the request address and part of the global
+  // configuration reach this unit
+  logic unused_inputs;
+
+  assign unused_inputs = ^{regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
+                           regs_aggr_gcfg.udp_port, regs_aggr_gcfg.ip_ttl, regs_aggr_gcfg.prescale,
+                           regs_aggr_gcfg.supp_interval_us, regs_aggr_gcfg.retry_us,
+                           regs_aggr_gcfg.tail_interval_us, regs_aggr_gcfg.pace_rate,
+                           regs_aggr_gcfg.park_limit};
+
+  sal_aggr_table u_table (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_table_grp_ctl     (regs_aggr_grp_ctl),
+    .regs_table_missed_limit(regs_aggr_gcfg.missed_limit),
+    .regs_table_grp_open    (regs_aggr_grp_open),
+    .regs_table_grp_close   (regs_aggr_grp_close),
+    .table_init_done        (table_init_done),
+    .rx_table_ctl_valid     (rx_aggr_ctl_valid),
+    .rx_table_ctl           (rx_aggr_ctl),
+    .table_rx_ctl_ready     (aggr_rx_ctl_ready),
+    .regs_table_req_valid   (regs_aggr_req_valid),
+    .regs_table_req_write   (regs_aggr_req_write),
+    .regs_table_req_index   (regs_aggr_req_addr[6:0]),
+    .regs_table_req_wdata   (regs_aggr_req_wdata),
+    .table_regs_rsp_valid   (aggr_regs_rsp_valid),
+    .table_regs_rsp_data    (aggr_regs_rsp_data),
+    .send_table_reported    (reported),
+    .send_table_own_known   (own_known),
+    .track_table_highest    (track_aggr_highest),
+    .send_table_scan        (send_scan),
+    .table_send_child_min   (table_child_min),
+    .table_send_child_valid (table_child_valid),
+    .table_send_gate_pending(table_gate_pending),
+    .table_send_need_scan   (table_need_scan),
+    .table_filter_nack_valid(table_nack_valid),
+    .table_filter_nack      (table_nack),
+    .filter_table_nack_ready(table_nack_ready),
+    .table_regs_stat        (table_stat),
+    .table_regs_irq         (table_irq)
+  );
+
+  // ACK INTERVAL
+  // One interval counter serves every group. It runs only while some group
+  // has a child to watch, so an idle node keeps it still.
+  long_timer_t interval_q;
+  logic        interval_run;
+  logic        interval_end;
+
+  assign interval_run = (table_need_scan != '0) && tick_us;
+  assign interval_end = interval_run && (interval_q + 1'b1 >= regs_aggr_gcfg.ack_interval_us);
+  assign send_scan    = interval_end ? table_need_scan : '0;
+
+  sal_reg #(
+    .WIDTH(LONG_TIMER_W)
+  ) u_interval (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (interval_run || ((table_need_scan == '0) && (interval_q != '0))),
+    .d    ((interval_end || (table_need_scan == '0)) ? '0 : interval_q + 1'b1),
+    .q    (interval_q)
+  );
+
+  // SEND STATE PER GROUP
+  send_state_t [GROUPS-1:0] state_q;
+  send_state_t [GROUPS-1:0] state_d;
+  logic        [GROUPS-1:0] state_en;
+  logic        [GROUPS-1:0] want_ack;
+  logic                     ack_found;
+  group_t                   ack_group;
+  logic                     ack_sent;
+  logic                     nack_out_valid;
+  nack_t                    nack_out;
+  logic                     nack_out_pop;
+
+  // Send triggers
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic changed;
+      logic interval_done;
+      logic quiet_done;
+      logic outstanding;
+
+      interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
+      quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
+      changed       = state_q[g].minimum != state_q[g].reported;
+      outstanding   = psn_before(state_q[g].minimum, track_aggr_highest[g] + 1'b1);
+      want_ack[g] = regs_aggr_grp_ctl[g].enable && state_q[g].own_known && !table_gate_pending[g] &&
+                    ((changed && ((block_base(state_q[g].minimum) != block_base(state_q[g].reported)) ||
+                                  interval_done || (state_q[g].last_seen && quiet_done))) ||
+                     (outstanding && interval_done) ||
+                     state_q[g].sync_pending);
+
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      psn_t        minimum;
+      logic        interval_done;
+      logic        quiet_done;
+      logic        data_here;
+      logic        sync_here;
+      logic        own_here;
+
+      interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
+      quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
+      data_here     = track_aggr_data_valid && (track_aggr_data_group == group_t'(g));
+      sync_here     = track_aggr_sync_valid && (track_aggr_sync_group == group_t'(g));
+      own_here      = track_aggr_ack_valid && (track_aggr_ack.group == group_t'(g));
+
+      // Subtree minimum over the own value and the live children
+      minimum = state_q[g].own_ack;
+      if (table_child_valid[g] && psn_before(table_child_min[g], state_q[g].own_ack)) begin
+        minimum = table_child_min[g];
+      end
+
+      state_d[g] = state_q[g];
+      state_d[g].minimum = minimum;
+      if (tick_us && !interval_done) begin
+        state_d[g].since_ack = state_q[g].since_ack + 1'b1;
+      end
+      if (tick_us && state_q[g].last_seen && !quiet_done) begin
+        state_d[g].quiet = state_q[g].quiet + 1'b1;
+      end
+      if (data_here) begin
+        state_d[g].quiet     = '0;
+        state_d[g].last_seen = track_aggr_data_last;
+      end
+      if (sync_here) begin
+        state_d[g].sync_pending = 1'b1;
+      end
+      if (own_here) begin
+        state_d[g].own_ack   = track_aggr_ack.psn;
+        state_d[g].own_known = 1'b1;
+        if (!state_q[g].own_known) begin
+          state_d[g].reported = track_aggr_ack.psn;
+          state_d[g].minimum  = track_aggr_ack.psn;
+        end
+      end
+      if (ack_sent && (ack_group == group_t'(g))) begin
+        state_d[g].reported     = state_q[g].minimum;
+        state_d[g].since_ack    = '0;
+        state_d[g].sync_pending = 1'b0;
+      end
+
+      if (regs_aggr_grp_open[g]) begin
+        state_d[g]           = '0;
+        state_d[g].own_known = !regs_aggr_grp_ctl[g].join_mode;
+        state_d[g].own_ack   = regs_aggr_grp_ctl[g].start_psn;
+        state_d[g].reported  = regs_aggr_grp_ctl[g].start_psn;
+        state_d[g].minimum   = regs_aggr_grp_ctl[g].start_psn;
+      end else if (regs_aggr_grp_close[g] || !regs_aggr_grp_ctl[g].enable) begin
+        state_d[g] = state_q[g];
+        state_d[g].own_known    = 1'b0;
+        state_d[g].sync_pending = 1'b0;
+        state_d[g].last_seen    = 1'b0;
+      end
+
+      state_en[g] = state_d[g] != state_q[g];
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_state
+    sal_reg #(
+      .WIDTH($bits(send_state_t))
+    ) u_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (state_en[g]),
+      .d    (state_d[g]),
+      .q    (state_q[g])
+    );
+
+    assign own_known[g]          = state_q[g].own_known;
+    assign reported[g]           = state_q[g].reported;
+    assign aggr_regs_reported[g] = state_q[g].reported;
+  end
+
+  always_comb begin
+    ack_found = 1'b0;
+    ack_group = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (want_ack[g]) begin
+        ack_found = 1'b1;
+        ack_group = group_t'(g);
+      end
+    end
+  end
+
+  // UPSTREAM QUEUE
+  // Forwarded NACKs go ahead of ACKs.
+  always_comb begin
+    aggr_tx_ctl_valid = nack_out_valid || ack_found;
+    aggr_tx_ctl       = '0;
+    if (nack_out_valid) begin
+      aggr_tx_ctl.opcode = OP_NACK;
+      aggr_tx_ctl.group  = nack_out.group;
+      aggr_tx_ctl.psn    = nack_out.base;
+      aggr_tx_ctl.bitmap = nack_out.bitmap;
+    end else begin
+      aggr_tx_ctl.opcode = OP_ACK;
+      aggr_tx_ctl.group  = ack_group;
+      aggr_tx_ctl.psn    = state_q[ack_group].minimum;
+    end
+  end
+
+  assign nack_out_pop = nack_out_valid && tx_aggr_ctl_ready;
+  assign ack_sent     = !nack_out_valid && ack_found && tx_aggr_ctl_ready;
+
+  // NACK FILTER
+  logic                    held_req_valid;
+  logic                    held_req_ready;
+  nack_t                   held_req;
+  logic                    held_req_child;
+  logic                    held_rsp_valid;
+  bitmap_t                 held_rsp_fresh;
+  bitmap_t                 held_rsp_held;
+  logic                    tag_out_valid;
+  held_tag_t               tag_out;
+  logic [1:0]              tag_count;
+  logic [2:0]              nack_queue_count;
+  logic                    queue_room;
+  logic                    nack_push;
+  nack_t                   nack_push_data;
+  logic                    nack_push_ready;
+  logic                    tag_in_ready;
+  logic unused_held;
+  logic unused_tag;
+
+  assign unused_held = ^held_rsp_held;
+  assign unused_tag  = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
+
+  // Every request in flight keeps a place in the upstream NACK queue
+  assign queue_room     = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
+  assign held_req_valid = queue_room && (table_nack_valid || track_aggr_nack_valid);
+  assign held_req_child = table_nack_valid;
+  assign held_req       = table_nack_valid ? table_nack : track_aggr_nack;
+  assign table_nack_ready      = queue_room && held_req_ready;
+  assign aggr_track_nack_ready = queue_room && held_req_ready && !table_nack_valid;
+
+  sal_held #(
+    .GROUPS(GROUPS)
+  ) u_filter (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tick_us       (tick_us),
+    .cfg_holdoff_us(regs_aggr_gcfg.holdoff_us),
+    .init_done     (held_init_done),
+    .req_valid     (held_req_valid),
+    .req_ready     (held_req_ready),
+    .req_group     (held_req.group),
+    .req_base      (held_req.base),
+    .req_bitmap    (held_req.bitmap),
+    .rsp_valid     (held_rsp_valid),
+    .rsp_fresh     (held_rsp_fresh),
+    .rsp_held      (held_rsp_held)
+  );
+
+  sal_fifo #(
+    .WIDTH($bits(held_tag_t)),
+    .DEPTH(HELD_INFLIGHT)
+  ) u_tags (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (held_req_valid && held_req_ready),
+    .in_ready (tag_in_ready),
+    .in_data  ({held_req.group, held_req.base, held_req_child}),
+    .out_valid(tag_out_valid),
+    .out_ready(held_rsp_valid),
+    .out_data (tag_out),
+    .count    (tag_count)
+  );
+
+  assign nack_push             = held_rsp_valid && (held_rsp_fresh != '0);
+  assign nack_push_data.group  = tag_out.group;
+  assign nack_push_data.base   = tag_out.base;
+  assign nack_push_data.bitmap = held_rsp_fresh;
+
+  sal_fifo #(
+    .WIDTH($bits(nack_t)),
+    .DEPTH(NACK_QUEUE)
+  ) u_nack_queue (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (nack_push),
+    .in_ready (nack_push_ready),
+    .in_data  (nack_push_data),
+    .out_valid(nack_out_valid),
+    .out_ready(nack_out_pop),
+    .out_data (nack_out),
+    .count    (nack_queue_count)
+  );
+
+  assign aggr_init_done = table_init_done && held_init_done;
+
+  // STATISTICS
+  always_comb begin
+    aggr_regs_stat = table_stat;
+    aggr_regs_stat[ST_NACK_SENT]      = nack_out_pop;
+    aggr_regs_stat[ST_NACK_FORWARDED] = nack_push && tag_out.from_child;
+    aggr_regs_stat[ST_NACK_ABSORBED]  = held_rsp_valid && (held_rsp_fresh == '0);
+    aggr_regs_irq = table_irq;
+  end
+
+endmodule
