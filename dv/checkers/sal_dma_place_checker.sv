@@ -1,0 +1,91 @@
+// Assertions bound to the receiver write path of the host DMA.
+module sal_dma_place_checker
+  import sal_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 8,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned PTR_W   = ENTRY_W + 1,
+    localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    input logic [  PTR_W-1:0]              tail,
+    input logic [  PTR_W-1:0]              pay,
+    input logic [  PTR_W-1:0]              record,
+    input logic [  PTR_W-1:0]              head,
+    input logic [ENTRIES-1:0][COUNT_W-1:0] entry_acked,
+    input logic [ENTRIES-1:0][COUNT_W-1:0] entry_bursts,
+
+    input logic               place_ready,
+    input logic               record_push,
+    input logic               pay_push,
+    input logic               b_payload,
+    input logic               b_record,
+    input logic [ENTRY_W-1:0] track_entry,
+    input logic               wdata_free_valid,
+    input logic               zero_free,
+    input logic               desc_valid,
+    input logic               desc_ready
+);
+
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  logic [PTR_W-1:0] used;
+  logic [PTR_W-1:0] recorded;
+  logic [PTR_W-1:0] paid;
+
+  assign used = tail - head;
+  assign recorded = record - head;
+  assign paid = pay - head;
+
+  // POINTERS
+  // Retirement, record issue and payload issue never pass one another or the
+  // allocation pointer.
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      used <= PTR_W'(ENTRIES) && recorded <= paid && paid <= used);
+
+  a_no_job_while_stopped :
+  assert property (@(posedge clk) disable iff (!checks_on) place_ready |-> running);
+
+  // WRITE ORDER
+  a_one_address_per_cycle :
+  assert property (@(posedge clk) disable iff (!checks_on) !(record_push && pay_push));
+
+  a_descriptor_room :
+  assert property (@(posedge clk) disable iff (!checks_on) desc_valid |-> desc_ready);
+
+  a_record_after_payload :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      record_push |-> entry_acked[ENTRY_W'(record)] == entry_bursts[ENTRY_W'(record)]);
+
+  // RESPONSES
+  a_record_response_in_order :
+  assert property (@(posedge clk) disable iff (!checks_on) b_record |-> track_entry == ENTRY_W'(head));
+
+  a_payload_response_owed :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      b_payload |-> entry_acked[track_entry] < entry_bursts[track_entry]);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    a_acked_bounded :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        (ENTRY_W'(entry) - ENTRY_W'(head)) < ENTRY_W'(used) || used == PTR_W'(ENTRIES)
+        |-> entry_acked[entry] <= entry_bursts[entry]);
+  end
+
+  // BUFFER SLOTS
+  a_one_free_per_cycle :
+  assert property (@(posedge clk) disable iff (!checks_on) !(wdata_free_valid && zero_free));
+
+endmodule

@@ -1,0 +1,128 @@
+// Assertions bound to the source read path of the host DMA.
+module sal_dma_read_checker
+  import sal_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    input logic      [BUF_SLOTS-1:0]              slot_busy,
+    input logic      [BUF_SLOTS-1:0]              slot_fetch,
+    input logic      [BUF_SLOTS-1:0]              slot_issue_done,
+    input logic      [BUF_SLOTS-1:0][COUNT_W-1:0] slot_issued,
+    input logic      [BUF_SLOTS-1:0][COUNT_W-1:0] slot_returned,
+    input logic      [BUF_SLOTS-1:0][COUNT_W-1:0] slot_bursts,
+    input logic      [READS_MAX-1:0]              tag_valid,
+    input inflight_t [   GROUPS-1:0]              inflight,
+
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input logic                       setup_valid,
+    input buf_slot_t                  setup_slot,
+    input logic                       issue_push,
+    input logic                       issue_in_ready,
+    input logic                       ready_push,
+    input logic                       ready_in_ready,
+    input logic                       beat_valid,
+    input logic                       beat_hit,
+    input logic                       buf_wr_en,
+    input logic      [BUF_ADDR_W-1:0] buf_wr_addr,
+    input logic                       seg_valid,
+    input tx_seg_t                    seg,
+    input logic                       seg_ready,
+    input logic                       head_drop,
+    input logic                       free_valid,
+    input buf_slot_t                  free_slot
+);
+
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // Reads in flight, counted once by tag and once by group
+  int unsigned tags_open;
+  int unsigned group_open;
+  int unsigned slot_open;
+
+  always_comb begin
+    tags_open  = 0;
+    group_open = 0;
+    slot_open  = 0;
+    for (int tag = 0; tag < READS_MAX; tag++) begin
+      tags_open += int'(tag_valid[tag]);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      group_open += int'(inflight[group]);
+    end
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      slot_open += int'(slot_issued[slot]) - int'(slot_returned[slot]);
+    end
+  end
+
+  // JOB INTAKE
+  a_no_job_while_stopped :
+  assert property (@(posedge clk) disable iff (!checks_on) job_ready |-> running);
+
+  a_setup_slot_fetching :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      setup_valid |-> slot_busy[setup_slot] && slot_fetch[setup_slot] && !slot_issue_done[setup_slot]);
+
+  a_queues_never_full :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (issue_push |-> issue_in_ready) and (ready_push |-> ready_in_ready));
+
+  // SLOT STATE
+  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
+    a_fetch_is_busy :
+    assert property (@(posedge clk) disable iff (!checks_on) slot_fetch[slot] |-> slot_busy[slot]);
+
+    // The burst count of a slot is written in the cycle after its job is taken
+    a_counts_ordered :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        slot_fetch[slot] && !(setup_valid && setup_slot == buf_slot_t'(slot)) |->
+        slot_returned[slot] <= slot_issued[slot] && slot_issued[slot] <= slot_bursts[slot]);
+  end
+
+  // READ TAGS
+  a_tags_match_groups :
+  assert property (@(posedge clk) disable iff (!checks_on) tags_open == group_open);
+
+  a_tags_match_slots :
+  assert property (@(posedge clk) disable iff (!checks_on) tags_open == slot_open);
+
+  a_tags_bounded :
+  assert property (@(posedge clk) disable iff (!checks_on) tags_open <= READS_MAX);
+
+  a_beat_has_tag :
+  assert property (@(posedge clk) disable iff (!checks_on) beat_valid |-> beat_hit);
+
+  // BUFFER AND SEGMENTS
+  // A slot is written only while its job fetches, so a canceled job never
+  // lends its slot to a new one before its reads are back.
+  a_write_to_fetching_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      buf_wr_en |-> slot_fetch[buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W]]);
+
+  a_segment_held :
+  assert property (@(posedge clk) disable iff (!checks_on) seg_valid && !seg_ready |=>
+      (seg_valid && $stable(
+      seg
+  )) || head_drop);
+
+  a_segment_slot_owned :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      seg_valid |-> slot_busy[seg.slot] && !slot_fetch[seg.slot]);
+
+  a_free_of_sent_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      free_valid |-> slot_busy[free_slot] && !slot_fetch[free_slot]);
+
+endmodule

@@ -1,0 +1,867 @@
+// Unit test of the host DMA in the receiver build.
+module tb_sal_dma_receiver;
+  import sal_pkg::*;
+
+  parameter int unsigned SEED = 11;
+  localparam int unsigned DRAIN_LIMIT = 200000;
+  localparam int unsigned WORD_W = ADDR_W - 4;
+  localparam logic [ADDR_W-1:0] RECORD_REGION = 48'hE00_0000_0000;
+
+  // Payload lengths around beat and burst edges
+  localparam int unsigned EDGE_LENS[18] = '{
+      0,
+      1,
+      15,
+      16,
+      17,
+      31,
+      255,
+      256,
+      257,
+      511,
+      1000,
+      2048,
+      2049,
+      3840,
+      4080,
+      4095,
+      4096,
+      33
+  };
+
+  class place_job;
+    int unsigned              id;
+    group_t                   group;
+    psn_t                     psn;
+    int unsigned              len;
+    buf_slot_t                slot;
+    bit                       ok;
+    opcode_e                  opcode;
+    epoch_t                   epoch;
+    logic        [ADDR_W-1:0] page;
+    logic        [ADDR_W-1:0] record_addr;
+    logic        [DATA_W-1:0] words        [];
+    logic        [DATA_W-1:0] snapshot     [];
+    int unsigned              bursts;
+    int unsigned              bursts_seen;
+    int unsigned              acked;
+    int unsigned              words_read;
+    bit                       error;
+    bit                       record_error;
+    bit                       accepted;
+  endclass
+
+  typedef struct {
+    place_job    job;
+    bit          record;
+    int unsigned burst;
+    int unsigned beats;
+  } write_t;
+
+  typedef struct {
+    place_job        job;
+    longint unsigned at;
+  } done_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  // The testbench also samples the reset at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  grp_cfg_t    [    GROUPS-1:0] regs_cfg;
+  logic                         job_ready;
+  inflight_t   [    GROUPS-1:0] inflight;
+  logic                         done_valid;
+  group_t                       done_group;
+  logic                         error_valid;
+  group_t                       error_group;
+  psn_hold_t   [ BUF_SLOTS-1:0] repair_busy;
+  logic                         buf_wr_en;
+  logic        [BUF_ADDR_W-1:0] buf_wr_addr;
+  logic        [    DATA_W-1:0] buf_wr_data;
+  logic                         seg_valid;
+  tx_seg_t                      seg;
+  logic                         release_ready;
+  logic                         place_valid;
+  place_job_t                   place;
+  logic                         place_ready;
+  logic                         track_done_valid;
+  place_done_t                  track_done;
+  logic                         buf_rd_en;
+  logic        [BUF_ADDR_W-1:0] buf_rd_addr;
+  logic        [    DATA_W-1:0] buf_rd_data;
+  logic                         rx_free_valid;
+  buf_slot_t                    rx_free_slot;
+  logic        [     STATS-1:0] stat;
+  logic        [IRQ_CAUSES-1:0] irq;
+
+  logic        [  AXI_ID_W-1:0] awid;
+  logic        [    ADDR_W-1:0] awaddr;
+  logic        [ AXI_LEN_W-1:0] awlen;
+  logic        [           2:0] awsize;
+  logic        [           1:0] awburst;
+  logic                         awvalid;
+  logic                         awready;
+  logic        [    DATA_W-1:0] wdata;
+  logic        [    KEEP_W-1:0] wstrb;
+  logic                         wlast;
+  logic                         wvalid;
+  logic                         wready;
+  logic        [  AXI_ID_W-1:0] bid;
+  logic        [           1:0] bresp;
+  logic                         bvalid;
+  logic                         bready;
+  logic        [  AXI_ID_W-1:0] arid;
+  logic        [    ADDR_W-1:0] araddr;
+  logic        [ AXI_LEN_W-1:0] arlen;
+  logic        [           2:0] arsize;
+  logic        [           1:0] arburst;
+  logic                         arvalid;
+  logic                         arready;
+  logic        [  AXI_ID_W-1:0] rid;
+  logic        [    DATA_W-1:0] rdata;
+  logic        [           1:0] rresp;
+  logic                         rlast;
+  logic                         rvalid;
+  logic                         rready;
+
+  // DUT
+  sal_host_dma #(
+      .BUILD(BUILD_RECEIVER)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dma_grp_cfg        (regs_cfg),
+      .sched_dma_job_valid     (1'b0),
+      .sched_dma_job           ('0),
+      .dma_sched_job_ready     (job_ready),
+      .sched_dma_epoch         ('0),
+      .dma_sched_inflight      (inflight),
+      .dma_sched_done_valid    (done_valid),
+      .dma_sched_done_group    (done_group),
+      .dma_unit_error_valid    (error_valid),
+      .dma_unit_error_group    (error_group),
+      .dma_repair_busy         (repair_busy),
+      .dma_buf_wr_en           (buf_wr_en),
+      .dma_buf_wr_addr         (buf_wr_addr),
+      .dma_buf_wr_data         (buf_wr_data),
+      .dma_tx_seg_valid        (seg_valid),
+      .dma_tx_seg              (seg),
+      .tx_dma_seg_ready        (1'b0),
+      .tx_dma_free_valid       (1'b0),
+      .tx_dma_free_slot        ('0),
+      .repair_dma_release_valid(1'b0),
+      .repair_dma_release      ('0),
+      .dma_repair_release_ready(release_ready),
+      .track_dma_place_valid   (place_valid),
+      .track_dma_place         (place),
+      .dma_track_place_ready   (place_ready),
+      .dma_track_done_valid    (track_done_valid),
+      .dma_track_done          (track_done),
+      .dma_buf_rd_en           (buf_rd_en),
+      .dma_buf_rd_addr         (buf_rd_addr),
+      .buf_dma_rd_data         (buf_rd_data),
+      .dma_rx_free_valid       (rx_free_valid),
+      .dma_rx_free_slot        (rx_free_slot),
+      .dma_mem_awid            (awid),
+      .dma_mem_awaddr          (awaddr),
+      .dma_mem_awlen           (awlen),
+      .dma_mem_awsize          (awsize),
+      .dma_mem_awburst         (awburst),
+      .dma_mem_awvalid         (awvalid),
+      .mem_dma_awready         (awready),
+      .dma_mem_wdata           (wdata),
+      .dma_mem_wstrb           (wstrb),
+      .dma_mem_wlast           (wlast),
+      .dma_mem_wvalid          (wvalid),
+      .mem_dma_wready          (wready),
+      .mem_dma_bid             (bid),
+      .mem_dma_bresp           (bresp),
+      .mem_dma_bvalid          (bvalid),
+      .dma_mem_bready          (bready),
+      .dma_mem_arid            (arid),
+      .dma_mem_araddr          (araddr),
+      .dma_mem_arlen           (arlen),
+      .dma_mem_arsize          (arsize),
+      .dma_mem_arburst         (arburst),
+      .dma_mem_arvalid         (arvalid),
+      .mem_dma_arready         (arready),
+      .mem_dma_rid             (rid),
+      .mem_dma_rdata           (rdata),
+      .mem_dma_rresp           (rresp),
+      .mem_dma_rlast           (rlast),
+      .mem_dma_rvalid          (rvalid),
+      .dma_mem_rready          (rready),
+      .dma_regs_stat           (stat),
+      .dma_regs_irq            (irq)
+  );
+
+  tb_dma_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  // Drive values, applied at the end of the testbench process
+  logic                     place_valid_next;
+  place_job_t               place_next;
+  logic        [DATA_W-1:0] buf_rd_data_next;
+
+  // SCOREBOARD STATE
+  int unsigned              passed = 0;
+  int unsigned              failed = 0;
+
+  place_job                 open_jobs            [        $];
+  place_job                 payload_order        [        $];
+  place_job                 record_order         [        $];
+  place_job                 free_order           [        $];
+  write_t                   write_order          [        $];
+  write_t                   response_order       [        $];
+  done_t                    done_expected        [        $];
+  place_job                 presented;
+  place_job                 slot_owner           [BUF_SLOTS];
+  logic        [DATA_W-1:0] rx_buffer            [BUF_WORDS];
+  psn_t                     next_psn             [   GROUPS];
+  int unsigned              write_beat = 0;
+  int unsigned              jobs_made = 0;
+  int unsigned              accepted_jobs = 0;
+  int unsigned              done_jobs = 0;
+  int unsigned              error_jobs = 0;
+  int unsigned              lost_jobs = 0;
+  int unsigned              w_beats = 0;
+  bit                       first_access = 1'b0;
+
+  // KNOBS
+  bit                       tracker_on = 1'b0;
+  int unsigned              job_pct = 50;
+  int unsigned              lost_pct = 20;
+  bit                       edge_lengths = 1'b0;
+  int unsigned              fixed_len = 0;
+  bit                       use_fixed_len = 1'b0;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_word();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  function automatic psn_t ring_index(group_t group, psn_t psn);
+    return psn & psn_t'((64'd1 << regs_cfg[group].ring_log2) - 1);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] record_word(place_job made);
+    if (made.ok) begin
+      return DATA_W'({8'(made.group), made.opcode, 16'(made.len), 8'd1, made.psn});
+    end
+    return DATA_W'({8'(made.group), 8'd0, 16'd0, 8'd2, made.psn});
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] beat_strobes(place_job made, int unsigned word);
+    int unsigned bytes;
+    bytes = made.len - word * KEEP_W;
+    if (bytes >= KEEP_W) begin
+      return '1;
+    end
+    return KEEP_W'((32'd1 << bytes) - 1);
+  endfunction
+
+  // CONFIGURATION
+  function automatic void configure();
+    for (int group = 0; group < GROUPS; group++) begin
+      regs_cfg[group] = '0;
+      regs_cfg[group].ring_base = (ADDR_W - SLOT_SHIFT)'(64'(group + 1) << 24);
+      regs_cfg[group].ring_log2 = (group == 0) ? 5'd9 : (group == 1) ? 5'd24 : (group == 2) ? 5'd10 : 5'd12;
+      regs_cfg[group].record_base = (ADDR_W - RECORD_SHIFT)'((RECORD_REGION + (48'(group) << 32)) >> 4);
+      regs_cfg[group].seg_len = len_t'($urandom);
+      next_psn[group] = (group == 1) ? 24'hFF_FFC0 : (group == 0) ? 24'h00_01C0 : psn_t'(group * 1000);
+    end
+  endfunction
+
+  // TRACKER MODEL
+  function automatic bit page_open(logic [ADDR_W-1:0] page);
+    foreach (open_jobs[index]) begin
+      if (open_jobs[index].page == page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic place_job make_job();
+    place_job made;
+    group_t   group;
+    int       free_slot;
+
+    group = group_t'($urandom_range(GROUPS - 1));
+    made = new();
+    made.group = group;
+    made.psn = next_psn[group];
+    made.ok = !chance(lost_pct);
+    made.page = {
+      regs_cfg[group].ring_base + (ADDR_W - SLOT_SHIFT)'(ring_index(group, made.psn)), 12'h000
+    };
+    made.record_addr = {
+      regs_cfg[group].record_base + (ADDR_W - RECORD_SHIFT)'(ring_index(group, made.psn)), 4'h0
+    };
+    if (page_open(made.page)) begin
+      return null;
+    end
+
+    if (made.ok) begin
+      free_slot = -1;
+      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        if (slot_owner[slot] == null && free_slot < 0) begin
+          free_slot = slot;
+        end
+      end
+      if (free_slot < 0) begin
+        return null;
+      end
+      made.slot   = buf_slot_t'(free_slot);
+      made.opcode = chance(50) ? OP_DATA : OP_REPAIR;
+      if (use_fixed_len) begin
+        made.len = fixed_len;
+      end else if (edge_lengths || chance(40)) begin
+        made.len = EDGE_LENS[$urandom_range(17)];
+      end else begin
+        made.len = $urandom_range(SEG_BYTES_MAX);
+      end
+      made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
+
+      // The frame receiver fills the whole slot, so stray reads show up
+      made.words  = new[SEG_BEATS_MAX];
+      for (int word = 0; word < SEG_BEATS_MAX; word++) begin
+        made.words[word] = random_word();
+        rx_buffer[{made.slot, 8'(word)}] = made.words[word];
+      end
+      slot_owner[made.slot] = made;
+    end else begin
+      made.slot = buf_slot_t'($urandom);
+      made.opcode = opcode_e'(8'($urandom));
+      made.len = $urandom_range(SEG_BYTES_MAX);
+      made.bursts = 0;
+      lost_jobs++;
+    end
+
+    made.snapshot = new[SEG_BEATS_MAX];
+    for (int word = 0; word < SEG_BEATS_MAX; word++) begin
+      made.snapshot[word] = u_mem.read_word(made.page[ADDR_W-1:4] + WORD_W'(word));
+    end
+    made.epoch = epoch_t'($urandom);
+    made.id = jobs_made++;
+    next_psn[group]++;
+    open_jobs.push_back(made);
+    return made;
+  endfunction
+
+  function automatic void present_job(place_job made);
+    place_valid_next = 1'b1;
+    place_next = '{
+        group: made.group,
+        psn: made.psn,
+        len: len_t'(made.len),
+        slot: made.slot,
+        status: made.ok ? CPL_OK : CPL_LOST,
+        opcode: made.opcode,
+        epoch: made.epoch
+    };
+  endfunction
+
+  function automatic void drive_jobs();
+    if (place_valid && place_ready) begin
+      presented.accepted = 1'b1;
+      accepted_jobs++;
+      record_order.push_back(presented);
+      if (presented.ok) begin
+        free_order.push_back(presented);
+        if (presented.bursts != 0) begin
+          payload_order.push_back(presented);
+        end
+      end
+      place_valid_next = 1'b0;
+      presented = null;
+    end
+    if (presented == null && tracker_on && chance(job_pct)) begin
+      presented = make_job();
+      if (presented != null) begin
+        present_job(presented);
+      end
+    end
+  endfunction
+
+  // RECEIVE BUFFER
+  function automatic void serve_buffer();
+    if (buf_rd_en) begin
+      place_job owner;
+      owner = slot_owner[buf_rd_addr[BUF_ADDR_W-1-:BUF_SLOT_W]];
+      check(owner != null && owner.accepted, $sformatf(
+            "buffer read at %h of a slot no job holds", buf_rd_addr));
+      check(int'(buf_rd_addr[7:0]) < ((owner == null) ? 0 : (owner.len + KEEP_W - 1) / KEEP_W),
+            $sformatf("buffer read at %h past the payload", buf_rd_addr));
+      if (owner != null) begin
+        owner.words_read++;
+      end
+      buf_rd_data_next = rx_buffer[buf_rd_addr];
+    end
+
+    // Slots come back in the order their data is read, which differs from job
+    // order when a job without payload follows one still being read.
+    if (rx_free_valid) begin
+      place_job owner;
+      owner = slot_owner[rx_free_slot];
+      check(owner != null && owner.accepted, $sformatf("slot %0d returned with no job", rx_free_slot
+            ));
+      if (owner != null) begin
+        check(owner.words_read == (owner.len + KEEP_W - 1) / KEEP_W, $sformatf(
+              "job %0d slot returned after %0d words were read", owner.id, owner.words_read));
+        foreach (free_order[index]) begin
+          if (free_order[index] == owner) begin
+            free_order.delete(index);
+            break;
+          end
+        end
+        slot_owner[owner.slot] = null;
+        for (int word = 0; word < SEG_BEATS_MAX; word++) begin
+          rx_buffer[{owner.slot, 8'(word)}] = random_word();
+        end
+      end
+    end
+  endfunction
+
+  // WRITE MONITOR
+  function automatic void monitor_writes();
+    if (awvalid && awready) begin
+      write_t entry;
+      check(awid == '0, $sformatf("write ID %0d", awid));
+      if (awaddr >= RECORD_REGION) begin
+        place_job owner;
+        owner = record_order.size() != 0 ? record_order[0] : null;
+        check(owner != null, $sformatf("record write at %h with no job", awaddr));
+        if (owner != null) begin
+          void'(record_order.pop_front());
+          check(awaddr == owner.record_addr && awlen == 0, $sformatf(
+                "job %0d record at %h length %0d, expected %h",
+                owner.id,
+                awaddr,
+                awlen,
+                owner.record_addr
+                ));
+          check(owner.acked == owner.bursts, $sformatf(
+                "job %0d record written with %0d of %0d payload responses",
+                owner.id,
+                owner.acked,
+                owner.bursts
+                ));
+          entry.job = owner;
+          entry.record = 1'b1;
+          entry.burst = 0;
+          entry.beats = 1;
+          write_order.push_back(entry);
+        end
+      end else begin
+        place_job owner;
+        owner = payload_order.size() != 0 ? payload_order[0] : null;
+        check(owner != null, $sformatf("payload write at %h with no job", awaddr));
+        if (owner != null) begin
+          int unsigned remaining;
+          remaining = owner.len - owner.bursts_seen * BURST_BYTES;
+          if (remaining > BURST_BYTES) begin
+            remaining = BURST_BYTES;
+          end
+          check(awaddr == owner.page + ADDR_W'(owner.bursts_seen * BURST_BYTES), $sformatf(
+                "job %0d burst %0d written at %h", owner.id, owner.bursts_seen, awaddr));
+          check(int'(awlen) + 1 == (remaining + KEEP_W - 1) / KEEP_W, $sformatf(
+                "job %0d burst %0d length %0d for %0d bytes",
+                owner.id,
+                owner.bursts_seen,
+                awlen,
+                remaining
+                ));
+          entry.job = owner;
+          entry.record = 1'b0;
+          entry.burst = owner.bursts_seen;
+          entry.beats = int'(awlen) + 1;
+          write_order.push_back(entry);
+          owner.bursts_seen++;
+          if (owner.bursts_seen == owner.bursts) begin
+            void'(payload_order.pop_front());
+          end
+        end
+      end
+    end
+
+    if (wvalid && wready) begin
+      write_t entry;
+      check(write_order.size() != 0, "write data ahead of its address");
+      if (write_order.size() != 0) begin
+        entry = write_order[0];
+        w_beats++;
+        if (entry.record) begin
+          check(wdata == record_word(entry.job) && wstrb == '1 && wlast, $sformatf(
+                "job %0d record %h strobes %h", entry.job.id, wdata, wstrb));
+        end else begin
+          int unsigned word;
+          logic [DATA_W-1:0] mask;
+          word = entry.burst * BURST_BEATS + write_beat;
+          for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
+            mask[8*byte_index+:8] = {8{wstrb[byte_index]}};
+          end
+          check(wstrb == beat_strobes(entry.job, word) && wlast == (write_beat + 1 == entry.beats),
+                $sformatf("job %0d word %0d strobes %h last %0d", entry.job.id, word, wstrb, wlast
+                ));
+          check((wdata & mask) == (entry.job.words[word] & mask), $sformatf(
+                "job %0d word %0d data %h, expected %h",
+                entry.job.id,
+                word,
+                wdata,
+                entry.job.words[word]
+                ));
+        end
+        write_beat++;
+        if (write_beat == entry.beats) begin
+          write_beat = 0;
+          void'(write_order.pop_front());
+          response_order.push_back(entry);
+        end
+      end
+    end
+
+    if (bvalid && bready) begin
+      write_t entry;
+      check(response_order.size() != 0, "write response with no write");
+      check(bid == '0, $sformatf("response ID %0d", bid));
+      if (response_order.size() != 0) begin
+        entry = response_order.pop_front();
+        if (entry.record) begin
+          done_t expected;
+          entry.job.record_error = bresp[1];
+          expected.job = entry.job;
+          expected.at = cycle;
+          done_expected.push_back(expected);
+        end else begin
+          entry.job.acked++;
+          entry.job.error |= bresp[1];
+        end
+      end
+    end
+  endfunction
+
+  // COMPLETIONS
+  function automatic void check_memory(place_job owner);
+    int unsigned bad;
+    logic [DATA_W-1:0] record;
+    bad = 0;
+    if (!owner.error) begin
+      for (int unsigned word = 0; word < SEG_BEATS_MAX; word++) begin
+        logic [DATA_W-1:0] expected;
+        logic [DATA_W-1:0] actual;
+        expected = owner.snapshot[word];
+        for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
+          if (word * KEEP_W + byte_index < owner.len && owner.ok) begin
+            expected[8*byte_index+:8] = owner.words[word][8*byte_index+:8];
+          end
+        end
+        actual = u_mem.read_word(owner.page[ADDR_W-1:4] + WORD_W'(word));
+        if (actual !== expected) begin
+          bad++;
+        end
+      end
+      check(bad == 0, $sformatf(
+            "job %0d (group %0d PSN %h, %0d bytes) has %0d wrong words in its ring slot",
+            owner.id,
+            owner.group,
+            owner.psn,
+            owner.len,
+            bad
+            ));
+    end
+    if (!owner.record_error) begin
+      record = u_mem.read_word(owner.record_addr[ADDR_W-1:4]);
+      check(record == record_word(owner), $sformatf("job %0d record %h", owner.id, record));
+    end
+  endfunction
+
+  function automatic void monitor_done();
+    if (track_done_valid) begin
+      done_t expected;
+      check(done_expected.size() != 0, "completion with no record response");
+      if (done_expected.size() != 0) begin
+        bit failed_job;
+        expected   = done_expected.pop_front();
+        failed_job = expected.job.error || expected.job.record_error;
+        check(expected.at + 2 == cycle, $sformatf(
+              "job %0d completion %0d cycles after its record response",
+              expected.job.id,
+              cycle - expected.at
+              ));
+        check(
+            track_done.group == expected.job.group && track_done.psn == expected.job.psn
+              && track_done.epoch == expected.job.epoch && track_done.error == failed_job,
+            $sformatf("completion %p for job %0d", track_done, expected.job.id));
+        check(error_valid == failed_job && (!failed_job || error_group == expected.job.group),
+              $sformatf("error %0d group %0d for job %0d", error_valid, error_group, expected.job.id
+              ));
+        check_memory(expected.job);
+        if (failed_job) begin
+          error_jobs++;
+        end
+        done_jobs++;
+        foreach (open_jobs[index]) begin
+          if (open_jobs[index] == expected.job) begin
+            open_jobs.delete(index);
+            break;
+          end
+        end
+      end
+    end else begin
+      check(!error_valid, "error without a completion");
+    end
+    check(
+        irq[IRQ_COMPLETION] == track_done_valid && irq[IRQ_ERROR] == error_valid && !irq[IRQ_CHILD_DROP],
+        $sformatf("interrupts %b", irq));
+    check(stat[ST_AXI_ERROR] == error_valid && (stat & ~(STATS'(1) << ST_AXI_ERROR)) == '0,
+          $sformatf("statistics %h", stat));
+    check(
+        !job_ready && !done_valid && !seg_valid && !buf_wr_en && !release_ready && !arvalid && !rready
+          && repair_busy == '0 && inflight == '0,
+        "source port active in the receiver build");
+  endfunction
+
+  // TESTBENCH PROCESS
+  always @(posedge clk) begin
+    place_valid_next = place_valid;
+    place_next = place;
+    buf_rd_data_next = buf_rd_data;
+    if (!rst_n) begin
+      check(
+          !place_ready && !awvalid && !wvalid && !bready && !track_done_valid && !rx_free_valid
+            && !buf_rd_en && !error_valid,
+          "port active in reset");
+      place_valid_next = 1'b0;
+      if (first_access) begin
+        if (presented == null) begin
+          presented = make_job();
+        end
+        if (presented != null) begin
+          present_job(presented);
+        end
+      end
+    end else begin
+      first_access = 1'b0;
+      monitor_done();
+      monitor_writes();
+      serve_buffer();
+      drive_jobs();
+    end
+
+    place_valid <= place_valid_next;
+    place <= place_next;
+    buf_rd_data <= buf_rd_data_next;
+  end
+
+  task automatic clear_scoreboard();
+    open_jobs.delete();
+    payload_order.delete();
+    record_order.delete();
+    free_order.delete();
+    write_order.delete();
+    response_order.delete();
+    done_expected.delete();
+    presented  = null;
+    write_beat = 0;
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      slot_owner[slot] = null;
+    end
+  endtask
+
+  // DRAIN AND COMPLETENESS
+  task automatic drain(string phase);
+    int unsigned waited;
+    bit          quiet;
+    tracker_on = 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      quiet = presented == null && open_jobs.size() == 0 && u_mem.writes_open == 0;
+    end while (!quiet && waited < DRAIN_LIMIT);
+    repeat (20) @(posedge clk);
+    check(quiet, $sformatf(
+          "%s: no drain after %0d cycles, %0d jobs open", phase, waited, open_jobs.size()));
+    check(done_jobs == accepted_jobs, $sformatf(
+          "%s: %0d completions for %0d jobs", phase, done_jobs, accepted_jobs));
+    check(
+        free_order.size() == 0 && record_order.size() == 0 && payload_order.size() == 0
+          && write_order.size() == 0 && response_order.size() == 0 && done_expected.size() == 0,
+        $sformatf("%s: work left over", phase));
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      check(slot_owner[slot] == null, $sformatf("%s: slot %0d never returned", phase, slot));
+    end
+    check(u_mem.protocol_errors == 0, $sformatf(
+          "%s: %0d AXI protocol errors", phase, u_mem.protocol_errors));
+    $display("%0d: %s done, %0d jobs, %0d LOST, %0d with errors", cycle, phase, done_jobs,
+             lost_jobs, error_jobs);
+  endtask
+
+  task automatic run_jobs(int unsigned count);
+    int unsigned target;
+    target = jobs_made + count;
+    tracker_on = 1'b1;
+    while (jobs_made < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    clear_scoreboard();
+    accepted_jobs = 0;
+    done_jobs = 0;
+    first_access = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    longint unsigned start_cycle;
+    int unsigned     start_beats;
+    real             beat_rate;
+
+    void'($urandom(SEED));
+    configure();
+    clear_scoreboard();
+    #1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Every edge length on its own
+    use_fixed_len = 1'b1;
+    lost_pct = 0;
+    for (int index = 0; index < 18; index++) begin
+      fixed_len = EDGE_LENS[index];
+      run_jobs(1);
+      drain($sformatf("length %0d", fixed_len));
+    end
+    use_fixed_len = 1'b0;
+    lost_pct = 100;
+    run_jobs(4);
+    drain("LOST alone");
+
+    // Random traffic
+    lost_pct = 20;
+    run_jobs(500);
+    drain("random");
+
+    // Slow memory and heavy backpressure
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 300;
+    u_mem.aw_ready_pct = 25;
+    u_mem.w_ready_pct = 30;
+    u_mem.b_gap_pct = 60;
+    run_jobs(200);
+    drain("backpressure");
+
+    // Write error responses
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 60;
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    u_mem.b_gap_pct = 20;
+    u_mem.b_error_pct = 10;
+    run_jobs(300);
+    drain("error responses");
+    u_mem.b_error_pct = 0;
+
+    // Streaming full segments against long write latency
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 200;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.b_gap_pct = 0;
+    lost_pct = 0;
+    job_pct = 100;
+    use_fixed_len = 1'b1;
+    fixed_len = 4096;
+    run_jobs(4);
+    start_cycle = cycle;
+    start_beats = w_beats;
+    run_jobs(40);
+    beat_rate = real'(w_beats - start_beats) / real'(cycle - start_cycle);
+    check(beat_rate > 0.9, $sformatf("streaming reached %0.3f write beats per cycle", beat_rate));
+    $display("streaming: %0.3f write beats per cycle", beat_rate);
+    drain("streaming");
+    use_fixed_len = 1'b0;
+    lost_pct = 20;
+    job_pct = 50;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    u_mem.b_gap_pct = 20;
+
+    // Reset in mid-traffic, then a job in the first cycle after it
+    tracker_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    apply_reset(3);
+    run_jobs(200);
+    drain("after reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

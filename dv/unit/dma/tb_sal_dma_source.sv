@@ -1,0 +1,1034 @@
+// Unit test of the host DMA in the source build.
+module tb_sal_dma_source;
+  import sal_pkg::*;
+
+  parameter int unsigned SEED = 7;
+  localparam int unsigned DRAIN_LIMIT = 200000;
+  localparam int unsigned WORD_W = ADDR_W - 4;
+  localparam int unsigned RECENT_PSNS = 16;
+
+  // Segment lengths per group, chosen around beat and burst edges
+  localparam int unsigned SEG_LENS[GROUPS] = '{
+      4096,
+      1,
+      0,
+      4096,
+      257,
+      17,
+      4095,
+      256,
+      16,
+      15,
+      255,
+      1000,
+      2048,
+      4080,
+      33,
+      3000
+  };
+
+  class read_job;
+    int unsigned              id;
+    group_t                   group;
+    psn_t                     psn;
+    logic                     repair;
+    logic                     last;
+    epoch_t                   epoch;
+    int unsigned              generation;
+    int unsigned              len;
+    logic        [ADDR_W-1:0] page;
+    int unsigned              bursts;
+    int unsigned              issued;
+    int unsigned              returned;
+    bit                       accepted;
+    bit                       error;
+    bit                       reported;
+    bit                       delivered;
+  endclass
+
+  typedef struct {
+    read_job         job;
+    buf_slot_t       slot;
+    longint unsigned free_cycle;
+  } held_t;
+
+  typedef struct packed {
+    group_t group;
+    psn_t   psn;
+  } release_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  // The testbench also samples the reset at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  grp_cfg_t    [    GROUPS-1:0] regs_cfg;
+  logic                         job_valid;
+  tx_job_t                      job;
+  logic                         job_ready;
+  epoch_t      [    GROUPS-1:0] epoch;
+  inflight_t   [    GROUPS-1:0] inflight;
+  logic                         done_valid;
+  group_t                       done_group;
+  logic                         error_valid;
+  group_t                       error_group;
+  psn_hold_t   [ BUF_SLOTS-1:0] repair_busy;
+  logic                         buf_wr_en;
+  logic        [BUF_ADDR_W-1:0] buf_wr_addr;
+  logic        [    DATA_W-1:0] buf_wr_data;
+  logic                         seg_valid;
+  tx_seg_t                      seg;
+  logic                         seg_ready;
+  logic                         free_valid;
+  buf_slot_t                    free_slot;
+  logic                         release_valid;
+  group_psn_t                   release_request;
+  logic                         release_ready;
+  logic                         place_ready;
+  logic                         track_done_valid;
+  place_done_t                  track_done;
+  logic                         buf_rd_en;
+  logic        [BUF_ADDR_W-1:0] buf_rd_addr;
+  logic                         rx_free_valid;
+  buf_slot_t                    rx_free_slot;
+  logic        [     STATS-1:0] stat;
+  logic        [IRQ_CAUSES-1:0] irq;
+
+  logic        [  AXI_ID_W-1:0] awid;
+  logic        [    ADDR_W-1:0] awaddr;
+  logic        [ AXI_LEN_W-1:0] awlen;
+  logic        [           2:0] awsize;
+  logic        [           1:0] awburst;
+  logic                         awvalid;
+  logic                         awready;
+  logic        [    DATA_W-1:0] wdata;
+  logic        [    KEEP_W-1:0] wstrb;
+  logic                         wlast;
+  logic                         wvalid;
+  logic                         wready;
+  logic        [  AXI_ID_W-1:0] bid;
+  logic        [           1:0] bresp;
+  logic                         bvalid;
+  logic                         bready;
+  logic        [  AXI_ID_W-1:0] arid;
+  logic        [    ADDR_W-1:0] araddr;
+  logic        [ AXI_LEN_W-1:0] arlen;
+  logic        [           2:0] arsize;
+  logic        [           1:0] arburst;
+  logic                         arvalid;
+  logic                         arready;
+  logic        [  AXI_ID_W-1:0] rid;
+  logic        [    DATA_W-1:0] rdata;
+  logic        [           1:0] rresp;
+  logic                         rlast;
+  logic                         rvalid;
+  logic                         rready;
+
+  // DUT
+  sal_host_dma #(
+      .BUILD(BUILD_SOURCE)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_dma_grp_cfg        (regs_cfg),
+      .sched_dma_job_valid     (job_valid),
+      .sched_dma_job           (job),
+      .dma_sched_job_ready     (job_ready),
+      .sched_dma_epoch         (epoch),
+      .dma_sched_inflight      (inflight),
+      .dma_sched_done_valid    (done_valid),
+      .dma_sched_done_group    (done_group),
+      .dma_unit_error_valid    (error_valid),
+      .dma_unit_error_group    (error_group),
+      .dma_repair_busy         (repair_busy),
+      .dma_buf_wr_en           (buf_wr_en),
+      .dma_buf_wr_addr         (buf_wr_addr),
+      .dma_buf_wr_data         (buf_wr_data),
+      .dma_tx_seg_valid        (seg_valid),
+      .dma_tx_seg              (seg),
+      .tx_dma_seg_ready        (seg_ready),
+      .tx_dma_free_valid       (free_valid),
+      .tx_dma_free_slot        (free_slot),
+      .repair_dma_release_valid(release_valid),
+      .repair_dma_release      (release_request),
+      .dma_repair_release_ready(release_ready),
+      .track_dma_place_valid   (1'b0),
+      .track_dma_place         ('0),
+      .dma_track_place_ready   (place_ready),
+      .dma_track_done_valid    (track_done_valid),
+      .dma_track_done          (track_done),
+      .dma_buf_rd_en           (buf_rd_en),
+      .dma_buf_rd_addr         (buf_rd_addr),
+      .buf_dma_rd_data         ('0),
+      .dma_rx_free_valid       (rx_free_valid),
+      .dma_rx_free_slot        (rx_free_slot),
+      .dma_mem_awid            (awid),
+      .dma_mem_awaddr          (awaddr),
+      .dma_mem_awlen           (awlen),
+      .dma_mem_awsize          (awsize),
+      .dma_mem_awburst         (awburst),
+      .dma_mem_awvalid         (awvalid),
+      .mem_dma_awready         (awready),
+      .dma_mem_wdata           (wdata),
+      .dma_mem_wstrb           (wstrb),
+      .dma_mem_wlast           (wlast),
+      .dma_mem_wvalid          (wvalid),
+      .mem_dma_wready          (wready),
+      .mem_dma_bid             (bid),
+      .mem_dma_bresp           (bresp),
+      .mem_dma_bvalid          (bvalid),
+      .dma_mem_bready          (bready),
+      .dma_mem_arid            (arid),
+      .dma_mem_araddr          (araddr),
+      .dma_mem_arlen           (arlen),
+      .dma_mem_arsize          (arsize),
+      .dma_mem_arburst         (arburst),
+      .dma_mem_arvalid         (arvalid),
+      .mem_dma_arready         (arready),
+      .mem_dma_rid             (rid),
+      .mem_dma_rdata           (rdata),
+      .mem_dma_rresp           (rresp),
+      .mem_dma_rlast           (rlast),
+      .mem_dma_rvalid          (rvalid),
+      .dma_mem_rready          (rready),
+      .dma_regs_stat           (stat),
+      .dma_regs_irq            (irq)
+  );
+
+  tb_dma_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  // Drive values, applied at the end of the testbench process
+  logic                     job_valid_next;
+  tx_job_t                  job_next;
+  logic                     free_valid_next;
+  buf_slot_t                free_slot_next;
+  logic                     seg_ready_next;
+  logic                     release_valid_next;
+  group_psn_t               release_request_next;
+  epoch_t      [GROUPS-1:0] epoch_next;
+
+  // SCOREBOARD STATE
+  int unsigned              passed = 0;
+  int unsigned              failed = 0;
+
+  read_job                  open_jobs                [   GROUPS] [$];
+  read_job                  burst_jobs               [   GROUPS] [$];
+  psn_t                     next_psn                 [   GROUPS];
+  psn_t                     recent_psns              [   GROUPS] [$];
+  int unsigned              accepted_count           [   GROUPS];
+  int unsigned              done_count               [   GROUPS];
+  int unsigned              ar_count                 [   GROUPS];
+  int unsigned              rlast_count              [   GROUPS];
+  held_t                    held                     [        $];
+  bit                       slot_held                [BUF_SLOTS];
+  logic        [DATA_W-1:0] tx_buffer                [BUF_WORDS];
+  release_t                 release_aw               [        $];
+  release_t                 release_w                [        $];
+  release_t                 release_b                [        $];
+  read_job                  pending_busy             [        $];
+  int unsigned              error_jobs = 0;
+  int unsigned              axi_error_pulses = 0;
+  int unsigned              release_error_count = 0;
+  int unsigned              jobs_made = 0;
+  int unsigned              delivered_count = 0;
+  int unsigned              dropped_count = 0;
+  int unsigned              releases_written = 0;
+  int unsigned              r_beats = 0;
+
+  // Epochs wrap, so the scoreboard compares an unbounded count of closes
+  int unsigned              generation               [   GROUPS];
+  int unsigned              generation_seen          [   GROUPS];
+
+  // KNOBS
+  bit                       sched_on = 1'b0;
+  int unsigned              job_pct = 60;
+  int unsigned              repair_pct = 15;
+  int unsigned              seg_ready_pct = 70;
+  int unsigned              hold_max = 40;
+  int unsigned              release_pct = 0;
+  bit                       error_stops_group = 1'b1;
+  logic        [GROUPS-1:0] active_groups = '1;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] page_of(group_t group, psn_t psn);
+    psn_t mask;
+    mask = psn_t'((64'd1 << regs_cfg[group].ring_log2) - 1);
+    return {regs_cfg[group].ring_base + (ADDR_W - SLOT_SHIFT)'(psn & mask), 12'h000};
+  endfunction
+
+  function automatic bit page_open(group_t group, logic [ADDR_W-1:0] page);
+    for (int index = 0; index < open_jobs[group].size(); index++) begin
+      if (open_jobs[group][index].page == page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // CONFIGURATION
+  function automatic void configure();
+    for (int group = 0; group < GROUPS; group++) begin
+      regs_cfg[group] = '0;
+      regs_cfg[group].ring_base = (ADDR_W - SLOT_SHIFT)'(64'(group + 1) << 24);
+      regs_cfg[group].ring_log2 = (group == 0) ? 5'd9 : (group == 1) ? 5'd24 : (group == 2) ? 5'd10 : (group == 3 || group == 11) ? 5'd16 : 5'd12;
+      regs_cfg[group].record_base = (ADDR_W - RECORD_SHIFT)'((48'hF00_0000_0000 + 48'(group) * 48'h100) >> 4);
+      regs_cfg[group].seg_len = len_t'(SEG_LENS[group]);
+      next_psn[group] = (group == 1) ? 24'hFF_FFF0 : (group == 0) ? 24'h00_01F0 : psn_t'(group * 100);
+    end
+  endfunction
+
+  // JOB SOURCE
+  function automatic read_job make_job();
+    read_job made;
+    group_t  group;
+    psn_t    psn;
+    bit      repair;
+    int      tries;
+
+    tries = 0;
+    do begin
+      group = group_t'($urandom_range(GROUPS - 1));
+      tries++;
+    end while (!active_groups[group] && tries < 64);
+    if (!active_groups[group]) begin
+      return null;
+    end
+
+    repair = recent_psns[group].size() != 0 && chance(repair_pct);
+    psn = repair ? recent_psns[group][$urandom_range(recent_psns[group].size()-1)] :
+        next_psn[group];
+    if (page_open(group, page_of(group, psn))) begin
+      return null;
+    end
+    if (!repair) begin
+      next_psn[group]++;
+    end
+
+    made = new();
+    made.id = jobs_made++;
+    made.group = group;
+    made.psn = psn;
+    made.repair = repair;
+    made.last = chance(30);
+    made.generation = generation[group];
+    made.epoch = epoch_t'(generation[group]);
+    made.len = SEG_LENS[group];
+    made.page = page_of(group, psn);
+    made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
+    open_jobs[group].push_back(made);
+    return made;
+  endfunction
+
+  read_job     presented;
+  bit          first_access = 1'b0;
+  int unsigned close_request       [GROUPS];
+  typedef struct {
+    int              slot;
+    longint unsigned at;
+  } freed_t;
+  freed_t freed[$];
+  typedef struct {
+    group_t          group;
+    longint unsigned at;
+  } release_error_t;
+  release_error_t release_errors_at[$];
+
+  function automatic void present_job(read_job made);
+    job_valid_next = 1'b1;
+    job_next = '{
+        group: made.group,
+        psn: made.psn,
+        repair: made.repair,
+        last: made.last,
+        epoch: made.epoch
+    };
+  endfunction
+
+  // JOB DRIVER
+  function automatic void drive_jobs();
+    if (job_valid && job_ready) begin
+      presented.accepted = 1'b1;
+      accepted_count[presented.group]++;
+      if (presented.repair) begin
+        pending_busy.push_back(presented);
+      end
+      job_valid_next = 1'b0;
+      presented = null;
+    end
+    if (presented == null && sched_on && chance(job_pct)) begin
+      presented = make_job();
+      if (presented != null) begin
+        present_job(presented);
+      end
+    end
+  endfunction
+
+  // READ MONITOR
+  function automatic void monitor_reads();
+    if (arvalid && arready) begin
+      read_job owner;
+      group_t  group;
+      group = group_t'(arid);
+      owner = null;
+      for (int index = 0; index < open_jobs[group].size(); index++) begin
+        read_job candidate;
+        candidate = open_jobs[group][index];
+        if (owner == null && candidate.accepted && candidate.page == {araddr[ADDR_W-1:12], 12'h000}
+            && candidate.issued < candidate.bursts) begin
+          owner = candidate;
+        end
+      end
+      check(owner != null, $sformatf("read of group %0d at %h matches no job", group, araddr));
+      if (owner != null) begin
+        int unsigned remaining;
+        remaining = owner.len - owner.issued * BURST_BYTES;
+        if (remaining > BURST_BYTES) begin
+          remaining = BURST_BYTES;
+        end
+        check(araddr[11:0] == 12'(owner.issued * BURST_BYTES), $sformatf(
+              "job %0d burst %0d read at %h", owner.id, owner.issued, araddr));
+        check(int'(arlen) + 1 == (remaining + KEEP_W - 1) / KEEP_W, $sformatf(
+              "job %0d burst %0d arlen %0d for %0d bytes", owner.id, owner.issued, arlen, remaining
+              ));
+        owner.issued++;
+        burst_jobs[group].push_back(owner);
+        ar_count[group]++;
+      end
+    end
+
+    if (rvalid && rready) begin
+      read_job owner;
+      r_beats++;
+      owner = burst_jobs[rid].size() != 0 ? burst_jobs[rid][0] : null;
+      check(owner != null, $sformatf("read data for ID %0d with no burst", rid));
+      if (owner != null) begin
+        if (rresp[1] && !owner.error) begin
+          owner.error = 1'b1;
+          error_jobs++;
+        end
+        if (rlast) begin
+          void'(burst_jobs[rid].pop_front());
+          owner.returned++;
+          rlast_count[rid]++;
+        end
+      end
+    end
+  endfunction
+
+  // TRANSMIT BUFFER
+  function automatic void monitor_buffer();
+    if (buf_wr_en) begin
+      check(!slot_held[buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W]], $sformatf(
+            "buffer write to slot %0d while the frame engine holds it",
+            buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W]
+            ));
+      tx_buffer[buf_wr_addr] = buf_wr_data;
+    end
+  endfunction
+
+  function automatic void check_payload(read_job owner, buf_slot_t slot, string when);
+    int unsigned words;
+    int unsigned bad;
+    logic [WORD_W-1:0] first;
+    words = (owner.len + KEEP_W - 1) / KEEP_W;
+    first = owner.page[ADDR_W-1:4];
+    bad   = 0;
+    for (int unsigned word = 0; word < words; word++) begin
+      if (tx_buffer[{slot, 8'(word)}] !== u_mem.read_word(first + WORD_W'(word))) begin
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf(
+          "job %0d (group %0d PSN %h) has %0d wrong words of %0d %s",
+          owner.id,
+          owner.group,
+          owner.psn,
+          bad,
+          words,
+          when
+          ));
+  endfunction
+
+  // FRAME ENGINE
+  function automatic void frame_engine();
+    free_valid_next = 1'b0;
+    if (seg_valid && seg_ready) begin
+      read_job owner;
+      int      position;
+      held_t   entry;
+      owner = null;
+      position = -1;
+      for (int index = 0; index < open_jobs[seg.group].size(); index++) begin
+        read_job candidate;
+        candidate = open_jobs[seg.group][index];
+        if (owner == null && candidate.accepted && candidate.psn == seg.psn && candidate.repair == seg.repair) begin
+          owner = candidate;
+          position = index;
+        end
+      end
+      check(owner != null, $sformatf(
+            "segment group %0d PSN %h matches no open job", seg.group, seg.psn));
+      check(!slot_held[seg.slot], $sformatf("segment in slot %0d which is still held", seg.slot));
+      if (owner != null) begin
+        check(owner.generation == generation[owner.group] && owner.epoch == epoch[owner.group],
+              $sformatf(
+              "job %0d of epoch %0d sent in epoch %0d", owner.id, owner.epoch, epoch[owner.group]));
+        check(!owner.error, $sformatf("job %0d sent after a read error", owner.id));
+        check(owner.issued == owner.bursts && owner.returned == owner.bursts, $sformatf(
+              "job %0d sent with %0d of %0d bursts back", owner.id, owner.returned, owner.bursts));
+        check(seg.len == len_t'(owner.len) && seg.last == owner.last, $sformatf(
+              "job %0d segment length %0d last %0d", owner.id, seg.len, seg.last));
+        check_payload(owner, seg.slot, "when sent");
+        owner.delivered = 1'b1;
+        delivered_count++;
+        open_jobs[seg.group].delete(position);
+        if (!owner.repair) begin
+          recent_psns[owner.group].push_back(owner.psn);
+          if (recent_psns[owner.group].size() > RECENT_PSNS) begin
+            void'(recent_psns[owner.group].pop_front());
+          end
+        end
+        entry.job = owner;
+        entry.slot = seg.slot;
+        entry.free_cycle = cycle + longint'($urandom_range(hold_max));
+        held.push_back(entry);
+        slot_held[seg.slot] = 1'b1;
+      end
+    end
+    seg_ready_next = chance(seg_ready_pct);
+
+    for (int index = 0; index < held.size(); index++) begin
+      if (held[index].free_cycle <= cycle) begin
+        freed_t done_entry;
+        check_payload(held[index].job, held[index].slot, "when freed");
+        free_valid_next = 1'b1;
+        free_slot_next = held[index].slot;
+        slot_held[held[index].slot] = 1'b0;
+        done_entry.slot = int'(held[index].slot);
+        done_entry.at = cycle;
+        freed.push_back(done_entry);
+        held.delete(index);
+        break;
+      end
+    end
+  endfunction
+
+  // SCHEDULER FEEDBACK
+  function automatic void monitor_events();
+    if (done_valid) begin
+      done_count[done_group]++;
+      check(done_count[done_group] <= accepted_count[done_group], $sformatf(
+            "group %0d has %0d jobs done of %0d taken",
+            done_group,
+            done_count[done_group],
+            accepted_count[done_group]
+            ));
+    end
+
+    // A record error surfaces exactly two cycles after its response. A read
+    // error is checked against the epoch seen when the job retired.
+    if (error_valid) begin
+      bit matched;
+      matched = 1'b0;
+      foreach (release_errors_at[index]) begin
+        if (!matched && release_errors_at[index].group == error_group && release_errors_at[index].at + 2 == cycle) begin
+          release_errors_at.delete(index);
+          matched = 1'b1;
+        end
+      end
+      for (int index = 0; index < open_jobs[error_group].size(); index++) begin
+        read_job candidate;
+        candidate = open_jobs[error_group][index];
+        if (!matched && candidate.error && !candidate.reported && candidate.generation == generation_seen[error_group]) begin
+          candidate.reported = 1'b1;
+          matched = 1'b1;
+        end
+      end
+      check(matched, $sformatf("error for group %0d matches no failed read or record", error_group
+            ));
+      if (error_stops_group) begin
+        close_request[error_group]++;
+      end
+    end
+
+    check(irq[IRQ_ERROR] == error_valid && !irq[IRQ_COMPLETION] && !irq[IRQ_CHILD_DROP], $sformatf(
+          "interrupts %b with error %b", irq, error_valid));
+    check((stat & ~(STATS'(1) << ST_AXI_ERROR)) == '0, "statistics pulse other than AXI_ERROR");
+    if (stat[ST_AXI_ERROR]) begin
+      axi_error_pulses++;
+    end
+  endfunction
+
+  // READ COUNTS AND BUSY SLOTS
+  function automatic void check_counts();
+    int unsigned total;
+    total = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      int unsigned expected;
+      expected = ar_count[group] - rlast_count[group];
+      total += expected;
+      check(int'(inflight[group]) >= expected && int'(inflight[group]) <= expected + 4, $sformatf(
+            "group %0d reports %0d reads in flight, bus shows %0d", group, inflight[group], expected
+            ));
+    end
+    check(total <= READS_MAX, $sformatf("%0d reads in flight", total));
+
+    foreach (pending_busy[index]) begin
+      bit found;
+      found = 1'b0;
+      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        if (repair_busy[slot].valid && repair_busy[slot].group == pending_busy[index].group
+            && repair_busy[slot].psn == pending_busy[index].psn) begin
+          found = 1'b1;
+        end
+      end
+      check(found, $sformatf("repair job %0d not shown busy", pending_busy[index].id));
+    end
+    pending_busy.delete();
+
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      if (repair_busy[slot].valid) begin
+        bit found;
+        found = 1'b0;
+        for (int index = 0; index < open_jobs[repair_busy[slot].group].size(); index++) begin
+          read_job candidate;
+          candidate = open_jobs[repair_busy[slot].group][index];
+          if (candidate.repair && candidate.accepted && candidate.psn == repair_busy[slot].psn) begin
+            found = 1'b1;
+          end
+        end
+        foreach (held[index]) begin
+          if (held[index].slot == buf_slot_t'(slot) && held[index].job.repair
+              && held[index].job.group == repair_busy[slot].group
+              && held[index].job.psn == repair_busy[slot].psn) begin
+            found = 1'b1;
+          end
+        end
+        foreach (freed[index]) begin
+          if (freed[index].slot == slot) begin
+            found = 1'b1;
+          end
+        end
+        check(found, $sformatf(
+              "slot %0d shows repair %0d/%h that is not held",
+              slot,
+              repair_busy[slot].group,
+              repair_busy[slot].psn
+              ));
+      end
+    end
+
+    // A free decided at one edge is seen by the block at the next and shows at the one after
+    while (freed.size() != 0 && freed[0].at + 2 <= cycle) begin
+      check(!repair_busy[freed[0].slot].valid, $sformatf(
+            "slot %0d still busy after its free", freed[0].slot));
+      void'(freed.pop_front());
+    end
+  endfunction
+
+  // RELEASE RECORDS
+  function automatic void drive_releases();
+    if (release_valid && release_ready) begin
+      release_aw.push_back(release_request);
+      release_w.push_back(release_request);
+      release_valid_next = 1'b0;
+    end
+    if ((!release_valid || release_ready) && chance(release_pct)) begin
+      group_t group;
+      group = group_t'($urandom_range(GROUPS - 1));
+      release_valid_next = 1'b1;
+      release_request_next = '{group: group, psn: psn_t'($urandom)};
+    end
+
+    if (awvalid && awready) begin
+      release_t expected;
+      check(release_aw.size() != 0, "write address with no release request");
+      if (release_aw.size() != 0) begin
+        expected = release_aw.pop_front();
+        check(awaddr == {regs_cfg[expected.group].record_base, 4'h0} && awlen == 0 && awid == 0,
+              $sformatf(
+              "release record of group %0d written at %h length %0d", expected.group, awaddr, awlen
+              ));
+      end
+    end
+
+    if (wvalid && wready) begin
+      release_t expected;
+      check(release_w.size() != 0, "write data with no release request");
+      if (release_w.size() != 0) begin
+        expected = release_w.pop_front();
+        check(
+            wdata == DATA_W'({8'(expected.group), 24'h0, 8'd3, expected.psn}) && wstrb == '1 && wlast,
+            $sformatf("release record data %h strobes %h", wdata, wstrb));
+        release_b.push_back(expected);
+      end
+    end
+
+    if (bvalid && bready) begin
+      release_t expected;
+      check(release_b.size() != 0, "write response with no release record");
+      if (release_b.size() != 0) begin
+        expected = release_b.pop_front();
+        releases_written++;
+        if (bresp[1]) begin
+          release_error_t failure;
+          failure.group = expected.group;
+          failure.at = cycle;
+          release_errors_at.push_back(failure);
+          release_error_count++;
+        end
+      end
+    end
+  endfunction
+
+  // EPOCHS
+  function automatic void drive_epochs();
+    for (int group = 0; group < GROUPS; group++) begin
+      generation_seen[group] = generation[group];
+      if (close_request[group] != 0) begin
+        generation[group]++;
+        epoch_next[group] = epoch_t'(generation[group]);
+        close_request[group]--;
+      end
+    end
+  endfunction
+
+  // TESTBENCH PROCESS
+  always @(posedge clk) begin
+    job_valid_next = job_valid;
+    job_next = job;
+    free_valid_next = free_valid;
+    free_slot_next = free_slot;
+    seg_ready_next = seg_ready;
+    release_valid_next = release_valid;
+    release_request_next = release_request;
+    epoch_next = epoch;
+    if (!rst_n) begin
+      check(
+          !job_ready && !release_ready && !arvalid && !awvalid && !wvalid && !rready && !bready
+            && !seg_valid && !done_valid && !error_valid && !buf_wr_en,
+          "port active in reset");
+      seg_ready_next = 1'b0;
+      free_valid_next = 1'b0;
+      release_valid_next = 1'b0;
+      job_valid_next = 1'b0;
+      for (int group = 0; group < GROUPS; group++) begin
+        epoch_next[group] = '0;
+        generation[group] = 0;
+        generation_seen[group] = 0;
+        close_request[group] = 0;
+      end
+
+      // Offer a job and a record in reset, so they meet the first cycle after it
+      if (first_access) begin
+        if (presented == null) begin
+          presented = make_job();
+        end
+        if (presented != null) begin
+          present_job(presented);
+        end
+        release_valid_next   = 1'b1;
+        release_request_next = '{group: group_t'(4), psn: 24'h12_3456};
+      end
+    end else begin
+      first_access = 1'b0;
+      check_counts();
+      monitor_reads();
+      monitor_buffer();
+      monitor_events();
+      frame_engine();
+      drive_releases();
+      drive_jobs();
+      drive_epochs();
+    end
+
+    job_valid <= job_valid_next;
+    job <= job_next;
+    free_valid <= free_valid_next;
+    free_slot <= free_slot_next;
+    seg_ready <= seg_ready_next;
+    release_valid <= release_valid_next;
+    release_request <= release_request_next;
+    epoch <= epoch_next;
+  end
+
+  task automatic clear_scoreboard();
+    for (int group = 0; group < GROUPS; group++) begin
+      open_jobs[group].delete();
+      burst_jobs[group].delete();
+      recent_psns[group].delete();
+      accepted_count[group] = 0;
+      done_count[group] = 0;
+      ar_count[group] = 0;
+      rlast_count[group] = 0;
+    end
+    held.delete();
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      slot_held[slot] = 1'b0;
+    end
+    release_aw.delete();
+    release_w.delete();
+    release_b.delete();
+    release_errors_at.delete();
+    pending_busy.delete();
+    freed.delete();
+    error_jobs = 0;
+    axi_error_pulses = 0;
+    release_error_count = 0;
+    presented = null;
+  endtask
+
+  // DRAIN AND COMPLETENESS
+  task automatic drain(string phase);
+    int unsigned waited;
+    bit          quiet;
+    sched_on = 1'b0;
+    release_pct = 0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      quiet = presented == null && !release_valid && held.size() == 0 && !seg_valid
+          && u_mem.reads_open == 0 && u_mem.writes_open == 0 && release_b.size() == 0;
+      for (int group = 0; group < GROUPS; group++) begin
+        quiet &= done_count[group] == accepted_count[group];
+      end
+    end while (!quiet && waited < DRAIN_LIMIT);
+    repeat (20) @(posedge clk);
+    check(quiet, $sformatf("%s: no drain after %0d cycles", phase, waited));
+
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int index = 0; index < open_jobs[group].size(); index++) begin
+        read_job left;
+        left = open_jobs[group][index];
+        check(!left.accepted || left.error || left.generation != generation[group], $sformatf(
+              "%s: job %0d (group %0d PSN %h epoch %0d) never sent",
+              phase,
+              left.id,
+              group,
+              left.psn,
+              left.epoch
+              ));
+        if (left.accepted) begin
+          dropped_count++;
+        end
+      end
+      open_jobs[group].delete();
+      check(inflight[group] == '0, $sformatf("%s: group %0d reads left in flight", phase, group));
+    end
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      check(!repair_busy[slot].valid, $sformatf("%s: slot %0d still busy", phase, slot));
+    end
+    check(axi_error_pulses == error_jobs + release_error_count, $sformatf(
+          "%s: %0d AXI_ERROR pulses for %0d failed jobs and %0d failed records",
+          phase,
+          axi_error_pulses,
+          error_jobs,
+          release_error_count
+          ));
+    check(release_errors_at.size() == 0, $sformatf(
+          "%s: %0d record errors never reported", phase, release_errors_at.size()));
+    check(u_mem.protocol_errors == 0, $sformatf(
+          "%s: %0d AXI protocol errors", phase, u_mem.protocol_errors));
+    axi_error_pulses = 0;
+    error_jobs = 0;
+    release_error_count = 0;
+    $display("%0d: %s done, %0d sent, %0d dropped, %0d release records", cycle, phase,
+             delivered_count, dropped_count, releases_written);
+  endtask
+
+  task automatic run_jobs(int unsigned count);
+    int unsigned target;
+    target   = jobs_made + count;
+    sched_on = 1'b1;
+    while (jobs_made < target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    clear_scoreboard();
+    first_access = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    void'($urandom(SEED));
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      slot_held[slot] = 1'b0;
+    end
+    configure();
+    clear_scoreboard();
+    #1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Single jobs, one group at a time
+    repair_pct = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      active_groups = GROUPS'(1) << group;
+      run_jobs(3);
+      drain($sformatf("single group %0d", group));
+    end
+
+    // Random traffic over every group with release records
+    active_groups = '1;
+    repair_pct = 15;
+    release_pct = 5;
+    run_jobs(400);
+    drain("random");
+
+    // Slow memory and full backpressure
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 200;
+    u_mem.ar_ready_pct = 30;
+    u_mem.r_gap_pct = 60;
+    seg_ready_pct = 20;
+    hold_max = 200;
+    release_pct = 10;
+    run_jobs(200);
+    drain("backpressure");
+
+    // Close and reopen group 3 while its reads are in flight
+    u_mem.latency_min = 50;
+    u_mem.latency_max = 300;
+    u_mem.ar_ready_pct = 80;
+    u_mem.r_gap_pct = 10;
+    seg_ready_pct = 80;
+    hold_max = 20;
+    active_groups = 16'h0818;
+    for (int round = 0; round < 30; round++) begin
+      run_jobs(8);
+      repeat ($urandom_range(400)) @(posedge clk);
+      close_request[3]++;
+      next_psn[3] = next_psn[3] + 24'd1000;
+      if (round % 3 == 0) begin
+        close_request[11]++;
+        next_psn[11] = next_psn[11] + 24'd1000;
+      end
+    end
+    drain("close and reopen");
+
+    // Read and write error responses
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 60;
+    u_mem.r_error_pct = 8;
+    u_mem.r_error_ids = 16'h0060;
+    u_mem.b_error_pct = 20;
+    active_groups = 16'h00F1;
+    release_pct = 10;
+    run_jobs(300);
+    drain("error responses");
+    u_mem.r_error_pct = 0;
+    u_mem.b_error_pct = 0;
+
+    // Streaming full segments against long read latency
+    begin
+      longint unsigned start_cycle;
+      int unsigned     start_beats;
+      real             beat_rate;
+      u_mem.latency_min = 150;
+      u_mem.latency_max = 200;
+      u_mem.ar_ready_pct = 100;
+      u_mem.r_gap_pct = 0;
+      seg_ready_pct = 100;
+      hold_max = 0;
+      job_pct = 100;
+      repair_pct = 0;
+      release_pct = 0;
+      active_groups = 16'h0009;
+      run_jobs(8);
+      start_cycle = cycle;
+      start_beats = r_beats;
+      run_jobs(40);
+      beat_rate = real'(r_beats - start_beats) / real'(cycle - start_cycle);
+      check(beat_rate > 0.9, $sformatf("streaming reached %0.3f read beats per cycle", beat_rate));
+      $display("streaming: %0.3f read beats per cycle", beat_rate);
+      drain("streaming");
+      u_mem.latency_min = 2;
+      u_mem.latency_max = 40;
+      u_mem.ar_ready_pct = 70;
+      u_mem.r_gap_pct = 20;
+      seg_ready_pct = 70;
+      hold_max = 40;
+      job_pct = 60;
+      repair_pct = 15;
+    end
+
+    // Reset in mid-traffic, then a job and a record in the first cycle after it
+    active_groups = '1;
+    release_pct = 5;
+    sched_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    apply_reset(3);
+    run_jobs(200);
+    drain("after reset");
+
+    check(delivered_count > 700 && dropped_count > 20, $sformatf(
+          "coverage: %0d sent and %0d dropped", delivered_count, dropped_count));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,481 @@
+// Receiver write path of the host DMA: payload placement and completion records.
+module sal_dma_place
+  import sal_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  running,
+    input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
+
+    // PLACEMENT JOBS
+    input  logic        track_dma_place_valid,
+    input  place_job_t  track_dma_place,
+    output logic        dma_track_place_ready,
+    output logic        dma_track_done_valid,
+    output place_done_t dma_track_done,
+    output logic        place_error_valid,
+
+    // RECEIVE BUFFER
+    output logic                       dma_buf_rd_en,
+    output logic      [BUF_ADDR_W-1:0] dma_buf_rd_addr,
+    input  logic      [    DATA_W-1:0] buf_dma_rd_data,
+    output logic                       dma_rx_free_valid,
+    output buf_slot_t                  dma_rx_free_slot,
+
+    // AXI WRITE
+    output logic [ AXI_ID_W-1:0] dma_mem_awid,
+    output logic [   ADDR_W-1:0] dma_mem_awaddr,
+    output logic [AXI_LEN_W-1:0] dma_mem_awlen,
+    output logic                 dma_mem_awvalid,
+    input  logic                 mem_dma_awready,
+    output logic [   DATA_W-1:0] dma_mem_wdata,
+    output logic [   KEEP_W-1:0] dma_mem_wstrb,
+    output logic                 dma_mem_wlast,
+    output logic                 dma_mem_wvalid,
+    input  logic                 mem_dma_wready,
+    input  logic [          1:0] mem_dma_bresp,
+    input  logic                 mem_dma_bvalid,
+    output logic                 dma_mem_bready
+);
+
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned PTR_W = ENTRY_W + 1;
+  localparam int unsigned BURST_W = $clog2(BURSTS_PER_SEG);
+  localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned TAIL_W = $clog2(KEEP_W);
+  localparam int unsigned COUNT_W = BURST_W + 1;
+  localparam int unsigned PAGE_W = ADDR_W - SLOT_SHIFT;
+  localparam int unsigned RECORD_ADDR_W = ADDR_W - RECORD_SHIFT;
+  localparam int unsigned RECORD_W = 64;
+  localparam int unsigned AW_W = ADDR_W + AXI_LEN_W;
+  localparam int unsigned TRACK_W = 1 + ENTRY_W;
+  localparam int unsigned TRACK_COUNT_W = $clog2(WRITES_MAX + 1);
+  localparam len_t SEG_LEN_LIMIT = len_t'(SEG_BYTES_MAX);
+
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [RECORD_ADDR_W-1:0] record_addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // ENTRY TABLE
+  // Entries are taken in job order. Four pointers walk the table: payload
+  // issue, record issue and retirement follow the allocation pointer.
+  place_job_t   [ENTRIES-1:0] entry_job_q;
+  page_t        [ENTRIES-1:0] entry_page_q;
+  record_addr_t [ENTRIES-1:0] entry_record_addr_q;
+  count_t       [ENTRIES-1:0] entry_bursts_q;
+  beat_t        [ENTRIES-1:0] entry_tail_arlen_q;
+  count_t       [ENTRIES-1:0] entry_acked_q;
+  logic         [ENTRIES-1:0] entry_error_q;
+
+  ptr_t                       tail_q;
+  ptr_t                       pay_q;
+  ptr_t                       record_q;
+  ptr_t                       head_q;
+
+  // JOB INTAKE
+  logic                       job_accept;
+  logic                       setup_valid_q;
+  place_job_t                 setup_job_q;
+  // Whole records are selected here and only some of their fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  grp_cfg_t                   setup_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       setup_payload;
+  place_job_t                 setup_entry_job;
+  len_t                       setup_len;
+  count_t                     setup_bursts;
+  beat_t                      setup_tail_arlen;
+  psn_t                       setup_psn_mask;
+  psn_t                       setup_index;
+  page_t                      setup_page;
+  record_addr_t               setup_record_addr;
+  ptr_t                       entry_count;
+
+  assign entry_count = tail_q - head_q;
+  assign dma_track_place_ready = running
+      && ((PTR_W + 1)'(entry_count) + (PTR_W + 1)'(setup_valid_q) < (PTR_W + 1)'(ENTRIES));
+  assign job_accept = track_dma_place_valid && dma_track_place_ready;
+
+  sal_reg u_setup_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_accept || setup_valid_q),
+      .d    (job_accept),
+      .q    (setup_valid_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH($bits(place_job_t))
+  ) u_setup_job (
+      .clk(clk),
+      .en (job_accept),
+      .d  (track_dma_place),
+      .q  (setup_job_q)
+  );
+
+  // Ring and record addresses are latched one cycle after the job is taken.
+  assign setup_cfg = regs_dma_grp_cfg[setup_job_q.group];
+  assign setup_payload = setup_job_q.status == CPL_OK;
+  assign setup_len = setup_job_q.len[LEN_W-1] ? SEG_LEN_LIMIT : setup_job_q.len;
+  assign setup_bursts = setup_payload
+      ? count_t'(setup_len[LEN_W-1:8]) + count_t'(|setup_len[7:0]) : '0;
+
+  always_comb begin
+    logic [BEAT_W:0] tail_beats;
+    tail_beats = (BEAT_W + 1)'(setup_len[7:4]) + (BEAT_W + 1)'(|setup_len[3:0]);
+    if (setup_len[7:0] == '0) begin
+      setup_tail_arlen = '1;
+    end else begin
+      setup_tail_arlen = beat_t'(tail_beats - 1'b1);
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
+      setup_psn_mask[bit_index] = setup_cfg.ring_log2 > RING_LOG2_W'(bit_index);
+    end
+  end
+
+  always_comb begin
+    setup_entry_job = setup_job_q;
+    setup_entry_job.len = setup_len;
+  end
+
+  assign setup_index = setup_job_q.psn & setup_psn_mask;
+  assign setup_page = setup_cfg.ring_base + page_t'(setup_index);
+  assign setup_record_addr = setup_cfg.record_base + record_addr_t'(setup_index);
+
+  // PAYLOAD ISSUE
+  logic       pay_pending;
+  entry_t     pay_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_job_t pay_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_t     pay_bursts;
+  burst_t     pay_burst_q;
+  logic       pay_final;
+  logic       pay_push;
+  logic       pay_skip;
+  logic       pay_advance;
+  logic       zero_free;
+  logic       wdata_free_valid;
+  buf_slot_t  wdata_free_slot;
+
+  assign pay_pending = pay_q != tail_q;
+  assign pay_entry = entry_t'(pay_q);
+  assign pay_job = entry_job_q[pay_entry];
+  assign pay_bursts = entry_bursts_q[pay_entry];
+  assign pay_final = count_t'(pay_burst_q) + 1'b1 == pay_bursts;
+
+  // An OK job without payload still owns its buffer slot. Its release waits
+  // for a cycle in which the data engine frees no slot.
+  assign pay_skip = pay_pending && (pay_bursts == '0)
+      && !((pay_job.status == CPL_OK) && wdata_free_valid);
+  assign zero_free = pay_skip && (pay_job.status == CPL_OK);
+
+  // RECORD ISSUE
+  logic                      record_pending;
+  entry_t                    record_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_job_t                record_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      record_ready;
+  logic                      record_push;
+  logic       [RECORD_W-1:0] record_data;
+
+  assign record_pending = record_q != pay_q;
+  assign record_entry = entry_t'(record_q);
+  assign record_job = entry_job_q[record_entry];
+  assign record_ready = record_pending
+      && (entry_acked_q[record_entry] == entry_bursts_q[record_entry]);
+
+  always_comb begin
+    record_data = '0;
+    record_data[23:0] = record_job.psn;
+    record_data[63:56] = 8'(record_job.group);
+    if (record_job.status == CPL_OK) begin
+      record_data[31:24] = 8'd1;
+      record_data[47:32] = 16'(record_job.len);
+      record_data[55:48] = record_job.opcode;
+    end else begin
+      record_data[31:24] = 8'd2;
+    end
+  end
+
+  // WRITE ADDRESS
+  // Records go ahead of payload, because each one holds back its entry and
+  // every later entry from retiring.
+  logic                 aw_in_ready;
+  logic                 desc_ready;
+  logic                 track_in_ready;
+  logic                 aw_room;
+  logic                 aw_push;
+  logic [     AW_W-1:0] aw_in_data;
+  logic [     AW_W-1:0] aw_out_data;
+  logic [   ADDR_W-1:0] pay_addr;
+  logic [AXI_LEN_W-1:0] pay_len;
+
+  assign aw_room = aw_in_ready && desc_ready && track_in_ready;
+  assign record_push = record_ready && aw_room;
+  assign pay_push = pay_pending && (pay_bursts != '0) && aw_room && !record_ready;
+  assign pay_advance = pay_skip || (pay_push && pay_final);
+  assign aw_push = record_push || pay_push;
+
+  assign pay_addr = {entry_page_q[pay_entry], pay_burst_q, 8'h00};
+  assign pay_len = AXI_LEN_W'(pay_final ? entry_tail_arlen_q[pay_entry] : beat_t'(BURST_BEATS - 1));
+  assign aw_in_data = record_push
+      ? {entry_record_addr_q[record_entry], RECORD_SHIFT'(0), AXI_LEN_W'(0)}
+      : {pay_addr, pay_len};
+
+  sal_skid #(
+      .WIDTH(AW_W)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in_data),
+      .out_valid(dma_mem_awvalid),
+      .out_ready(mem_dma_awready),
+      .out_data (aw_out_data)
+  );
+
+  assign {dma_mem_awaddr, dma_mem_awlen} = aw_out_data;
+  assign dma_mem_awid = '0;
+
+  sal_reg #(
+      .WIDTH(BURST_W)
+  ) u_pay_burst (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pay_push),
+      .d    (pay_final ? '0 : pay_burst_q + 1'b1),
+      .q    (pay_burst_q)
+  );
+
+  // WRITE DATA
+  sal_dma_wdata #(
+      .RECORD_W(RECORD_W)
+  ) u_wdata (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_valid      (aw_push),
+      .desc_ready      (desc_ready),
+      .desc_record     (record_push),
+      .desc_record_data(record_data),
+      .desc_slot       (pay_job.slot),
+      .desc_burst      (pay_burst_q),
+      .desc_arlen      (beat_t'(pay_len)),
+      .desc_seg_last   (pay_final),
+      .desc_tail       (pay_job.len[TAIL_W-1:0]),
+      .dma_buf_rd_en   (dma_buf_rd_en),
+      .dma_buf_rd_addr (dma_buf_rd_addr),
+      .buf_dma_rd_data (buf_dma_rd_data),
+      .wdata_free_valid(wdata_free_valid),
+      .wdata_free_slot (wdata_free_slot),
+      .dma_mem_wdata   (dma_mem_wdata),
+      .dma_mem_wstrb   (dma_mem_wstrb),
+      .dma_mem_wlast   (dma_mem_wlast),
+      .dma_mem_wvalid  (dma_mem_wvalid),
+      .mem_dma_wready  (mem_dma_wready)
+  );
+
+  // BUFFER SLOT RETURN
+  logic free_valid_q;
+
+  sal_reg u_free_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (wdata_free_valid || zero_free || free_valid_q),
+      .d    (wdata_free_valid || zero_free),
+      .q    (free_valid_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(BUF_SLOT_W)
+  ) u_free_slot (
+      .clk(clk),
+      .en (wdata_free_valid || zero_free),
+      .d  (wdata_free_valid ? wdata_free_slot : pay_job.slot),
+      .q  (dma_rx_free_slot)
+  );
+
+  assign dma_rx_free_valid = free_valid_q;
+
+  // OUTSTANDING WRITES
+  // B responses return in AW order on the single ID, so a FIFO of entry
+  // numbers tells which entry each response belongs to.
+  logic                       track_valid;
+  logic   [      TRACK_W-1:0] track_out;
+  logic   [TRACK_COUNT_W-1:0] track_count;
+  logic                       track_record;
+  entry_t                     track_entry;
+  logic                       b_take;
+  logic                       b_valid_q;
+  logic                       b_error_q;
+  logic                       b_payload;
+  logic                       b_record;
+
+  sal_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(WRITES_MAX)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_push),
+      .in_ready (track_in_ready),
+      .in_data  ({record_push, record_push ? record_entry : pay_entry}),
+      .out_valid(track_valid),
+      .out_ready(b_valid_q),
+      .out_data (track_out),
+      .count    (track_count)
+  );
+
+  assign {track_record, track_entry} = track_out;
+
+  assign dma_mem_bready = running && track_valid;
+  assign b_take = mem_dma_bvalid && dma_mem_bready;
+
+  sal_reg u_b_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (b_take || b_valid_q),
+      .d    (b_take),
+      .q    (b_valid_q)
+  );
+
+  sal_reg_nr u_b_error (
+      .clk(clk),
+      .en (b_take),
+      .d  (mem_dma_bresp[1]),
+      .q  (b_error_q)
+  );
+
+  assign b_payload = b_valid_q && !track_record;
+  assign b_record  = b_valid_q && track_record;
+
+  // RETIREMENT
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_job_t head_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       done_error;
+  logic       done_valid_q;
+  logic       done_error_q;
+
+  assign head_job   = entry_job_q[track_entry];
+  assign done_error = entry_error_q[track_entry] || b_error_q;
+
+  sal_reg #(
+      .WIDTH(2)
+  ) u_done_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (b_record || done_valid_q),
+      .d    ({b_record, b_record && done_error}),
+      .q    ({done_valid_q, done_error_q})
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W + PSN_W + EPOCH_W + 1)
+  ) u_done (
+      .clk(clk),
+      .en (b_record),
+      .d  ({head_job.group, head_job.psn, head_job.epoch, done_error}),
+      .q  (dma_track_done)
+  );
+
+  assign dma_track_done_valid = done_valid_q;
+  assign place_error_valid = done_error_q;
+
+  // POINTERS
+  sal_reg #(
+      .WIDTH(PTR_W)
+  ) u_tail (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (setup_valid_q),
+      .d    (tail_q + 1'b1),
+      .q    (tail_q)
+  );
+
+  sal_reg #(
+      .WIDTH(PTR_W)
+  ) u_pay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pay_advance),
+      .d    (pay_q + 1'b1),
+      .q    (pay_q)
+  );
+
+  sal_reg #(
+      .WIDTH(PTR_W)
+  ) u_record (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (record_push),
+      .d    (record_q + 1'b1),
+      .q    (record_q)
+  );
+
+  sal_reg #(
+      .WIDTH(PTR_W)
+  ) u_head (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (b_record),
+      .d    (head_q + 1'b1),
+      .q    (head_q)
+  );
+
+  // ENTRIES
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    logic entry_alloc;
+    logic entry_ack;
+
+    assign entry_alloc = setup_valid_q && (entry_t'(tail_q) == entry_t'(entry));
+    assign entry_ack   = b_payload && (track_entry == entry_t'(entry));
+
+    sal_reg_nr #(
+        .WIDTH($bits(place_job_t) + PAGE_W + RECORD_ADDR_W + COUNT_W + BEAT_W)
+    ) u_fields (
+        .clk(clk),
+        .en(entry_alloc),
+        .d({setup_entry_job, setup_page, setup_record_addr, setup_bursts, setup_tail_arlen}),
+        .q({
+          entry_job_q[entry],
+          entry_page_q[entry],
+          entry_record_addr_q[entry],
+          entry_bursts_q[entry],
+          entry_tail_arlen_q[entry]
+        })
+    );
+
+    sal_reg #(
+        .WIDTH(COUNT_W)
+    ) u_acked (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_alloc || entry_ack),
+        .d    (entry_alloc ? '0 : entry_acked_q[entry] + 1'b1),
+        .q    (entry_acked_q[entry])
+    );
+
+    sal_reg u_error (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_alloc || (entry_ack && b_error_q)),
+        .d    (!entry_alloc),
+        .q    (entry_error_q[entry])
+    );
+  end
+
+  logic unused_track_count;
+  assign unused_track_count = ^{track_count, mem_dma_bresp[0]};
+
+endmodule

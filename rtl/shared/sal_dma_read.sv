@@ -1,0 +1,617 @@
+// Source read path of the host DMA: segment jobs, ring reads and the segment queue.
+module sal_dma_read
+  import sal_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  running,
+    input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
+
+    // JOBS
+    input  logic                      sched_dma_job_valid,
+    input  tx_job_t                   sched_dma_job,
+    output logic                      dma_sched_job_ready,
+    input  epoch_t    [   GROUPS-1:0] sched_dma_epoch,
+    output inflight_t [   GROUPS-1:0] dma_sched_inflight,
+    output logic                      dma_sched_done_valid,
+    output group_t                    dma_sched_done_group,
+    output psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy,
+
+    // ERROR EVENTS
+    input  logic   retire_hold,
+    output logic   read_error_valid,
+    output group_t read_error_group,
+    output logic   read_error_count,
+
+    // TRANSMIT BUFFER AND FRAME ENGINE
+    output logic                       dma_buf_wr_en,
+    output logic      [BUF_ADDR_W-1:0] dma_buf_wr_addr,
+    output logic      [    DATA_W-1:0] dma_buf_wr_data,
+    output logic                       dma_tx_seg_valid,
+    output tx_seg_t                    dma_tx_seg,
+    input  logic                       tx_dma_seg_ready,
+    input  logic                       tx_dma_free_valid,
+    input  buf_slot_t                  tx_dma_free_slot,
+
+    // AXI READ
+    output logic [ AXI_ID_W-1:0] dma_mem_arid,
+    output logic [   ADDR_W-1:0] dma_mem_araddr,
+    output logic [AXI_LEN_W-1:0] dma_mem_arlen,
+    output logic                 dma_mem_arvalid,
+    input  logic                 mem_dma_arready,
+    input  logic [ AXI_ID_W-1:0] mem_dma_rid,
+    input  logic [   DATA_W-1:0] mem_dma_rdata,
+    input  logic [          1:0] mem_dma_rresp,
+    input  logic                 mem_dma_rlast,
+    input  logic                 mem_dma_rvalid,
+    output logic                 dma_mem_rready
+);
+
+  localparam int unsigned TAGS = READS_MAX;
+  localparam int unsigned TAG_W = $clog2(TAGS);
+  localparam int unsigned SEQ_W = $clog2(READS_MAX);
+  localparam int unsigned BURST_W = $clog2(BURSTS_PER_SEG);
+  localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned COUNT_W = BURST_W + 1;
+  localparam int unsigned PAGE_W = ADDR_W - SLOT_SHIFT;
+  localparam int unsigned AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(BUF_SLOTS + 1);
+  localparam len_t SEG_LEN_LIMIT = len_t'(SEG_BYTES_MAX);
+
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  // SLOT TABLE
+  logic      [BUF_SLOTS-1:0] slot_busy_q;
+  logic      [BUF_SLOTS-1:0] slot_fetch_q;
+  logic      [BUF_SLOTS-1:0] slot_issue_done_q;
+  logic      [BUF_SLOTS-1:0] slot_error_q;
+  count_t    [BUF_SLOTS-1:0] slot_issued_q;
+  count_t    [BUF_SLOTS-1:0] slot_returned_q;
+  tx_job_t   [BUF_SLOTS-1:0] slot_job_q;
+  len_t      [BUF_SLOTS-1:0] slot_len_q;
+  page_t     [BUF_SLOTS-1:0] slot_page_q;
+  count_t    [BUF_SLOTS-1:0] slot_bursts_q;
+  beat_t     [BUF_SLOTS-1:0] slot_tail_arlen_q;
+
+  logic      [BUF_SLOTS-1:0] slot_accept;
+  logic      [BUF_SLOTS-1:0] slot_setup;
+  logic      [BUF_SLOTS-1:0] slot_issue_step;
+  logic      [BUF_SLOTS-1:0] slot_issue_end;
+  logic      [BUF_SLOTS-1:0] slot_return_step;
+  logic      [BUF_SLOTS-1:0] slot_return_error;
+  logic      [BUF_SLOTS-1:0] slot_retire;
+  logic      [BUF_SLOTS-1:0] slot_free;
+  logic      [BUF_SLOTS-1:0] slot_complete;
+
+  // TAG TABLE
+  logic      [     TAGS-1:0] tag_valid_q;
+  group_t    [     TAGS-1:0] tag_group_q;
+  seq_t      [     TAGS-1:0] tag_seq_q;
+  buf_slot_t [     TAGS-1:0] tag_slot_q;
+  burst_t    [     TAGS-1:0] tag_burst_q;
+  beat_t     [     TAGS-1:0] tag_beat_q;
+  logic      [     TAGS-1:0] tag_hit;
+
+  // GROUP COUNTERS
+  seq_t      [   GROUPS-1:0] group_issue_seq_q;
+  seq_t      [   GROUPS-1:0] group_return_seq_q;
+  inflight_t [   GROUPS-1:0] group_inflight_q;
+
+  // JOB INTAKE
+  logic                      free_slot_any;
+  buf_slot_t                 free_slot;
+  logic                      job_accept;
+  logic                      setup_valid_q;
+  buf_slot_t                 setup_slot_q;
+  // Whole records are selected here and only some of their fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_job_t                   setup_job;
+  grp_cfg_t                  setup_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  len_t                      setup_len;
+  count_t                    setup_bursts;
+  beat_t                     setup_tail_arlen;
+  psn_t                      setup_psn_mask;
+  psn_t                      setup_index;
+  page_t                     setup_page;
+  logic                      setup_no_read;
+
+  always_comb begin
+    free_slot_any = 1'b0;
+    free_slot     = '0;
+    for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_busy_q[slot]) begin
+        free_slot_any = 1'b1;
+        free_slot     = buf_slot_t'(slot);
+      end
+    end
+  end
+
+  assign dma_sched_job_ready = running && free_slot_any;
+  assign job_accept = sched_dma_job_valid && dma_sched_job_ready;
+
+  sal_reg u_setup_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (job_accept || setup_valid_q),
+      .d    (job_accept),
+      .q    (setup_valid_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(BUF_SLOT_W)
+  ) u_setup_slot (
+      .clk(clk),
+      .en (job_accept),
+      .d  (free_slot),
+      .q  (setup_slot_q)
+  );
+
+  // Segment length and ring page are latched here, one cycle after the job
+  // is taken, so that a later configuration write never changes a fetch.
+  assign setup_job = slot_job_q[setup_slot_q];
+  assign setup_cfg = regs_dma_grp_cfg[setup_job.group];
+  assign setup_len = setup_cfg.seg_len[LEN_W-1] ? SEG_LEN_LIMIT : setup_cfg.seg_len;
+  assign setup_bursts = count_t'(setup_len[LEN_W-1:8]) + count_t'(|setup_len[7:0]);
+  assign setup_no_read = setup_bursts == '0;
+
+  always_comb begin
+    logic [BEAT_W:0] tail_beats;
+    tail_beats = (BEAT_W + 1)'(setup_len[7:4]) + (BEAT_W + 1)'(|setup_len[3:0]);
+    if (setup_len[7:0] == '0) begin
+      setup_tail_arlen = '1;
+    end else begin
+      setup_tail_arlen = beat_t'(tail_beats - 1'b1);
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
+      setup_psn_mask[bit_index] = setup_cfg.ring_log2 > RING_LOG2_W'(bit_index);
+    end
+  end
+
+  assign setup_index = setup_job.psn & setup_psn_mask;
+  assign setup_page  = setup_cfg.ring_base + page_t'(setup_index);
+
+  // ISSUE ORDER
+  logic                          issue_valid;
+  buf_slot_t                     issue_slot;
+  logic                          issue_pop;
+  logic                          issue_push;
+  logic      [QUEUE_COUNT_W-1:0] issue_count;
+  logic                          issue_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_job_t                       issue_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          issue_stale;
+  logic                          issue_cancel;
+  logic                          issue_final;
+  burst_t                        issue_burst;
+  logic                          tag_free_any;
+  logic      [        TAG_W-1:0] tag_free;
+  logic                          ar_push;
+  logic                          ar_in_ready;
+  logic      [         AR_W-1:0] ar_in_data;
+  logic      [         AR_W-1:0] ar_out_data;
+
+  assign issue_push = setup_valid_q && !setup_no_read;
+
+  sal_fifo #(
+      .WIDTH(BUF_SLOT_W),
+      .DEPTH(BUF_SLOTS)
+  ) u_issue_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_push),
+      .in_ready (issue_in_ready),
+      .in_data  (setup_slot_q),
+      .out_valid(issue_valid),
+      .out_ready(issue_pop),
+      .out_data (issue_slot),
+      .count    (issue_count)
+  );
+
+  assign issue_job = slot_job_q[issue_slot];
+  assign issue_stale = issue_job.epoch != sched_dma_epoch[issue_job.group];
+  assign issue_burst = burst_t'(slot_issued_q[issue_slot]);
+  assign issue_final = slot_issued_q[issue_slot] + 1'b1 == slot_bursts_q[issue_slot];
+
+  // A job of an old epoch or with a failed burst stops reading. Its slot stays
+  // held until the bursts already issued have returned.
+  assign issue_cancel = issue_valid && (issue_stale || slot_error_q[issue_slot]);
+
+  always_comb begin
+    tag_free_any = 1'b0;
+    tag_free     = '0;
+    for (int tag = TAGS - 1; tag >= 0; tag--) begin
+      if (!tag_valid_q[tag]) begin
+        tag_free_any = 1'b1;
+        tag_free     = TAG_W'(tag);
+      end
+    end
+  end
+
+  assign ar_push = issue_valid && !issue_cancel && tag_free_any && ar_in_ready;
+  assign issue_pop = issue_cancel || (ar_push && issue_final);
+
+  assign ar_in_data = {
+    AXI_ID_W'(issue_job.group),
+    slot_page_q[issue_slot],
+    issue_burst,
+    8'h00,
+    AXI_LEN_W'(issue_final ? slot_tail_arlen_q[issue_slot] : beat_t'(BURST_BEATS - 1))
+  };
+
+  sal_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_push),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in_data),
+      .out_valid(dma_mem_arvalid),
+      .out_ready(mem_dma_arready),
+      .out_data (ar_out_data)
+  );
+
+  assign {dma_mem_arid, dma_mem_araddr, dma_mem_arlen} = ar_out_data;
+
+  // READ DATA CAPTURE
+  logic                     read_take;
+  logic                     beat_valid_q;
+  logic      [AXI_ID_W-1:0] beat_id_q;
+  logic      [  DATA_W-1:0] beat_data_q;
+  logic                     beat_error_q;
+  logic                     beat_last_q;
+  group_t                   beat_group;
+  logic                     beat_hit;
+  logic                     beat_take;
+  logic                     burst_done;
+  buf_slot_t                hit_slot;
+  burst_t                   hit_burst;
+  beat_t                    hit_beat;
+  logic                     buf_wr_en_q;
+
+  assign dma_mem_rready = running && (|tag_valid_q);
+  assign read_take = mem_dma_rvalid && dma_mem_rready;
+
+  sal_reg u_beat_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (read_take || beat_valid_q),
+      .d    (read_take),
+      .q    (beat_valid_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(AXI_ID_W + DATA_W + 2)
+  ) u_beat (
+      .clk(clk),
+      .en (read_take),
+      .d  ({mem_dma_rid, mem_dma_rdata, mem_dma_rresp[1], mem_dma_rlast}),
+      .q  ({beat_id_q, beat_data_q, beat_error_q, beat_last_q})
+  );
+
+  // TAG LOOKUP
+  // Bursts of one ID return in order, so the beat belongs to the tag whose
+  // sequence number is the group's next to return.
+  assign beat_group = group_t'(beat_id_q);
+
+  always_comb begin
+    hit_slot  = '0;
+    hit_burst = '0;
+    hit_beat  = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      tag_hit[tag] = tag_valid_q[tag] && (tag_group_q[tag] == beat_group)
+          && (tag_seq_q[tag] == group_return_seq_q[beat_group]);
+      hit_slot |= tag_hit[tag] ? tag_slot_q[tag] : '0;
+      hit_burst |= tag_hit[tag] ? tag_burst_q[tag] : '0;
+      hit_beat |= tag_hit[tag] ? tag_beat_q[tag] : '0;
+    end
+  end
+
+  assign beat_hit   = |tag_hit;
+  assign beat_take  = beat_valid_q && beat_hit;
+  assign burst_done = beat_take && beat_last_q;
+
+  // BUFFER WRITE
+  sal_reg u_buf_wr_en (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (beat_take || buf_wr_en_q),
+      .d    (beat_take),
+      .q    (buf_wr_en_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(BUF_ADDR_W + DATA_W)
+  ) u_buf_wr (
+      .clk(clk),
+      .en (beat_take),
+      .d  ({hit_slot, hit_burst, hit_beat, beat_data_q}),
+      .q  ({dma_buf_wr_addr, dma_buf_wr_data})
+  );
+
+  assign dma_buf_wr_en = buf_wr_en_q;
+
+  // TAGS
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+    logic tag_alloc;
+    logic tag_beat_step;
+
+    assign tag_alloc = ar_push && (tag_free == TAG_W'(tag));
+    assign tag_beat_step = beat_take && tag_hit[tag];
+
+    sal_reg u_valid (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (tag_alloc || (burst_done && tag_hit[tag])),
+        .d    (tag_alloc),
+        .q    (tag_valid_q[tag])
+    );
+
+    sal_reg_nr #(
+        .WIDTH(GROUP_W + SEQ_W + BUF_SLOT_W + BURST_W)
+    ) u_fields (
+        .clk(clk),
+        .en (tag_alloc),
+        .d  ({issue_job.group, group_issue_seq_q[issue_job.group], issue_slot, issue_burst}),
+        .q  ({tag_group_q[tag], tag_seq_q[tag], tag_slot_q[tag], tag_burst_q[tag]})
+    );
+
+    sal_reg #(
+        .WIDTH(BEAT_W)
+    ) u_beat_count (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (tag_alloc || tag_beat_step),
+        .d    (tag_alloc ? '0 : tag_beat_q[tag] + 1'b1),
+        .q    (tag_beat_q[tag])
+    );
+  end
+
+  // GROUPS
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic group_issue;
+    logic group_return;
+
+    assign group_issue  = ar_push && (issue_job.group == group_t'(group));
+    assign group_return = burst_done && (beat_group == group_t'(group));
+
+    sal_reg #(
+        .WIDTH(SEQ_W)
+    ) u_issue_seq (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_issue),
+        .d    (group_issue_seq_q[group] + 1'b1),
+        .q    (group_issue_seq_q[group])
+    );
+
+    sal_reg #(
+        .WIDTH(SEQ_W)
+    ) u_return_seq (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_return),
+        .d    (group_return_seq_q[group] + 1'b1),
+        .q    (group_return_seq_q[group])
+    );
+
+    sal_reg #(
+        .WIDTH(INFLIGHT_W)
+    ) u_inflight (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_issue ^ group_return),
+        .d    (group_issue ? group_inflight_q[group] + 1'b1 : group_inflight_q[group] - 1'b1),
+        .q    (group_inflight_q[group])
+    );
+  end
+
+  assign dma_sched_inflight = group_inflight_q;
+
+  // RETIREMENT
+  logic      retire_any;
+  buf_slot_t retire_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_job_t   retire_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      retire_current;
+  logic      retire_keep;
+  logic      retire_error;
+  logic      done_valid_q;
+  logic      error_valid_q;
+  logic      error_count_q;
+
+  always_comb begin
+    retire_any  = 1'b0;
+    retire_slot = '0;
+    for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_complete[slot]) begin
+        retire_any  = !retire_hold;
+        retire_slot = buf_slot_t'(slot);
+      end
+    end
+  end
+
+  assign retire_job = slot_job_q[retire_slot];
+  assign retire_current = retire_job.epoch == sched_dma_epoch[retire_job.group];
+  assign retire_error = slot_error_q[retire_slot];
+  assign retire_keep = retire_current && !retire_error;
+
+  sal_reg #(
+      .WIDTH(3)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(retire_any || done_valid_q),
+      .d({retire_any, retire_any && retire_error && retire_current, retire_any && retire_error}),
+      .q({done_valid_q, error_valid_q, error_count_q})
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_event_group (
+      .clk(clk),
+      .en (retire_any),
+      .d  (retire_job.group),
+      .q  (dma_sched_done_group)
+  );
+
+  assign dma_sched_done_valid = done_valid_q;
+  assign read_error_valid = error_valid_q;
+  assign read_error_group = dma_sched_done_group;
+  assign read_error_count = error_count_q;
+
+  // SEGMENT QUEUE
+  logic                          ready_push;
+  logic                          ready_in_ready;
+  logic                          head_valid;
+  buf_slot_t                     head_slot;
+  tx_job_t                       head_job;
+  logic                          head_stale;
+  logic                          head_drop;
+  logic      [QUEUE_COUNT_W-1:0] ready_count;
+
+  assign ready_push = retire_any && retire_keep;
+
+  sal_fifo #(
+      .WIDTH(BUF_SLOT_W),
+      .DEPTH(BUF_SLOTS)
+  ) u_ready_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ready_push),
+      .in_ready (ready_in_ready),
+      .in_data  (retire_slot),
+      .out_valid(head_valid),
+      .out_ready(tx_dma_seg_ready || head_stale),
+      .out_data (head_slot),
+      .count    (ready_count)
+  );
+
+  // A segment whose group changed epoch while it waited is freed here rather
+  // than sent, so its valid can fall without a handshake.
+  assign head_job = slot_job_q[head_slot];
+  assign head_stale = head_job.epoch != sched_dma_epoch[head_job.group];
+  assign head_drop = head_valid && head_stale;
+
+  assign dma_tx_seg_valid = head_valid && !head_stale;
+  assign dma_tx_seg = '{
+          group: head_job.group,
+          psn: head_job.psn,
+          repair: head_job.repair,
+          last: head_job.last,
+          len: slot_len_q[head_slot],
+          slot: head_slot
+      };
+
+  // SLOTS
+  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
+    assign slot_accept[slot] = job_accept && (free_slot == buf_slot_t'(slot));
+    assign slot_setup[slot] = setup_valid_q && (setup_slot_q == buf_slot_t'(slot));
+    assign slot_issue_step[slot] = ar_push && (issue_slot == buf_slot_t'(slot));
+    assign slot_issue_end[slot] = (issue_pop && (issue_slot == buf_slot_t'(slot)))
+        || (slot_setup[slot] && setup_no_read);
+    assign slot_return_step[slot] = burst_done && (hit_slot == buf_slot_t'(slot));
+    assign slot_return_error[slot] = beat_take && beat_error_q && (hit_slot == buf_slot_t'(slot));
+    assign slot_retire[slot] = retire_any && (retire_slot == buf_slot_t'(slot));
+    assign slot_free[slot] = (slot_retire[slot] && !retire_keep)
+        || (head_drop && (head_slot == buf_slot_t'(slot)))
+        || (tx_dma_free_valid && (tx_dma_free_slot == buf_slot_t'(slot)));
+    assign slot_complete[slot] = slot_fetch_q[slot] && slot_issue_done_q[slot]
+        && (slot_returned_q[slot] == slot_issued_q[slot]);
+
+    sal_reg u_busy (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_free[slot]),
+        .d    (slot_accept[slot]),
+        .q    (slot_busy_q[slot])
+    );
+
+    sal_reg u_fetch (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_retire[slot]),
+        .d    (slot_accept[slot]),
+        .q    (slot_fetch_q[slot])
+    );
+
+    sal_reg u_issue_done (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_issue_end[slot]),
+        .d    (!slot_accept[slot]),
+        .q    (slot_issue_done_q[slot])
+    );
+
+    sal_reg u_error (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_return_error[slot]),
+        .d    (!slot_accept[slot]),
+        .q    (slot_error_q[slot])
+    );
+
+    sal_reg #(
+        .WIDTH(COUNT_W)
+    ) u_issued (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_issue_step[slot]),
+        .d    (slot_accept[slot] ? '0 : slot_issued_q[slot] + 1'b1),
+        .q    (slot_issued_q[slot])
+    );
+
+    sal_reg #(
+        .WIDTH(COUNT_W)
+    ) u_returned (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || slot_return_step[slot]),
+        .d    (slot_accept[slot] ? '0 : slot_returned_q[slot] + 1'b1),
+        .q    (slot_returned_q[slot])
+    );
+
+    sal_reg_nr #(
+        .WIDTH($bits(tx_job_t))
+    ) u_job (
+        .clk(clk),
+        .en (slot_accept[slot]),
+        .d  (sched_dma_job),
+        .q  (slot_job_q[slot])
+    );
+
+    sal_reg_nr #(
+        .WIDTH(LEN_W + PAGE_W + COUNT_W + BEAT_W)
+    ) u_setup (
+        .clk(clk),
+        .en (slot_setup[slot]),
+        .d  ({setup_len, setup_page, setup_bursts, setup_tail_arlen}),
+        .q  ({slot_len_q[slot], slot_page_q[slot], slot_bursts_q[slot], slot_tail_arlen_q[slot]})
+    );
+
+    assign dma_repair_busy[slot] = '{
+            valid: slot_busy_q[slot] && slot_job_q[slot].repair,
+            group: slot_job_q[slot].group,
+            psn: slot_job_q[slot].psn
+        };
+  end
+
+  // Both queues hold at most one entry per slot, so their input is never refused.
+  logic unused_queue_state;
+  assign unused_queue_state = ^{issue_in_ready, issue_count, ready_in_ready, ready_count};
+
+  // OKAY and EXOKAY differ only in bit 0
+  logic unused_rresp;
+  assign unused_rresp = mem_dma_rresp[0];
+
+endmodule
