@@ -382,7 +382,7 @@ module sal_aggr_table
     c_readmit   = 1'b0;
     c_drop_one  = '0;
 
-    unique case (c_event_q.opcode)
+    case (c_event_q.opcode)
       EV_ACK: begin
         c_update.heard[c_event_q.child] = 1'b1;
         c_update.miss[c_event_q.child]  = '0;

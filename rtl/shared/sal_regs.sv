@@ -322,20 +322,20 @@ module sal_regs
           write_value = merged;
           if (r == int'(R_RING_LOG2)) begin
             if (merged[4:0] < 5'(RING_LOG2_MIN)) begin
-              write_value = 32'(RING_LOG2_MIN);
+              write_value = RING_LOG2_MIN;
             end else if (merged[4:0] > 5'(RING_LOG2_MAX)) begin
-              write_value = 32'(RING_LOG2_MAX);
+              write_value = RING_LOG2_MAX;
             end
           end else if (r == int'(R_SEG_LEN)) begin
             if (merged[12:0] > 13'(SEG_BYTES_MAX)) begin
-              write_value = 32'(SEG_BYTES_MAX);
+              write_value = SEG_BYTES_MAX;
             end
           end
         end
 
         sal_reg #(
           .WIDTH      (32),
-          .RESET_VALUE((r == int'(R_RING_LOG2)) ? 32'(RING_LOG2_MIN) : 32'd0)
+          .RESET_VALUE((r == int'(R_RING_LOG2)) ? RING_LOG2_MIN : 32'd0)
         ) u_reg (
           .clk  (clk),
           .rst_n(rst_n),
@@ -408,7 +408,7 @@ module sal_regs
   always_comb begin
     read_data_s0 = '0;
     if (sel_global) begin
-      unique case (global_index)
+      case (global_index)
         G_ID:           read_data_s0 = {ID_MAGIC, ID_VERSION, 8'(BUILD)};
         G_STATUS:       read_data_s0 = {31'd0, init_done_q};
         G_IRQ_STATUS:   read_data_s0 = irq_status_q;
