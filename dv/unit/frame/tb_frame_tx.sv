@@ -1,0 +1,605 @@
+// Unit test of the frame transmitter against the wire-format model.
+module tb_frame_tx #(
+    parameter int unsigned BUILD = sal_pkg::BUILD_SOURCE
+);
+
+  import sal_pkg::*;
+  import tb_frame_pkg::*;
+
+  localparam bit SOURCE = BUILD == BUILD_SOURCE;
+  localparam int unsigned CLOCK_NS = 10;
+  localparam int unsigned DRAIN_LIMIT = 200000;
+
+  class tx_frame;
+    bytes_t bytes;
+    int     opcode;
+  endclass
+
+  typedef struct {
+    int          len;
+    bit          repair;
+    bit          last;
+    int          group;
+    logic [23:0] psn;
+  } seg_request_t;
+
+  // DUT PORTS
+  logic                          clk = 1'b0;
+  // The testbench samples the reset in its own clocked models.
+  /* verilator lint_off SYNCASYNCNET */
+  logic                          rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  gcfg_t                         gcfg;
+  grp_cfg_t     [    GROUPS-1:0] grp_cfg;
+  logic                          ctl_valid;
+  tx_ctl_t                       ctl;
+  logic                          ctl_ready;
+  logic                          seg_valid;
+  tx_seg_t                       seg;
+  logic                          seg_ready;
+  logic                          buf_rd_en;
+  logic         [BUF_ADDR_W-1:0] buf_rd_addr;
+  logic         [    DATA_W-1:0] buf_rd_data;
+  logic                          free_valid;
+  buf_slot_t                     free_slot;
+  logic         [    DATA_W-1:0] tdata;
+  logic         [    KEEP_W-1:0] tkeep;
+  logic                          tvalid;
+  logic                          tlast;
+  logic                          tready;
+  logic         [     STATS-1:0] stat;
+
+  // TESTBENCH STATE
+  int unsigned                   passed;
+  int unsigned                   failed;
+  int unsigned                   cycle;
+  tx_frame                       expected       [        $];
+  int                            sent_opcodes   [        $];
+  int                            frame_starts   [        $];
+  bytes_t                        current;
+  tx_ctl_t                       ctl_requests   [        $];
+  seg_request_t                  seg_requests   [        $];
+  int                            ctl_gap_max;
+  int                            seg_gap_max;
+  int                            ctl_wait;
+  int                            seg_wait;
+  int                            ready_mode;
+  bit                            slot_busy      [BUF_SLOTS];
+  int                            slot_reads     [BUF_SLOTS];
+  int                            slot_len       [BUF_SLOTS];
+  int                            slots_in_order [        $];
+  logic         [    DATA_W-1:0] buffer         [BUF_WORDS];
+  bit                            in_frame;
+  int unsigned                   frames_checked;
+
+  always #(CLOCK_NS / 2) clk = ~clk;
+
+  sal_frame_tx #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_tx_gcfg     (gcfg),
+      .regs_tx_grp_cfg  (grp_cfg),
+      .unit_tx_ctl_valid(ctl_valid),
+      .unit_tx_ctl      (ctl),
+      .tx_unit_ctl_ready(ctl_ready),
+      .dma_tx_seg_valid (seg_valid),
+      .dma_tx_seg       (seg),
+      .tx_dma_seg_ready (seg_ready),
+      .tx_buf_rd_en     (buf_rd_en),
+      .tx_buf_rd_addr   (buf_rd_addr),
+      .buf_tx_rd_data   (buf_rd_data),
+      .tx_dma_free_valid(free_valid),
+      .tx_dma_free_slot (free_slot),
+      .tx_mac_tdata     (tdata),
+      .tx_mac_tkeep     (tkeep),
+      .tx_mac_tvalid    (tvalid),
+      .tx_mac_tlast     (tlast),
+      .mac_tx_tready    (tready),
+      .tx_regs_stat     (stat)
+  );
+
+  // CHECK HELPERS
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void randomize_config();
+    gcfg = '0;
+    gcfg.node_mac = 48'({$urandom, $urandom});
+    gcfg.node_mac[40] = 1'b0;
+    gcfg.node_ip = $urandom;
+    gcfg.udp_port = 16'($urandom);
+    gcfg.ip_ttl = 8'($urandom);
+    gcfg.pace_rate = 16'hffff;
+    for (int g = 0; g < GROUPS; g++) begin
+      grp_cfg[g] = '0;
+      grp_cfg[g].group_ip = {8'd239, 24'($urandom)};
+      grp_cfg[g].parent_ip = $urandom;
+      grp_cfg[g].parent_mac = 48'({$urandom, $urandom});
+      grp_cfg[g].child_index = 3'($urandom);
+      grp_cfg[g].level = 4'($urandom);
+      grp_cfg[g].seg_len = 13'($urandom);
+      grp_cfg[g].ring_base = 36'({$urandom, $urandom});
+    end
+  endfunction
+
+  // A configuration write lands at a random cycle, frames in flight or not.
+  function automatic void change_some_config();
+    int g;
+    g = $urandom_range(GROUPS - 1);
+    case ($urandom_range(
+        5
+    ))
+      0: gcfg.node_mac = 48'({$urandom, $urandom});
+      1: gcfg.node_ip = $urandom;
+      2: gcfg.udp_port = 16'($urandom);
+      3: gcfg.ip_ttl = 8'($urandom);
+      4: grp_cfg[g].group_ip = $urandom;
+      default: begin
+        grp_cfg[g].parent_ip = $urandom;
+        grp_cfg[g].parent_mac = 48'({$urandom, $urandom});
+        grp_cfg[g].child_index = 3'($urandom);
+        grp_cfg[g].level = 4'($urandom);
+      end
+    endcase
+  endfunction
+
+  function automatic tx_ctl_t random_ctl(input int opcode);
+    tx_ctl_t request;
+    request = '0;
+    request.opcode = opcode_e'(8'(opcode));
+    request.flags = flags_t'(8'($urandom));
+    request.group = group_t'($urandom);
+    request.psn = psn_t'($urandom);
+    request.bitmap = {$urandom, $urandom};
+    return request;
+  endfunction
+
+  function automatic int random_ctl_opcode();
+    return $urandom_range(3, 6);
+  endfunction
+
+  function automatic int random_len();
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1: return SEG_BYTES_MAX;
+      2: return $urandom_range(SEG_BYTES_MAX);
+      3: return 16 * $urandom_range(8);
+      default: return $urandom_range(100);
+    endcase
+  endfunction
+
+  function automatic seg_request_t random_seg(input int len);
+    seg_request_t request;
+    request.len = len;
+    request.repair = $urandom_range(3) == 0;
+    request.last = 1'($urandom_range(1));
+    request.group = $urandom_range(GROUPS - 1);
+    request.psn = psn_t'($urandom);
+    return request;
+  endfunction
+
+  // CONTROL REQUESTS
+  task automatic control_model();
+    tx_frame frame;
+    if (!rst_n) begin
+      ctl_valid <= 1'b0;
+      ctl_wait = 0;
+    end else begin
+      if (ctl_valid && ctl_ready) begin
+        frame = new();
+        frame.opcode = int'(ctl.opcode);
+        frame.bytes = header_bytes(
+            expected_header(
+                gcfg,
+                grp_cfg[ctl.group],
+                int'(ctl.opcode),
+                int'(ctl.group),
+                ctl.psn,
+                0,
+                ctl.flags.last,
+                ctl.flags.released,
+                ctl.bitmap
+            ),
+            1'b1,
+            '0
+        );
+        expected.push_back(frame);
+        ctl_valid <= 1'b0;
+        ctl_wait = $urandom_range(ctl_gap_max);
+      end
+      if ((!ctl_valid || ctl_ready) && (ctl_requests.size() > 0)) begin
+        if (ctl_wait > 0) begin
+          ctl_wait--;
+        end else begin
+          ctl <= ctl_requests.pop_front();
+          ctl_valid <= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // SEGMENTS AND TRANSMIT BUFFER
+  always_ff @(posedge clk) begin
+    if (buf_rd_en) begin
+      buf_rd_data <= buffer[buf_rd_addr];
+    end
+  end
+
+  task automatic segment_model();
+    tx_frame frame;
+    bytes_t payload;
+    int slot;
+    if (!rst_n) begin
+      seg_valid <= 1'b0;
+      seg_wait = 0;
+      slots_in_order = {};
+      for (int s = 0; s < BUF_SLOTS; s++) begin
+        slot_busy[s]  = 1'b0;
+        slot_reads[s] = 0;
+      end
+    end else begin
+      // Buffer reads stay inside a segment that was handed over, in order.
+      if (buf_rd_en) begin
+        slot = int'(buf_rd_addr[BUF_ADDR_W-1:BUF_ADDR_W-BUF_SLOT_W]);
+        check(slot_busy[slot] && (slots_in_order.size() > 0) && (slots_in_order[0] == slot),
+              $sformatf("read of slot %0d that is not the oldest handed over", slot));
+        check(int'(buf_rd_addr[BUF_ADDR_W-BUF_SLOT_W-1:0]) == slot_reads[slot], $sformatf(
+              "slot %0d read out of order", slot));
+        slot_reads[slot]++;
+      end
+
+      if (free_valid) begin
+        check((slots_in_order.size() > 0) && (slots_in_order[0] == int'(free_slot)), $sformatf(
+              "slot %0d freed out of order", free_slot));
+        check(slot_reads[free_slot] == (slot_len[free_slot] + 15) / 16, $sformatf(
+              "slot %0d freed after %0d of %0d reads",
+              free_slot,
+              slot_reads[free_slot],
+              (slot_len[free_slot] + 15) / 16
+              ));
+        if (slots_in_order.size() > 0) begin
+          void'(slots_in_order.pop_front());
+        end
+        slot_busy[free_slot] = 1'b0;
+      end
+
+      if (seg_valid && seg_ready) begin
+        frame = new();
+        frame.opcode = seg.repair ? 2 : 1;
+        frame.bytes = header_bytes(
+            expected_header(
+                gcfg,
+                grp_cfg[seg.group],
+                frame.opcode,
+                int'(seg.group),
+                seg.psn,
+                int'(seg.len),
+                seg.last,
+                1'b0,
+                '0
+            ),
+            1'b1,
+            '0
+        );
+        for (int i = 0; i < int'(seg.len); i++) begin
+          frame.bytes.push_back(buffer[{seg.slot, 8'(i/16)}][8*(i%16)+:8]);
+        end
+        expected.push_back(frame);
+        slots_in_order.push_back(int'(seg.slot));
+        seg_valid <= 1'b0;
+        seg_wait = $urandom_range(seg_gap_max);
+      end
+
+      if ((!seg_valid || seg_ready) && (seg_requests.size() > 0)) begin
+        slot = -1;
+        for (int s = BUF_SLOTS - 1; s >= 0; s--) begin
+          if (!slot_busy[s]) slot = s;
+        end
+        if (seg_wait > 0) begin
+          seg_wait--;
+        end else if (slot >= 0) begin
+          seg_request_t request;
+          request = seg_requests.pop_front();
+          payload = random_bytes(SEG_BYTES_MAX);
+          for (int w = 0; w < SEG_BEATS_MAX; w++) begin
+            for (int i = 0; i < 16; i++) begin
+              buffer[{2'(slot), 8'(w)}][8*i+:8] = payload[16*w+i];
+            end
+          end
+          slot_busy[slot]  = 1'b1;
+          slot_reads[slot] = 0;
+          slot_len[slot]   = request.len;
+          seg <= '{
+              group: group_t'(request.group),
+              psn: request.psn,
+              repair: request.repair,
+              last: request.last,
+              len: len_t'(request.len),
+              slot: buf_slot_t'(slot)
+          };
+          seg_valid <= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // MAC
+  always @(posedge clk) begin
+    cycle++;
+    case (ready_mode)
+      0: tready <= 1'b1;
+      1: tready <= 1'($urandom_range(1));
+      2: tready <= $urandom_range(9) != 0;
+      default: tready <= ($urandom_range(30) == 0) ? ~tready : tready;
+    endcase
+  end
+
+  task automatic mac_model();
+    tx_frame frame;
+    int keep_bytes;
+    if (!rst_n) begin
+      current  = {};
+      expected = {};
+      in_frame = 1'b0;
+      check(!tvalid, "tvalid during reset");
+    end else begin
+      if (tvalid && tready) begin
+        if (!in_frame) begin
+          frame_starts.push_back(int'(cycle));
+          in_frame = 1'b1;
+        end
+        keep_bytes = 0;
+        while ((keep_bytes < KEEP_W) && tkeep[keep_bytes]) keep_bytes++;
+        check(tkeep == KEEP_W'((32'h1 << keep_bytes) - 1), "tkeep is not contiguous");
+        check(tlast || (keep_bytes == KEEP_W), "partial tkeep before tlast");
+        for (int i = 0; i < keep_bytes; i++) begin
+          current.push_back(tdata[8*i+:8]);
+        end
+        if (tlast) begin
+          in_frame = 1'b0;
+          if (expected.size() == 0) begin
+            check(1'b0, "frame sent with none expected");
+          end else begin
+            frame = expected.pop_front();
+            frames_checked++;
+            sent_opcodes.push_back(frame.opcode);
+            check(current.size() == frame.bytes.size(), $sformatf(
+                  "frame of %0d bytes, expected %0d", current.size(), frame.bytes.size()));
+            for (int i = 0; i < current.size() && i < frame.bytes.size(); i++) begin
+              if (current[i] != frame.bytes[i]) begin
+                check(1'b0, $sformatf(
+                      "opcode %0d byte %0d is %02x, expected %02x",
+                      frame.opcode,
+                      i,
+                      current[i],
+                      frame.bytes[i]
+                      ));
+                break;
+              end
+            end
+            check(stat == (STATS'(1) << (int'(ST_TX_DATA) + frame.opcode - 1)), $sformatf(
+                  "statistics pulse %h at tlast of opcode %0d", stat, frame.opcode));
+          end
+          current = {};
+        end else begin
+          check(stat == '0, "statistics pulse before tlast");
+        end
+      end else begin
+        check(stat == '0, "statistics pulse without a tlast handshake");
+      end
+    end
+  endtask
+
+  // The models share the expected queue, so they run in one process in a
+  // fixed order.
+  always @(posedge clk) begin
+    mac_model();
+    control_model();
+    segment_model();
+  end
+
+  // SEQUENCE HELPERS
+  task automatic wait_idle();
+    int limit;
+    limit = 0;
+    while ((ctl_requests.size() > 0) || (seg_requests.size() > 0) || ctl_valid || seg_valid
+           || (expected.size() > 0) || tvalid) begin
+      @(posedge clk);
+      limit++;
+      if (limit > DRAIN_LIMIT) begin
+        check(1'b0, "traffic did not drain");
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Average spacing of frame starts from the second frame on, in cycles.
+  function automatic real start_period(input int first);
+    if (frame_starts.size() < first + 2) return 0.0;
+    return real'(frame_starts[frame_starts.size()-1] - frame_starts[first])
+        / real'(frame_starts.size() - 1 - first);
+  endfunction
+
+  task automatic check_pacing(input logic [15:0] rate, input int len, input int frames);
+    real bus_period;
+    real expected_period;
+    real period;
+    gcfg.pace_rate = rate;
+    ready_mode = 0;
+    ctl_gap_max = 0;
+    seg_gap_max = 0;
+    repeat (5000) @(posedge clk);
+    frame_starts = {};
+    for (int i = 0; i < frames; i++) begin
+      seg_requests.push_back(random_seg(len));
+    end
+    wait_idle();
+    // Back-to-back frames need at least seven cycles, because the next header
+    // is prepared only once the current one has been sent.
+    expected_period = real'(len + 64 + 24) * 256.0 / real'(rate);
+    bus_period = real'(4 + (len + 15) / 16);
+    if (bus_period < 7.0) bus_period = 7.0;
+    if (expected_period < bus_period) expected_period = bus_period;
+    period = start_period(frames / 2);
+    $display("pacer rate %h: %0d-byte frames every %0.2f cycles, expected %0.2f", rate, len,
+             period, expected_period);
+    check(
+        (period > expected_period - 1.5) && (period < expected_period + 1.5), $sformatf(
+        "rate %h, %0d-byte frames every %f cycles, expected %f", rate, len, period, expected_period
+        ));
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    int passed_before;
+    passed = 0;
+    failed = 0;
+    frames_checked = 0;
+    cycle = 0;
+    ready_mode = 0;
+    ctl_gap_max = 0;
+    seg_gap_max = 0;
+    ctl_valid = 1'b0;
+    seg_valid = 1'b0;
+    tready = 1'b1;
+    randomize_config();
+    // A falling edge is made even when the random start value was already low
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Every opcode once, with odd flags and bitmaps that must be cleaned
+    for (int op = 3; op <= 6; op++) begin
+      ctl_requests.push_back(random_ctl(op));
+    end
+    if (SOURCE) begin
+      seg_requests.push_back(random_seg(0));
+      seg_requests.push_back(random_seg(1));
+      seg_requests.push_back(random_seg(15));
+      seg_requests.push_back(random_seg(16));
+      seg_requests.push_back(random_seg(17));
+      seg_requests.push_back(random_seg(4095));
+      seg_requests.push_back(random_seg(SEG_BYTES_MAX));
+    end
+    wait_idle();
+
+    // A control request raised during a long segment goes before the next one
+    if (SOURCE) begin
+      sent_opcodes = {};
+      for (int i = 0; i < 2; i++) begin
+        seg_request_t request;
+        request = random_seg(SEG_BYTES_MAX);
+        request.repair = 1'b0;
+        seg_requests.push_back(request);
+      end
+      while (!(tvalid)) @(posedge clk);
+      repeat (60) @(posedge clk);
+      ctl_requests.push_back(random_ctl(5));
+      wait_idle();
+      check(
+          sent_opcodes.size() == 3 && sent_opcodes[0] == 1 && sent_opcodes[1] == 5
+            && sent_opcodes[2] == 1,
+          "control frame did not take the next frame boundary");
+    end
+
+    // Random traffic, backpressure and configuration writes
+    for (int round = 0; round < 8; round++) begin
+      ready_mode  = round % 4;
+      ctl_gap_max = (round < 4) ? 0 : 20;
+      seg_gap_max = (round < 4) ? 0 : 30;
+      for (int i = 0; i < 60; i++) begin
+        ctl_requests.push_back(random_ctl(random_ctl_opcode()));
+        if (SOURCE && (i % 2 == 0)) begin
+          seg_requests.push_back(random_seg(random_len()));
+        end
+      end
+      while ((ctl_requests.size() > 0) || (seg_requests.size() > 0)) begin
+        @(negedge clk);
+        if ($urandom_range(20) == 0) change_some_config();
+      end
+      wait_idle();
+    end
+
+    // Minimum frames back to back
+    ready_mode = 0;
+    ctl_gap_max = 0;
+    gcfg.pace_rate = 16'hffff;
+    frame_starts = {};
+    for (int i = 0; i < 64; i++) begin
+      ctl_requests.push_back(random_ctl(random_ctl_opcode()));
+    end
+    wait_idle();
+    check(start_period(0) <= 7.0, $sformatf(
+          "minimum frames every %f cycles, expected at most 7", start_period(0)));
+
+    // Pacer
+    if (SOURCE) begin
+      check_pacing(16'h0800, SEG_BYTES_MAX, 12);
+      check_pacing(16'h0ce4, SEG_BYTES_MAX, 20);
+      check_pacing(16'h0200, 0, 160);
+      check_pacing(16'h0ce4, 0, 40);
+      check_pacing(16'h4000, SEG_BYTES_MAX, 8);
+      gcfg.pace_rate = 16'hffff;
+    end
+
+    // Reset in the middle of a frame, then a request in the first cycle after it
+    ready_mode = 2;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 6; i++) begin
+        ctl_requests.push_back(random_ctl(random_ctl_opcode()));
+        if (SOURCE) seg_requests.push_back(random_seg(random_len()));
+      end
+      while (!(tvalid)) @(posedge clk);
+      repeat ($urandom_range(40)) @(posedge clk);
+      ctl_requests = {};
+      seg_requests = {};
+      apply_reset();
+      passed_before = passed;
+      ctl_requests.push_back(random_ctl(4));
+      repeat (3) @(negedge clk);
+      check(!ctl_valid && (expected.size() == 1),
+            "request in the first cycle after reset was not taken");
+      wait_idle();
+      check(passed > passed_before, "no frame after reset");
+    end
+
+    $display("%0d frames checked", frames_checked);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
+
+// Source build: segments, control frames and the pacer.
+module tb_frame_tx_source;
+  tb_frame_tx #(.BUILD(sal_pkg::BUILD_SOURCE)) u_tb ();
+endmodule
+
+// Receiver build: unpaced control frames only.
+module tb_frame_tx_receiver;
+  tb_frame_tx #(.BUILD(sal_pkg::BUILD_RECEIVER)) u_tb ();
+endmodule
