@@ -129,6 +129,7 @@ module sal_regs
   logic                  apb_setup;
   logic                  apb_access;
   logic                  init_done_q;
+  logic                  apb_open_q;
   logic [31:0]           apb_wmask;
   logic                  sel_global;
   logic                  sel_group;
@@ -180,7 +181,9 @@ module sal_regs
   end
 
   // APB RESPONSE
-  assign regs_apb_pready  = apb_access && init_done_q && (!sel_child || child_done_q);
+  // The slave opens one cycle after initialisation ends, so an access that
+  // waited for it reads status taken after the end.
+  assign regs_apb_pready  = apb_access && apb_open_q && (!sel_child || child_done_q);
   assign regs_apb_pslverr = regs_apb_pready && (!sel_mapped || (apb_regs_pwrite && sel_read_only));
   assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
                             ? (sel_child ? child_data_q : read_data_q) : '0;
@@ -197,10 +200,20 @@ module sal_regs
     .q    (init_done_q)
   );
 
+  sal_reg #(
+    .WIDTH(1)
+  ) u_apb_open (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (init_done_q != apb_open_q),
+    .d    (init_done_q),
+    .q    (apb_open_q)
+  );
+
   // UNIT-HELD REGISTERS
   // The child-address RAM belongs to the aggregator. One request goes out per
   // access and pready waits for its answer.
-  assign regs_unit_req_valid = apb_access && init_done_q && sel_child && !child_busy_q && !child_done_q;
+  assign regs_unit_req_valid = apb_access && apb_open_q && sel_child && !child_busy_q && !child_done_q;
   assign regs_unit_req_write = apb_regs_pwrite;
   assign regs_unit_req_addr  = {5'd0, apb_regs_paddr[8:2]};
   assign regs_unit_req_wdata = apb_regs_pwdata;
@@ -403,8 +416,9 @@ module sal_regs
     assign stat_read[i] = (i < STATS) ? stat_q[i % STATS] : '0;
   end
 
-  // The read value is taken in the setup phase, so the access phase answers
-  // from a flop and the wide read multiplexer stays off the pready path.
+  // The read value is taken in the setup phase, and again while the access
+  // waits for initialisation, so the access phase answers from a flop and the
+  // wide read multiplexer stays off the pready path.
   always_comb begin
     read_data_s0 = '0;
     if (sel_global) begin
@@ -427,7 +441,7 @@ module sal_regs
     .WIDTH(32)
   ) u_read_data (
     .clk(clk),
-    .en (apb_setup && !apb_regs_pwrite),
+    .en ((apb_setup || (apb_access && !apb_open_q)) && !apb_regs_pwrite),
     .d  (read_data_s0),
     .q  (read_data_q)
   );
