@@ -103,7 +103,7 @@ module sal_held #(
   logic [1:0] quiet_epochs_q;
   logic       epoch_running;
 
-  assign epoch_running = quiet_epochs_q != 2'd2;
+  assign epoch_running = (quiet_epochs_q != 2'd2) || valid_s2_q;
   assign epoch_advance = tick_us && epoch_running &&
       ({1'b0, holdoff_ticks_q} + 9'd1 >= {1'b0, cfg_holdoff_us});
 

@@ -25,6 +25,7 @@ module tb_sal_held;
     logic [17:0] tag;
     bit          present[64];
     int unsigned stamp[64];
+    int unsigned stamp_epoch[64];
     int unsigned last_epoch;
   } entry_t;
 
@@ -46,6 +47,11 @@ module tb_sal_held;
   int unsigned        failed;
   int unsigned        cycle;  // edges since the last reset release
   int unsigned        ticks_total;  // ticks sampled since the last reset release
+  // Epoch model: the epoch advances every holdoff ticks and stops two epochs
+  // after the last write, when nothing can still be held.
+  int unsigned        model_epoch;
+  int unsigned        model_count;
+  int unsigned        model_quiet;
   int unsigned        init_done_cycle;
   int unsigned        first_accept_cycle;
   int unsigned        responses_seen;
@@ -110,7 +116,7 @@ module tb_sal_held;
     entry_t             entry;
 
     holdoff = holdoff_ticks();
-    now_epoch = now_ticks / holdoff;
+    now_epoch = model_epoch;
     key = 32'({request.group, request.base[8:6]});
     tag = request.base[23:6];
     response.fresh = '0;
@@ -126,6 +132,7 @@ module tb_sal_held;
       for (int psn = 0; psn < 64; psn++) begin
         entry.present[psn] = 1'b0;
         entry.stamp[psn]   = 0;
+        entry.stamp_epoch[psn] = 0;
       end
     end
 
@@ -137,7 +144,7 @@ module tb_sal_held;
         held = 1'b0;
         if (entry.present[psn]) begin
           age  = now_ticks - entry.stamp[psn];
-          held = now_epoch - entry.stamp[psn] / holdoff <= 1;
+          held = now_epoch - entry.stamp_epoch[psn] <= 1;
           if (age < holdoff) check(held, "model releases a PSN younger than one holdoff");
           if (age >= 2 * holdoff) check(!held, "model holds a PSN of two holdoffs");
         end
@@ -147,6 +154,7 @@ module tb_sal_held;
           response.fresh[psn] = 1'b1;
           entry.present[psn]  = 1'b1;
           entry.stamp[psn]    = now_ticks;
+          entry.stamp_epoch[psn] = now_epoch;
         end
       end
     end
@@ -158,9 +166,15 @@ module tb_sal_held;
   // MONITOR
   // At the edge that ends cycle n, a request taken at n - 2 is in its write
   // stage, whose epoch counts the ticks sampled up to cycle n - 1.
+  bit write_now;
+  bit advance_now;
+
   initial begin
     cycle = 0;
     ticks_total = 0;
+    model_epoch = 0;
+    model_count = 0;
+    model_quiet = 2;
     init_done_cycle = 0;
     first_accept_cycle = 0;
     responses_seen = 0;
@@ -171,6 +185,9 @@ module tb_sal_held;
       if (!rst_n) begin
         cycle = 0;
         ticks_total = 0;
+        model_epoch = 0;
+        model_count = 0;
+        model_quiet = 2;
         init_done_cycle = 0;
         first_accept_cycle = 0;
         pending.delete();
@@ -197,12 +214,18 @@ module tb_sal_held;
         end
 
         // Write stage of the request taken two cycles ago
-        if (pending.size() != 0 && pending[0].accept_cycle + 2 == cycle) begin
+        write_now = pending.size() != 0 && pending[0].accept_cycle + 2 == cycle;
+        if (write_now) begin
           expected.push_back(evaluate(pending[0], ticks_total));
           void'(pending.pop_front());
         end
 
         if (tick_us) ticks_total++;
+        advance_now = tick_us && (model_quiet != 2 || write_now) && model_count + 1 >= holdoff_ticks();
+        if (tick_us && (model_quiet != 2 || write_now)) model_count = advance_now ? 0 : model_count + 1;
+        if (advance_now) model_epoch++;
+        if (write_now) model_quiet = 0;
+        else if (advance_now) model_quiet++;
 
         // Init sweep and request handshake
         if (init_done && init_done_cycle == 0) init_done_cycle = cycle;
@@ -283,6 +306,9 @@ module tb_sal_held;
     logic [63:0] held;
     int unsigned inserted;
 
+    // A write to another entry starts the epoch counter, which stands still
+    // while nothing is held
+    query(4'd6, block_base(18'h00101), 64'h1, fresh, held);
     repeat (ticks_before) pulse_tick();
     inserted = ticks_total;
     query(4'd5, block_base(18'h00101), 64'h20, fresh, held);
@@ -372,10 +398,6 @@ module tb_sal_held;
   // IDLE
   // Without requests or ticks no flop is enabled and the RAM is never used.
   task automatic idle_activity();
-    int unsigned start_ticks;
-    int unsigned start_epoch;
-    int unsigned tick_bits;
-    longint unsigned expected_bits;
 
     apply_reset(8'd24);
     wait_init();
@@ -385,20 +407,15 @@ module tb_sal_held;
     check(sal_activity_pkg::read_enable_bits() == 0, "no flop enabled when idle");
     check(sal_activity_pkg::read_ram_accesses() == 0, "no RAM access when idle");
 
-    // With a tick every 96 cycles only the tick and epoch counters move
-    start_ticks = ticks_total;
-    start_epoch = ticks_total / 24;
+    // With nothing held the epoch counter stands still on ticks too
     sal_activity_pkg::reset_counts();
     repeat (60) begin
       repeat (95) @(negedge clk);
       pulse_tick();
     end
     @(negedge clk);
-    tick_bits = 8 * (ticks_total - start_ticks) + 8 * (ticks_total / 24 - start_epoch);
-    expected_bits = 64'(tick_bits);
-    check(sal_activity_pkg::read_enable_bits() == expected_bits, $sformatf(
-          "idle enable bits %0d, expected %0d", sal_activity_pkg::read_enable_bits(), expected_bits
-          ));
+    check(sal_activity_pkg::read_enable_bits() == 0, $sformatf(
+          "idle enable bits %0d on ticks", sal_activity_pkg::read_enable_bits()));
     check(sal_activity_pkg::read_ram_accesses() == 0, "no RAM access on ticks");
   endtask
 
