@@ -307,6 +307,9 @@ Receiver
   or that were completed as LOST.
 - The node's own ACK value is the lesser of *b* and consumer PSN + ring
   entries - 512.
+- Software may read a completion record, and move the consumer PSN past it,
+  before the block has the record's B response. A consumer PSN ahead of *b*
+  or of a received PSN therefore never limits either rule.
 - SYNC *s*: a joining group without a base takes *s* as its base. If *h* is
   before *s* - 1, every PSN up to *s* - 1 counts as seen, which opens a gap as
   above. Every node that gets a SYNC repeats its ACK upstream.

@@ -1,0 +1,137 @@
+// Assertions bound to the receive tracker.
+module sal_tracker_checker
+  import sal_pkg::*;
+  import sal_tracker_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        track_init_done,
+    input logic                        rx_track_seg_valid,
+    input logic                        track_rx_seg_ready,
+    input logic                        rx_track_ctl_valid,
+    input logic                        track_rx_ctl_ready,
+    input logic                        wheel_track_exp_valid,
+    input logic                        track_wheel_exp_ready,
+    input logic                        track_dma_place_valid,
+    input place_job_t                  track_dma_place,
+    input logic                        dma_track_place_ready,
+    input logic                        track_aggr_nack_valid,
+    input nack_t                       track_aggr_nack,
+    input logic                        aggr_track_nack_ready,
+    input logic                        track_wheel_cmd_valid,
+    input wheel_cmd_t                  track_wheel_cmd,
+    input logic                        wheel_track_cmd_ready,
+    input logic          [WHEEL_W-1:0] wheel_track_slot_now,
+    input logic                        issue_ram_read,
+    input logic                        pipe_ram_write,
+    input logic          [        2:0] pipe_stage_valid,
+    input group_t        [        2:0] pipe_stage_group,
+    input event_e        [        2:0] pipe_stage_kind,
+    input group_update_t               pipe_groups_update,
+    input mode_e         [ GROUPS-1:0] groups_mode,
+    input psn_t          [ GROUPS-1:0] groups_base,
+    input psn_t          [ GROUPS-1:0] groups_high,
+    input logic                        groups_sweep_active,
+    input group_t                      groups_sweep_group,
+    input logic          [ RANGES-1:0] range_pipe_timer_set,
+    input range_state_e  [ RANGES-1:0] range_pipe_state
+);
+
+  logic checks_on;
+
+  // Assertions sample this flop instead of the reset, which the flops of the
+  // design take asynchronously.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // INIT
+  a_no_segment_before_init :
+  assert property (@(posedge clk) disable iff (!checks_on) !track_init_done |-> !track_rx_seg_ready && !track_rx_ctl_ready && !track_wheel_exp_ready);
+
+  // HANDSHAKES
+  a_seg_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!checks_on) track_rx_seg_ready |-> rx_track_seg_valid);
+
+  a_ctl_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!checks_on) track_rx_ctl_ready |-> rx_track_ctl_valid);
+
+  a_exp_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!checks_on) track_wheel_exp_ready |-> wheel_track_exp_valid);
+
+  a_place_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_dma_place_valid && !dma_track_place_ready |=> track_dma_place_valid && $stable(
+      track_dma_place
+  ));
+
+  a_nack_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_aggr_nack_valid && !aggr_track_nack_ready |=> track_aggr_nack_valid && $stable(
+      track_aggr_nack
+  ));
+
+  a_nack_aligned :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_aggr_nack_valid |-> track_aggr_nack.base[BLOCK_SHIFT-1:0] == '0 && track_aggr_nack.bitmap != '0);
+
+  // The slot of an arm follows the wheel's pointer, so a command is only
+  // raised in a cycle the wheel takes it.
+  a_wheel_command_taken :
+  assert property (@(posedge clk) disable iff (!checks_on) track_wheel_cmd_valid |-> wheel_track_cmd_ready);
+
+  a_arm_ahead_of_now :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_wheel_cmd_valid && track_wheel_cmd.op == WHEEL_ARM |-> track_wheel_cmd.slot != wheel_track_slot_now);
+
+  // PIPELINE
+  a_single_port :
+  assert property (@(posedge clk) disable iff (!checks_on) !(issue_ram_read && pipe_ram_write));
+
+  for (genvar a = 0; a < 3; a++) begin : g_stage
+    for (genvar b = a + 1; b < 3; b++) begin : g_other
+      a_one_event_per_group :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          pipe_stage_valid[a] && pipe_stage_valid[b] |-> pipe_stage_group[a] != pipe_stage_group[b]);
+    end
+  end
+
+  // GROUP STATE
+  // The base only moves forward, except when a group opens or joins.
+  a_base_forward :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_groups_update.valid && pipe_groups_update.base_en && groups_mode[pipe_groups_update.group] == MODE_ACTIVE
+      |-> !psn_before(
+      pipe_groups_update.base, groups_base[pipe_groups_update.group]
+  ));
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    a_high_not_behind_base :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        groups_mode[g] == MODE_ACTIVE |-> !psn_before(
+        groups_high[g], groups_base[g] - 1'b1
+    ));
+
+    a_high_inside_window :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        groups_mode[g] == MODE_ACTIVE && !(groups_sweep_active && groups_sweep_group == group_t'(g))
+        |-> psn_t'(groups_high[g] - block_base(
+        groups_base[g]
+    )) < psn_t'(WINDOW_PSNS) || groups_high[g] == groups_base[g] - 1'b1);
+
+    for (genvar k = 0; k < WINDOW_BLOCKS; k++) begin : g_range
+      a_closed_group_idle :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          groups_mode[g] == MODE_CLOSED |-> range_pipe_state[g*WINDOW_BLOCKS+k] == RANGE_IDLE);
+    end
+  end
+
+  a_sweep_group_active :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      groups_sweep_active |-> groups_mode[groups_sweep_group] == MODE_ACTIVE);
+
+endmodule

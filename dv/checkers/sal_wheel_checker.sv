@@ -1,0 +1,77 @@
+// Assertions bound to the suppression timer wheel.
+module sal_wheel_checker
+  import sal_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         wheel_init_done,
+    input logic                         track_wheel_cmd_valid,
+    input wheel_cmd_t                   track_wheel_cmd,
+    input logic                         wheel_track_cmd_ready,
+    input logic       [    WHEEL_W-1:0] wheel_track_slot_now,
+    input logic                         wheel_track_exp_valid,
+    input expiry_t                      wheel_track_exp,
+    input logic                         track_wheel_exp_ready,
+    input logic       [      WHEEL_W:0] lag,
+    input logic                         advance,
+    input logic                         read_pending,
+    input logic       [WHEEL_SLOTS-1:0] occupied
+);
+
+  logic checks_on;
+
+  // Assertions sample this flop instead of the reset, which the flops of the
+  // design take asynchronously.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // COMMANDS
+  a_no_command_in_init :
+  assert property (@(posedge clk) disable iff (!checks_on) !wheel_init_done |-> !wheel_track_cmd_ready);
+
+  // The current slot has been read, or is being read, so an arm there would
+  // wait a whole turn.
+  a_no_arm_into_drained_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_wheel_cmd_valid && wheel_track_cmd_ready && track_wheel_cmd.op == WHEEL_ARM
+      |-> track_wheel_cmd.slot != wheel_track_slot_now);
+
+  a_command_known :
+  assert property (@(posedge clk) disable iff (!checks_on) track_wheel_cmd_valid |-> !$isunknown(
+      track_wheel_cmd
+  ));
+
+  // SLOT POINTER
+  a_lag_bounded :
+  assert property (@(posedge clk) disable iff (!checks_on) lag < (WHEEL_W + 1)'(WHEEL_SLOTS));
+
+  a_pointer_steps_by_one :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |=> wheel_track_slot_now == $past(
+      wheel_track_slot_now
+  ) + WHEEL_W'($past(
+      advance
+  )));
+
+  a_current_slot_empty :
+  assert property (@(posedge clk) disable iff (!checks_on) advance |=> !occupied[wheel_track_slot_now]);
+
+  // EXPIRIES
+  a_exp_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      wheel_track_exp_valid && !track_wheel_exp_ready |=> wheel_track_exp_valid && $stable(
+      wheel_track_exp
+  ));
+
+  a_exp_after_read :
+  assert property (@(posedge clk) disable iff (!checks_on) read_pending |-> !wheel_track_exp_valid);
+
+  a_exp_current_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      wheel_track_exp_valid |-> wheel_track_exp.slot == wheel_track_slot_now);
+
+endmodule

@@ -1,0 +1,1350 @@
+// Unit test of sal_tracker against a PSN-level model of the receiver rules.
+// The model does its PSN arithmetic in int and longint and wraps it itself.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_sal_tracker;
+
+  import sal_pkg::*;
+
+  localparam int unsigned SEED = 11;
+  localparam int unsigned PSN_SPACE = 1 << PSN_W;
+  localparam logic [15:0] LFSR_TAPS = 16'hB400;
+  localparam logic [15:0] LFSR_SEED = 16'hACE1;
+
+  typedef enum int {
+    M_CLOSED,
+    M_JOIN,
+    M_ACTIVE,
+    M_STOPPED
+  } model_mode_e;
+
+  typedef enum int {
+    R_IDLE,
+    R_ARMED,
+    R_WAIT
+  } model_range_e;
+
+  typedef struct {
+    wheel_op_e op;
+    int        block;
+    int        value;  // slot of a cancel, delay of an arm
+  } command_t;
+
+  // DUT PORTS
+  logic                         clk;
+  logic                         rst_n;
+  gcfg_t                        gcfg;
+  grp_cfg_t    [    GROUPS-1:0] grp_cfg;
+  grp_ctl_t    [    GROUPS-1:0] grp_ctl;
+  logic        [    GROUPS-1:0] grp_open;
+  logic        [    GROUPS-1:0] grp_close;
+  logic                         init_done;
+  logic                         seg_valid;
+  rx_seg_t                      seg;
+  logic                         seg_ready;
+  logic                         ctl_valid;
+  ctl_evt_t                     ctl;
+  logic                         ctl_ready;
+  logic                         free_valid;
+  buf_slot_t                    free_slot;
+  logic                         place_valid;
+  place_job_t                   place;
+  logic                         place_ready;
+  logic                         done_valid;
+  place_done_t                  done;
+  logic                         error_valid;
+  group_t                       error_group;
+  logic                         cmd_valid;
+  wheel_cmd_t                   cmd;
+  logic                         cmd_ready;
+  logic        [   WHEEL_W-1:0] slot_now;
+  logic                         exp_valid;
+  expiry_t                      exp;
+  logic                         exp_ready;
+  logic                         ack_valid;
+  group_psn_t                   ack;
+  logic                         nack_valid;
+  nack_t                        nack;
+  logic                         nack_ready;
+  psn_t        [    GROUPS-1:0] highest;
+  logic                         data_valid;
+  group_t                       data_group;
+  logic                         data_last;
+  logic                         sync_valid;
+  group_t                       sync_group;
+  psn_t        [    GROUPS-1:0] regs_base;
+  logic        [    GROUPS-1:0] disable_done;
+  logic        [    GROUPS-1:0] group_error;
+  logic        [     STATS-1:0] stat;
+  logic        [IRQ_CAUSES-1:0] irq;
+
+  sal_tracker u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_track_gcfg        (gcfg),
+      .regs_track_grp_cfg     (grp_cfg),
+      .regs_track_grp_ctl     (grp_ctl),
+      .regs_track_grp_open    (grp_open),
+      .regs_track_grp_close   (grp_close),
+      .track_init_done        (init_done),
+      .rx_track_seg_valid     (seg_valid),
+      .rx_track_seg           (seg),
+      .track_rx_seg_ready     (seg_ready),
+      .rx_track_ctl_valid     (ctl_valid),
+      .rx_track_ctl           (ctl),
+      .track_rx_ctl_ready     (ctl_ready),
+      .track_rx_free_valid    (free_valid),
+      .track_rx_free_slot     (free_slot),
+      .track_dma_place_valid  (place_valid),
+      .track_dma_place        (place),
+      .dma_track_place_ready  (place_ready),
+      .dma_track_done_valid   (done_valid),
+      .dma_track_done         (done),
+      .dma_track_error_valid  (error_valid),
+      .dma_track_error_group  (error_group),
+      .track_wheel_cmd_valid  (cmd_valid),
+      .track_wheel_cmd        (cmd),
+      .wheel_track_cmd_ready  (cmd_ready),
+      .wheel_track_slot_now   (slot_now),
+      .wheel_track_exp_valid  (exp_valid),
+      .wheel_track_exp        (exp),
+      .track_wheel_exp_ready  (exp_ready),
+      .track_aggr_ack_valid   (ack_valid),
+      .track_aggr_ack         (ack),
+      .track_aggr_nack_valid  (nack_valid),
+      .track_aggr_nack        (nack),
+      .aggr_track_nack_ready  (nack_ready),
+      .track_aggr_highest     (highest),
+      .track_aggr_data_valid  (data_valid),
+      .track_aggr_data_group  (data_group),
+      .track_aggr_data_last   (data_last),
+      .track_aggr_sync_valid  (sync_valid),
+      .track_aggr_sync_group  (sync_group),
+      .track_regs_base        (regs_base),
+      .track_regs_disable_done(disable_done),
+      .track_regs_error       (group_error),
+      .track_regs_stat        (stat),
+      .track_regs_irq         (irq)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL: %s at %0t", what, $time);
+    end
+  endfunction
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // PSN ARITHMETIC
+  function automatic int wrap(input longint value);
+    return int'(value & (PSN_SPACE - 1));
+  endfunction
+
+  function automatic bit earlier(input int a, input int b);
+    int diff;
+    diff = wrap(longint'(b) - a);
+    return diff >= 1 && diff < (1 << (PSN_W - 1));
+  endfunction
+
+  function automatic longint key(input int g, input int psn);
+    return (longint'(g) << PSN_W) | longint'(psn);
+  endfunction
+
+  // MODEL STATE
+  model_mode_e         m_mode          [   GROUPS];
+  int                  m_base          [   GROUPS];
+  int                  m_high          [   GROUPS];
+  int                  m_epoch         [   GROUPS];
+  model_range_e        m_range         [   GROUPS] [WINDOW_BLOCKS];
+  bit                  m_timer         [   GROUPS] [WINDOW_BLOCKS];
+  int                  m_slot          [   GROUPS] [WINDOW_BLOCKS];
+  bit                  m_received      [longint];
+  bit                  m_complete      [longint];
+  logic         [15:0] m_lfsr;
+
+  // EXPECTED OUTPUTS
+  place_job_t          ok_expected     [longint];
+  bit                  ok_optional     [longint];
+  bit                  lost_expected   [longint];
+  bit                  lost_optional   [longint];
+  nack_t               nack_expected   [        $];
+  command_t            command_expected[   GROUPS] [            $];
+  int                  free_expected   [BUF_SLOTS];
+  int                  free_optional;
+  int                  stat_expected   [    STATS];
+  int                  stat_seen       [    STATS];
+  int                  data_expected   [   GROUPS];
+  int                  data_seen       [   GROUPS];
+  int                  sync_expected   [   GROUPS];
+  int                  sync_seen       [   GROUPS];
+  int                  ack_seen        [   GROUPS];
+  bit                  ack_seen_valid  [   GROUPS];
+  int                  nacks_seen;
+
+  // TB WHEEL
+  bit                  wheel_set       [   GROUPS] [WINDOW_BLOCKS];
+  int                  wheel_slot      [   GROUPS] [WINDOW_BLOCKS];
+
+  function automatic int window_start(input int g);
+    return m_base[g] & ~(BLOCK_PSNS - 1);
+  endfunction
+
+  function automatic bit in_window(input int g, input int psn);
+    return wrap(longint'(psn) - window_start(g)) < WINDOW_PSNS;
+  endfunction
+
+  function automatic longint ring_entries(input int g);
+    return (grp_cfg[g].ring_log2 >= 24) ? longint'(PSN_SPACE) : (longint'(1) << grp_cfg[g].ring_log2);
+  endfunction
+
+  function automatic bit ring_full(input int g, input int psn);
+    return longint'(wrap(longint'(psn) - grp_ctl[g].doorbell_psn)) >= ring_entries(g);
+  endfunction
+
+  function automatic bit is_missing(input int g, input int psn);
+    return !earlier(psn, m_base[g]) && !earlier(m_high[g], psn) && !m_received.exists(key(g, psn));
+  endfunction
+
+  function automatic logic [63:0] block_missing(input int g, input int block_start);
+    logic [63:0] bits;
+    for (int i = 0; i < BLOCK_PSNS; i++) begin
+      bits[i] = is_missing(g, wrap(block_start + i));
+    end
+    return bits;
+  endfunction
+
+  function automatic int own_ack(input int g);
+    int ahead;
+    ahead = wrap(longint'(m_base[g]) - grp_ctl[g].doorbell_psn);
+    if (longint'(ahead) + WINDOW_PSNS > ring_entries(g)) begin
+      return wrap(grp_ctl[g].doorbell_psn + ring_entries(g) - WINDOW_PSNS);
+    end
+    return m_base[g];
+  endfunction
+
+  function automatic int draw_delay(input int g);
+    logic   [15:0] value;
+    longint        product;
+    value   = m_lfsr ^ gcfg.node_ip[15:0] ^ gcfg.node_ip[31:16];
+    product = longint'(value) * longint'(gcfg.supp_interval_us) * longint'(grp_cfg[g].level);
+    m_lfsr  = {1'b0, m_lfsr[15:1]} ^ (m_lfsr[0] ? LFSR_TAPS : 16'h0);
+    return ((product >> 16) > 254) ? 254 : int'(product >> 16);
+  endfunction
+
+  // RANGE ACTIONS
+  // One event's wheel commands leave in ascending block index, each block
+  // canceling its old timer before arming a new one.
+  typedef struct {
+    bit arm;
+    bit retry;
+    bit cancel;
+  } block_action_t;
+
+  block_action_t pending_action[WINDOW_BLOCKS];
+
+  function automatic void clear_actions();
+    for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+      pending_action[k] = '{0, 0, 0};
+    end
+  endfunction
+
+  function automatic void flush_actions(input int g);
+    for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+      if (pending_action[k].arm || pending_action[k].cancel) begin
+        if (m_timer[g][k]) begin
+          command_expected[g].push_back('{WHEEL_CANCEL, k, m_slot[g][k]});
+          m_timer[g][k] = 1'b0;
+        end
+        if (pending_action[k].arm) begin
+          command_expected[g].push_back(
+              '{WHEEL_ARM, k, pending_action[k].retry ? int'(gcfg.retry_us) : draw_delay(g)});
+          m_timer[g][k] = 1'b1;
+          m_slot[g][k]  = -1;
+        end
+      end
+    end
+    clear_actions();
+  endfunction
+
+  function automatic void arm_gap_block(input int g, input int block_start);
+    int k;
+    k = (block_start >> BLOCK_SHIFT) % WINDOW_BLOCKS;
+    if (m_range[g][k] != R_ARMED) begin
+      m_range[g][k] = R_ARMED;
+      pending_action[k].arm = 1'b1;
+    end
+  endfunction
+
+  function automatic void idle_if_complete(input int g, input int block_start, input bit cancel);
+    int k;
+    k = (block_start >> BLOCK_SHIFT) % WINDOW_BLOCKS;
+    if ((block_missing(g, block_start) == '0) && (m_range[g][k] != R_IDLE)) begin
+      m_range[g][k] = R_IDLE;
+      pending_action[k].cancel = cancel;
+    end
+  endfunction
+
+  // Blocks before the new base leave the window and their ranges go idle.
+  function automatic void advance_base(input int g);
+    int old_start;
+    while (m_complete.exists(
+        key(g, m_base[g])
+    )) begin
+      m_base[g] = wrap(m_base[g] + 1);
+    end
+    if (earlier(m_high[g], wrap(m_base[g] - 1))) begin
+      m_high[g] = wrap(m_base[g] - 1);
+    end
+  endfunction
+
+  function automatic void idle_passed_blocks(input int g, input int old_start);
+    for (
+        int start = old_start; earlier(start, window_start(g)); start = wrap(start + BLOCK_PSNS)
+    ) begin
+      m_range[g][(start>>BLOCK_SHIFT)%WINDOW_BLOCKS] = R_IDLE;
+    end
+  endfunction
+
+  function automatic void complete_lost(input int g, input int psn);
+    m_received[key(g, psn)] = 1'b1;
+    m_complete[key(g, psn)] = 1'b1;
+    lost_expected[key(g, psn)] = 1'b1;
+    stat_expected[ST_LOST]++;
+  endfunction
+
+  // Sweep to the base that a PSN beyond the window proves released
+  function automatic void sweep(input int g, input int target_psn);
+    int target;
+    int old_start;
+    target = wrap((target_psn & ~(BLOCK_PSNS - 1)) - (WINDOW_PSNS - BLOCK_PSNS));
+    for (
+        int start = window_start(g); earlier(start, target); start = wrap(start + BLOCK_PSNS)
+    ) begin
+      int k;
+      k = (start >> BLOCK_SHIFT) % WINDOW_BLOCKS;
+      for (int i = 0; i < BLOCK_PSNS; i++) begin
+        int psn;
+        psn = wrap(start + i);
+        if (!earlier(psn, m_base[g]) && !m_received.exists(key(g, psn))) begin
+          complete_lost(g, psn);
+        end
+      end
+      if (m_range[g][k] != R_IDLE) begin
+        m_range[g][k] = R_IDLE;
+        clear_actions();
+        pending_action[k].cancel = 1'b1;
+        flush_actions(g);
+      end
+      m_base[g] = wrap(start + BLOCK_PSNS);
+    end
+    old_start = window_start(g);
+    advance_base(g);
+    idle_passed_blocks(g, old_start);
+  endfunction
+
+  function automatic void open_gap(input int g, input int last_missing);
+    for (
+        int start = wrap(m_high[g] + 1) & ~(BLOCK_PSNS - 1);
+        !earlier(last_missing, start);
+        start = wrap(start + BLOCK_PSNS)
+    ) begin
+      arm_gap_block(g, start);
+    end
+  endfunction
+
+  // MODEL EVENTS
+  function automatic void model_segment(input rx_seg_t s);
+    int g;
+    int p;
+    g = s.group;
+    p = s.psn;
+    clear_actions();
+    if ((m_mode[g] == M_JOIN) && (s.opcode == OP_DATA)) begin
+      m_mode[g] = M_ACTIVE;
+      m_base[g] = p;
+      m_high[g] = wrap(p - 1);
+      if (ring_full(g, p)) begin
+        free_expected[s.slot]++;
+        stat_expected[ST_RING_FULL]++;
+        return;
+      end
+    end else if (m_mode[g] != M_ACTIVE) begin
+      free_expected[s.slot]++;
+      if (m_mode[g] == M_JOIN) begin
+        stat_expected[ST_DUPLICATE]++;
+      end
+      return;
+    end else if (earlier(p, m_base[g])) begin
+      free_expected[s.slot]++;
+      stat_expected[ST_DUPLICATE]++;
+      return;
+    end else if (ring_full(g, p)) begin
+      free_expected[s.slot]++;
+      stat_expected[ST_RING_FULL]++;
+      return;
+    end else if (!in_window(g, p)) begin
+      check(1'b0, $sformatf("segment %0d of group %0d accepted beyond the window", p, g));
+    end
+    if (m_received.exists(key(g, p))) begin
+      free_expected[s.slot]++;
+      stat_expected[ST_DUPLICATE]++;
+      return;
+    end
+
+    // ACCEPT
+    m_received[key(g, p)] = 1'b1;
+    ok_expected[key(
+        g, p
+    )] =
+    '{
+        group: group_t'(g),
+        psn: psn_t'(p),
+        len: s.len,
+        slot: s.slot,
+        status: CPL_OK,
+        opcode: s.opcode,
+        epoch: epoch_t'(m_epoch[g])
+    };
+    if (s.opcode == OP_DATA) begin
+      data_expected[g]++;
+    end
+    if (earlier(wrap(m_high[g] + 1), p)) begin
+      open_gap(g, wrap(p - 1));
+    end
+    if (earlier(m_high[g], p)) begin
+      m_high[g] = p;
+    end
+    idle_if_complete(g, p & ~(BLOCK_PSNS - 1), 1'b1);
+    flush_actions(g);
+  endfunction
+
+  function automatic void model_control(input ctl_evt_t c);
+    int g;
+    int k;
+    logic [63:0] missing;
+    g = c.group;
+    clear_actions();
+    if (c.opcode == OP_CONFIRM) begin
+      if ((m_mode[g] inside {M_JOIN, M_ACTIVE}) && (c.psn[BLOCK_SHIFT-1:0] != 0)) begin
+        stat_expected[ST_UNALIGNED]++;
+      end else if ((m_mode[g] == M_ACTIVE) && in_window(g, c.psn)) begin
+        k       = block_idx(c.psn);
+        missing = block_missing(g, c.psn);
+        if (c.flags.released) begin
+          for (int i = 0; i < BLOCK_PSNS; i++) begin
+            if (missing[i] && c.bitmap[i]) begin
+              complete_lost(g, wrap(c.psn + i));
+            end
+          end
+          begin
+            int old_start;
+            old_start = window_start(g);
+            advance_base(g);
+            idle_if_complete(g, c.psn, 1'b1);
+            flush_actions(g);
+            idle_passed_blocks(g, old_start);
+          end
+        end else if ((missing != '0) && ((missing & ~c.bitmap) == '0)) begin
+          m_range[g][k] = R_WAIT;
+          pending_action[k].arm = 1'b1;
+          pending_action[k].retry = 1'b1;
+          flush_actions(g);
+        end
+      end
+    end else if (c.opcode == OP_SYNC) begin
+      int t;
+      t = wrap(c.psn - 1);
+      if (m_mode[g] == M_JOIN) begin
+        m_mode[g] = M_ACTIVE;
+        m_base[g] = c.psn;
+        m_high[g] = t;
+        sync_expected[g]++;
+      end else if (m_mode[g] == M_ACTIVE) begin
+        sync_expected[g]++;
+        if (earlier(m_high[g], t) && !ring_full(g, t)) begin
+          check(in_window(g, t), "SYNC applied inside the window");
+          open_gap(g, t);
+          m_high[g] = t;
+          flush_actions(g);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void model_expiry(input expiry_t e);
+    int g;
+    int k;
+    int start;
+    logic [63:0] missing;
+    logic [63:0] asked;
+    g = e.group;
+    k = e.block;
+    clear_actions();
+    if ((m_mode[g] != M_ACTIVE) || (m_range[g][k] == R_IDLE) || !m_timer[g][k] || (m_slot[g][k] != int'(e.slot))) begin
+      return;
+    end
+    m_timer[g][k] = 1'b0;
+    start = wrap(window_start(g) + BLOCK_PSNS * ((k - block_idx(m_base[g])) & (WINDOW_BLOCKS - 1)));
+    missing = block_missing(g, start);
+    if (missing == '0) begin
+      m_range[g][k] = R_IDLE;
+      return;
+    end
+    for (int i = 0; i < BLOCK_PSNS; i++) begin
+      asked[i] = missing[i] && !ring_full(g, wrap(start + i));
+    end
+    if (asked != '0) begin
+      nack_expected.push_back('{group: group_t'(g), base: psn_t'(start), bitmap: asked});
+    end
+    m_range[g][k] = R_WAIT;
+    pending_action[k].arm = 1'b1;
+    pending_action[k].retry = 1'b1;
+    flush_actions(g);
+  endfunction
+
+  function automatic void model_done(input int g, input int psn, input int epoch, input bit error);
+    int old_start;
+    if ((m_mode[g] != M_ACTIVE) || (epoch != m_epoch[g])) begin
+      return;
+    end
+    if (error) begin
+      model_stop(g);
+      return;
+    end
+    if (earlier(psn, m_base[g]) || !in_window(g, psn)) begin
+      return;
+    end
+    m_complete[key(g, psn)] = 1'b1;
+    old_start = window_start(g);
+    advance_base(g);
+    idle_passed_blocks(g, old_start);
+  endfunction
+
+  function automatic void forget_group(input int g);
+    longint ids[$];
+    for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+      m_range[g][k] = R_IDLE;
+      m_timer[g][k] = 1'b0;
+    end
+    foreach (ok_expected[id]) begin
+      if ((id >> PSN_W) == g) begin
+        ids.push_back(id);
+      end
+    end
+    foreach (ids[i]) begin
+      ok_optional[ids[i]] = 1'b1;
+      ok_expected.delete(ids[i]);
+      free_optional++;
+    end
+    ids.delete();
+    foreach (lost_expected[id]) begin
+      if ((id >> PSN_W) == g) begin
+        ids.push_back(id);
+      end
+    end
+    foreach (ids[i]) begin
+      lost_optional[ids[i]] = 1'b1;
+      lost_expected.delete(ids[i]);
+    end
+  endfunction
+
+  function automatic void model_stop(input int g);
+    if (m_mode[g] inside {M_JOIN, M_ACTIVE}) begin
+      m_mode[g] = M_STOPPED;
+      m_epoch[g]++;
+      forget_group(g);
+    end
+  endfunction
+
+  function automatic void model_open(input int g);
+    m_mode[g] = grp_ctl[g].join_mode ? M_JOIN : M_ACTIVE;
+    m_base[g] = grp_ctl[g].start_psn;
+    m_high[g] = wrap(grp_ctl[g].start_psn - 1);
+    for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+      m_range[g][k] = R_IDLE;
+      m_timer[g][k] = 1'b0;
+    end
+    drop_group_psns(g);
+  endfunction
+
+  function automatic void drop_group_psns(input int g);
+    longint ids[$];
+    foreach (m_received[id]) begin
+      if ((id >> PSN_W) == g) begin
+        ids.push_back(id);
+      end
+    end
+    foreach (ids[i]) begin
+      m_received.delete(ids[i]);
+      if (m_complete.exists(ids[i])) begin
+        m_complete.delete(ids[i]);
+      end
+    end
+  endfunction
+
+  function automatic void model_close(input int g);
+    m_mode[g] = M_CLOSED;
+    m_epoch[g]++;
+    forget_group(g);
+  endfunction
+
+  // DRIVERS
+  rx_seg_t     seg_queue           [$];
+  ctl_evt_t    ctl_queue           [$];
+  expiry_t     exp_queue           [$];
+  place_done_t done_queue          [$];
+  longint      done_due            [$];
+  int          seg_gap;
+  int          place_ready_percent;
+  int          nack_ready_percent;
+  int          done_latency;
+  longint      cycle;
+  bit          monitor_on;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // MONITOR
+  // Segments and control events take effect when they leave their queue at
+  // write back, expiries when taken, and placement dones, opens and closes
+  // when the pipeline writes them back.
+  always @(posedge clk) begin
+    if (monitor_on) begin
+      if (u_dut.u_pipe.s3_valid_q) begin
+        case (u_dut.u_pipe.s3_q.ev.kind)
+          sal_tracker_pkg::EV_DONE:
+          model_done(u_dut.u_pipe.s3_q.ev.group, u_dut.u_pipe.s3_q.ev.psn,
+                     u_dut.u_pipe.s3_q.ev.epoch, u_dut.u_pipe.s3_q.ev.error);
+          sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s3_q.ev.group);
+          sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s3_q.ev.group);
+          sal_tracker_pkg::EV_STOP: model_stop(u_dut.u_pipe.s3_q.ev.group);
+          default: ;
+        endcase
+      end
+
+      // A segment or SYNC beyond the window starts the sweep before it is taken.
+      if (u_dut.u_pipe.sweep_start) begin
+        if (u_dut.u_pipe.s3_q.ev.kind == sal_tracker_pkg::EV_SEG) begin
+          stat_expected[ST_OUT_OF_WINDOW]++;
+          sweep(u_dut.u_pipe.s3_q.ev.group, u_dut.u_pipe.s3_q.ev.psn);
+        end else begin
+          sweep(u_dut.u_pipe.s3_q.ev.group, wrap(u_dut.u_pipe.s3_q.ev.psn - 1));
+        end
+      end
+
+      if (seg_valid && seg_ready) begin
+        model_segment(seg);
+      end
+      if (ctl_valid && ctl_ready) begin
+        model_control(ctl);
+      end
+      if (exp_valid && exp_ready) begin
+        model_expiry(exp);
+      end
+
+      // WHEEL COMMANDS
+      if (cmd_valid) begin
+        check(cmd_ready, "wheel command only while the wheel is ready");
+        if (command_expected[cmd.group].size() == 0) begin
+          check(
+              1'b0, $sformatf(
+              "unexpected wheel command %s group %0d block %0d", cmd.op.name(), cmd.group, cmd.block
+              ));
+        end else begin
+          command_t want;
+          want = command_expected[cmd.group].pop_front();
+          check(cmd.op == want.op && int'(cmd.block) == want.block, $sformatf(
+                "wheel command %s group %0d block %0d, expected %s block %0d",
+                cmd.op.name(),
+                cmd.group,
+                cmd.block,
+                want.op.name(),
+                want.block
+                ));
+          if (cmd.op == WHEEL_ARM) begin
+            check(cmd.slot == slot_now + 1'b1 + WHEEL_W'(want.value), $sformatf(
+                  "arm slot %0d, expected now %0d + 1 + %0d", cmd.slot, slot_now, want.value));
+            m_slot[cmd.group][cmd.block] = cmd.slot;
+            wheel_set[cmd.group][cmd.block] = 1'b1;
+            wheel_slot[cmd.group][cmd.block] = cmd.slot;
+          end else begin
+            check(int'(cmd.slot) == want.value, "cancel names the armed slot");
+            wheel_set[cmd.group][cmd.block] = 1'b0;
+          end
+        end
+      end
+
+      // PLACEMENTS
+      if (place_valid && place_ready) begin
+        longint id;
+        id = key(place.group, place.psn);
+        if (place.status == CPL_OK) begin
+          if (ok_expected.exists(id)) begin
+            check(place == ok_expected[id], $sformatf(
+                  "placement of group %0d PSN %0d", place.group, place.psn));
+            ok_expected.delete(id);
+          end else begin
+            check(ok_optional.exists(id), $sformatf(
+                  "unexpected placement group %0d PSN %0d", place.group, place.psn));
+            ok_optional.delete(id);
+            free_optional--;
+          end
+        end else begin
+          check(place.status == CPL_LOST && place.len == '0, "LOST record shape");
+          if (lost_expected.exists(id)) begin
+            lost_expected.delete(id);
+          end else begin
+            check(lost_optional.exists(id), $sformatf(
+                  "unexpected LOST record group %0d PSN %0d", place.group, place.psn));
+            lost_optional.delete(id);
+          end
+        end
+        done_queue.push_back('{group: place.group, psn: place.psn, epoch: place.epoch,
+                             error: 1'b0});
+        done_due.push_back(cycle + longint'($urandom_range(1, done_latency)));
+      end
+
+      // OTHER OUTPUTS
+      if (nack_valid && nack_ready) begin
+        nacks_seen++;
+        if (nack_expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected NACK group %0d base %0d", nack.group, nack.base));
+        end else begin
+          nack_t want;
+          want = nack_expected.pop_front();
+          check(nack == want, $sformatf(
+                "NACK group %0d base %0d bitmap %h, expected base %0d bitmap %h",
+                nack.group,
+                nack.base,
+                nack.bitmap,
+                want.base,
+                want.bitmap
+                ));
+        end
+      end
+      if (free_valid) begin
+        if (free_expected[free_slot] > 0) begin
+          free_expected[free_slot]--;
+        end else begin
+          check(free_optional > 0, $sformatf("unexpected free of buffer slot %0d", free_slot));
+          free_optional--;
+        end
+      end
+      for (int i = 0; i < STATS; i++) begin
+        stat_seen[i] += int'(stat[i]);
+      end
+      if (data_valid) begin
+        data_seen[data_group]++;
+      end
+      if (sync_valid) begin
+        sync_seen[sync_group]++;
+      end
+      if (ack_valid) begin
+        ack_seen[ack.group] = ack.psn;
+        ack_seen_valid[ack.group] = 1'b1;
+      end
+    end
+
+    // DRIVE
+    if (!rst_n) begin
+      seg_valid  <= 1'b0;
+      ctl_valid  <= 1'b0;
+      exp_valid  <= 1'b0;
+      done_valid <= 1'b0;
+    end else begin
+      if (!(seg_valid && !seg_ready)) begin
+        if ((seg_queue.size() != 0) && ($urandom_range(0, 99) >= seg_gap)) begin
+          seg       <= seg_queue.pop_front();
+          seg_valid <= 1'b1;
+        end else begin
+          seg_valid <= 1'b0;
+        end
+      end
+      if (!(ctl_valid && !ctl_ready)) begin
+        if ((ctl_queue.size() != 0) && ($urandom_range(0, 99) >= seg_gap)) begin
+          ctl       <= ctl_queue.pop_front();
+          ctl_valid <= 1'b1;
+        end else begin
+          ctl_valid <= 1'b0;
+        end
+      end
+      if (!(exp_valid && !exp_ready)) begin
+        if (exp_queue.size() != 0) begin
+          exp       <= exp_queue.pop_front();
+          exp_valid <= 1'b1;
+        end else begin
+          exp_valid <= 1'b0;
+        end
+      end
+      if ((done_queue.size() != 0) && (done_due[0] <= cycle)) begin
+        done       <= done_queue.pop_front();
+        done_valid <= 1'b1;
+        void'(done_due.pop_front());
+      end else begin
+        done_valid <= 1'b0;
+      end
+    end
+    place_ready <= $urandom_range(0, 99) < place_ready_percent;
+    nack_ready  <= $urandom_range(0, 99) < nack_ready_percent;
+    cmd_ready   <= $urandom_range(0, 99) < 80;
+  end
+
+  // STIMULUS HELPERS
+  task automatic step(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic send_seg(input int g, input int psn, input opcode_e op = OP_DATA,
+                          input bit last = 1'b0);
+    rx_seg_t s;
+    s            = '0;
+    s.opcode     = op;
+    s.group      = group_t'(g);
+    s.psn        = psn_t'(psn);
+    s.len        = len_t'($urandom_range(0, 4096));
+    s.slot       = buf_slot_t'($urandom_range(0, BUF_SLOTS - 1));
+    s.flags.last = last;
+    seg_queue.push_back(s);
+  endtask
+
+  task automatic send_ctl(input int g, input opcode_e op, input int psn,
+                          input logic [63:0] bitmap = '0, input bit released = 1'b0);
+    ctl_evt_t c;
+    c                = '0;
+    c.opcode         = op;
+    c.group          = group_t'(g);
+    c.psn            = psn_t'(psn);
+    c.bitmap         = bitmap;
+    c.flags.released = released;
+    ctl_queue.push_back(c);
+  endtask
+
+  // Fires the timer of a range at the slot the tracker armed it to
+  task automatic fire(input int g, input int k);
+    if (wheel_set[g][k]) begin
+      exp_queue.push_back('{group: group_t'(g), block: block_idx_t'(k),
+                          slot: WHEEL_W'(wheel_slot[g][k])});
+      wheel_set[g][k] = 1'b0;
+    end
+  endtask
+
+  task automatic fire_all(input int g);
+    for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+      fire(g, k);
+    end
+  endtask
+
+  task automatic settle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 60) begin
+      step(1);
+      quiet = (seg_queue.size() || ctl_queue.size() || exp_queue.size() || done_queue.size() || seg_valid || ctl_valid
+               || exp_valid || place_valid || nack_valid || cmd_valid) ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic open_group(input int g, input int start, input bit join_mode = 1'b0,
+                            input int ring_log2 = 12);
+    grp_ctl[g].start_psn    = psn_t'(start);
+    grp_ctl[g].join_mode    = join_mode;
+    grp_ctl[g].enable       = 1'b1;
+    grp_ctl[g].doorbell_psn = psn_t'(start);
+    grp_cfg[g].ring_log2    = RING_LOG2_W'(ring_log2);
+    grp_cfg[g].level        = level_t'($urandom_range(1, 3));
+    grp_open[g]             = 1'b1;
+    step(1);
+    grp_open[g] = 1'b0;
+    step(4);
+  endtask
+
+  task automatic close_group(input int g);
+    grp_ctl[g].enable = 1'b0;
+    grp_close[g] = 1'b1;
+    step(1);
+    grp_close[g] = 1'b0;
+    step(4);
+  endtask
+
+  // Compares the lasting state of every open group with the model
+  task automatic compare_state(input string phase);
+    settle();
+    for (int g = 0; g < GROUPS; g++) begin
+      if (m_mode[g] == M_ACTIVE) begin
+        check(int'(regs_base[g]) == m_base[g], $sformatf(
+              "%s: base of group %0d is %0d, expected %0d", phase, g, regs_base[g], m_base[g]));
+        check(int'(highest[g]) == m_high[g], $sformatf(
+              "%s: highest of group %0d is %0d, expected %0d", phase, g, highest[g], m_high[g]));
+        check(ack_seen_valid[g] && (ack_seen[g] == own_ack(g)), $sformatf(
+              "%s: own ACK of group %0d is %0d, expected %0d", phase, g, ack_seen[g], own_ack(g)));
+      end
+      check(command_expected[g].size() == 0, $sformatf(
+            "%s: wheel commands of group %0d all seen", phase, g));
+      check(data_seen[g] == data_expected[g], $sformatf("%s: DATA pulses of group %0d", phase, g));
+      check(sync_seen[g] == sync_expected[g], $sformatf("%s: SYNC pulses of group %0d", phase, g));
+    end
+    check(ok_expected.size() == 0, $sformatf("%s: %0d placements missing", phase, ok_expected.size()
+          ));
+    check(lost_expected.size() == 0, $sformatf(
+          "%s: %0d LOST records missing", phase, lost_expected.size()));
+    check(nack_expected.size() == 0, $sformatf("%s: %0d NACKs missing", phase, nack_expected.size()
+          ));
+    for (int i = 0; i < STATS; i++) begin
+      check(stat_seen[i] == stat_expected[i], $sformatf(
+            "%s: statistic %0d counted %0d, expected %0d", phase, i, stat_seen[i], stat_expected[i]
+            ));
+    end
+    for (int s = 0; s < BUF_SLOTS; s++) begin
+      check(free_expected[s] == 0, $sformatf("%s: buffer slot %0d freed too few times", phase, s));
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n      = 1'b0;
+    monitor_on = 1'b0;
+    grp_open   = '0;
+    grp_close  = '0;
+    seg_queue.delete();
+    ctl_queue.delete();
+    exp_queue.delete();
+    done_queue.delete();
+    done_due.delete();
+    step(3);
+    for (int g = 0; g < GROUPS; g++) begin
+      m_mode[g]  = M_CLOSED;
+      m_epoch[g] = 0;
+      for (int k = 0; k < WINDOW_BLOCKS; k++) begin
+        m_range[g][k]   = R_IDLE;
+        m_timer[g][k]   = 1'b0;
+        wheel_set[g][k] = 1'b0;
+      end
+      command_expected[g].delete();
+      grp_ctl[g].enable = 1'b0;
+      ack_seen_valid[g] = 1'b0;
+    end
+    m_received.delete();
+    m_complete.delete();
+    ok_expected.delete();
+    ok_optional.delete();
+    lost_expected.delete();
+    lost_optional.delete();
+    nack_expected.delete();
+    free_optional = 0;
+    for (int s = 0; s < BUF_SLOTS; s++) begin
+      free_expected[s] = 0;
+    end
+    m_lfsr = LFSR_SEED;
+    rst_n = 1'b1;
+    monitor_on = 1'b1;
+    check(!init_done, "init runs after reset");
+    while (!init_done) begin
+      step(1);
+    end
+  endtask
+
+  // TESTS
+  // Missing PSNs of a group, as the model sees them now
+  function automatic void missing_list(input int g, output int list[$]);
+    list.delete();
+    for (int psn = m_base[g]; !earlier(m_high[g], psn); psn = wrap(psn + 1)) begin
+      if (!m_received.exists(key(g, psn))) begin
+        list.push_back(psn);
+      end
+    end
+  endfunction
+
+  task automatic wait_armed(input int g, input int k);
+    int limit;
+    limit = 0;
+    while (!wheel_set[g][k] && (limit < 200)) begin
+      step(1);
+      limit++;
+    end
+    check(wheel_set[g][k], $sformatf("range %0d of group %0d armed", k, g));
+  endtask
+
+  // DUPLICATES, BASE ADVANCE AND ACK
+  task automatic test_duplicates();
+    reset_all();
+    open_group(0, 100);
+    for (int psn = 100; psn < 140; psn++) begin
+      send_seg(0, psn, OP_DATA, psn == 139);
+    end
+    send_seg(0, 105);
+    send_seg(0, 99);
+    send_seg(0, 139, OP_REPAIR);
+    compare_state("duplicates");
+    send_seg(0, 120);
+    send_seg(0, 140);
+    compare_state("duplicates after base advance");
+  endtask
+
+  // WINDOW EDGE AND THE OUT-OF-WINDOW SWEEP
+  task automatic test_window();
+    reset_all();
+    open_group(1, 1000, 1'b0, 16);
+    for (int psn = 1000; psn < 1011; psn++) begin
+      send_seg(1, psn);
+    end
+    compare_state("window start");
+    send_seg(1, 960 + 511);
+    compare_state("window edge");
+    for (int psn = 1100; psn < 1180; psn += 3) begin
+      send_seg(1, psn);
+    end
+    compare_state("window with gaps");
+    send_seg(1, 1472);
+    compare_state("beyond the window");
+    check(stat_seen[ST_OUT_OF_WINDOW] == 1, "one OUT_OF_WINDOW count");
+    send_seg(1, 3000);
+    compare_state("far beyond the window");
+    fire_all(1);
+    compare_state("timers after the sweep");
+  endtask
+
+  // PSN WRAP INSIDE A LOSS BURST
+  task automatic test_wrap();
+    int start;
+    int list  [$];
+    reset_all();
+    start = PSN_SPACE - 70;
+    open_group(2, start, 1'b0, 24);
+    for (int i = 0; i < 200; i++) begin
+      if (!((i >= 62 && i < 75) || i == 30 || i == 140)) begin
+        send_seg(2, wrap(start + i));
+      end
+    end
+    compare_state("wrap losses");
+    fire_all(2);
+    compare_state("wrap NACKs");
+    check(nacks_seen >= 3, "NACKs on both sides of the wrap");
+    missing_list(2, list);
+    foreach (list[i]) begin
+      send_seg(2, list[i], OP_REPAIR);
+    end
+    compare_state("wrap repairs");
+    fire_all(2);
+    compare_state("wrap timers after repair");
+  endtask
+
+  // JOIN BY DATA AND BY SYNC, NEVER BY REPAIR
+  task automatic test_join();
+    reset_all();
+    open_group(3, 0, 1'b1);
+    send_seg(3, 500, OP_REPAIR);
+    send_ctl(3, OP_CONFIRM, 448, 64'hF);
+    compare_state("join: repair sets no base");
+    check(m_mode[3] == M_JOIN, "still joining after a repair");
+    send_seg(3, 600, OP_DATA);
+    send_seg(3, 603, OP_DATA);
+    compare_state("join by DATA");
+    check(int'(regs_base[3]) == 601 || int'(regs_base[3]) == 602, "base taken from the first DATA");
+    open_group(4, 0, 1'b1);
+    send_ctl(4, OP_SYNC, 700);
+    send_seg(4, 705);
+    compare_state("join by SYNC");
+    send_ctl(4, OP_SYNC, 710);
+    compare_state("SYNC opens a trailing gap");
+    fire_all(4);
+    compare_state("trailing gap NACKed");
+  endtask
+
+  // RING LIMIT
+  task automatic test_ring();
+    reset_all();
+    open_group(5, 0, 1'b0, 9);
+    for (int psn = 0; psn < 11; psn++) begin
+      send_seg(5, psn);
+    end
+    send_seg(5, 600);
+    send_seg(5, 511);
+    compare_state("ring limit");
+    check(stat_seen[ST_RING_FULL] == 1, "one RING_FULL count");
+    grp_ctl[5].doorbell_psn = 8;
+    compare_state("consumer moved");
+    send_seg(5, 519);
+    compare_state("accepted after the consumer moved");
+    // A consumer PSN moved back puts missing PSNs beyond the ring limit, and
+    // the NACK leaves them out.
+    grp_ctl[5].doorbell_psn = psn_t'(wrap(-100));
+    fire_all(5);
+    compare_state("NACKs stop at the ring limit");
+  endtask
+
+  // CONFIRMS
+  task automatic test_confirm();
+    int lost_before;
+    reset_all();
+    open_group(6, 0);
+    for (int psn = 0; psn <= 200; psn++) begin
+      if (!(psn inside {10, 20, 70})) begin
+        send_seg(6, psn);
+      end
+    end
+    compare_state("confirm losses");
+    send_ctl(6, OP_CONFIRM, 0, (64'h1 << 10) | (64'h1 << 20));
+    compare_state("confirm covers the block");
+    send_seg(6, 205);
+    compare_state("gap in block 3");
+    send_ctl(6, OP_CONFIRM, 192, 64'hFFFF_FFFF_FFFF_FFFF);
+    compare_state("confirm of block 3");
+    send_seg(6, 210);
+    compare_state("new gap re-arms the waiting block");
+    lost_before = stat_seen[ST_LOST];
+    send_ctl(6, OP_CONFIRM, 0, (64'h1 << 10) | (64'h1 << 20) | (64'h1 << 30), 1'b1);
+    compare_state("released confirm");
+    check(stat_seen[ST_LOST] - lost_before == 2, "one LOST record per listed missing PSN");
+    send_ctl(6, OP_CONFIRM, 64, 64'h40, 1'b1);
+    send_ctl(6, OP_CONFIRM, 65, 64'h1);
+    compare_state("released confirm of block 1 and an unaligned confirm");
+    fire_all(6);
+    compare_state("confirm timers");
+  endtask
+
+  // EXPIRY MEETING ITS REPAIR
+  task automatic test_expiry_repair();
+    int nacks_before;
+    reset_all();
+    open_group(7, 0);
+    for (int psn = 0; psn < 64; psn++) begin
+      if (psn != 5) begin
+        send_seg(7, psn);
+      end
+    end
+    settle();
+    wait_armed(7, 0);
+    nacks_before = nacks_seen;
+    send_seg(7, 5, OP_REPAIR);
+    fire(7, 0);
+    compare_state("expiry meets its repair");
+    check(nacks_seen == nacks_before, "no NACK when the repair arrives with the expiry");
+  endtask
+
+  // CLOSE WITH PLACEMENTS IN FLIGHT, STOP BY AN AXI ERROR
+  task automatic test_close();
+    reset_all();
+    open_group(8, 4000);
+    done_latency = 200;
+    for (int psn = 4000; psn < 4030; psn++) begin
+      if (psn != 4010) begin
+        send_seg(8, psn);
+      end
+    end
+    step(60);
+    close_group(8);
+    check(!disable_done[8] || (done_queue.size() == 0), "disable waits for placements in flight");
+    compare_state("closed with placements in flight");
+    check(disable_done[8], "disable done once nothing is in flight");
+    done_latency = 30;
+    open_group(8, 9000);
+    for (int psn = 9000; psn < 9020; psn++) begin
+      send_seg(8, psn);
+    end
+    compare_state("reopened");
+    error_group = 4'd8;
+    error_valid = 1'b1;
+    step(1);
+    error_valid = 1'b0;
+    send_seg(8, 9020);
+    compare_state("stopped by an error");
+    check(group_error[8], "error status set");
+    open_group(8, 100);
+    check(!group_error[8], "error status cleared by enable");
+    close_group(8);
+    open_group(8, 200);
+    send_seg(8, 200);
+    compare_state("reopened after the error");
+  endtask
+
+  // RANDOM TRAFFIC OVER FOUR GROUPS
+  task automatic test_random(input int rounds, input int gap_percent);
+    int group_list[4] = '{9, 10, 11, 12};
+    reset_all();
+    seg_gap = gap_percent;
+    foreach (group_list[i]) begin
+      open_group(group_list[i], (i == 3) ? PSN_SPACE - 300 : $urandom_range(0, PSN_SPACE - 1), 1'b0,
+                 11);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      int g;
+      int pick;
+      int list [$];
+      g    = group_list[$urandom_range(0, 3)];
+      pick = $urandom_range(0, 99);
+      if (pick < 45) begin
+        int p;
+        p = wrap(m_high[g] + 1 + (($urandom_range(0, 9) == 0) ? $urandom_range(1, 70) : 0));
+        if (wrap(p - window_start(g)) < 400) begin
+          send_seg(g, p, OP_DATA, $urandom_range(0, 7) == 0);
+        end
+      end else if (pick < 60) begin
+        missing_list(g, list);
+        if (list.size() != 0) begin
+          send_seg(g, list[$urandom_range(0, list.size()-1)], OP_REPAIR);
+        end
+      end else if (pick < 67) begin
+        send_seg(g, wrap(m_high[g] - $urandom_range(0, 600)), OP_REPAIR);
+      end else if (pick < 77) begin
+        int block_start;
+        block_start = wrap(window_start(g) + BLOCK_PSNS * $urandom_range(0, 7));
+        send_ctl(g, OP_CONFIRM, block_start, {$urandom, $urandom} | block_missing(g, block_start),
+                 $urandom_range(0, 3) == 0);
+      end else if (pick < 80) begin
+        send_ctl(g, OP_SYNC, wrap(m_high[g] + 1 + $urandom_range(0, 5)));
+      end else if (pick < 95) begin
+        fire(g, $urandom_range(0, 7));
+      end else if (pick < 97) begin
+        exp_queue.push_back('{group: group_t'(g), block: block_idx_t'($urandom_range(0, 7)),
+                            slot: WHEEL_W'($urandom)});
+      end else begin
+        grp_ctl[g].doorbell_psn = psn_t'(wrap(m_base[g] - $urandom_range(0, 100)));
+      end
+      step($urandom_range(0, 4));
+    end
+    compare_state("random traffic");
+    foreach (group_list[i]) begin
+      fire_all(group_list[i]);
+    end
+    compare_state("random traffic timers");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    reset_all();
+    open_group(13, 50);
+    for (int psn = 50; psn < 90; psn += 2) begin
+      send_seg(13, psn);
+    end
+    step(20);
+    reset_all();
+    open_group(14, 7);
+    send_seg(14, 7);
+    compare_state("traffic after a reset");
+  endtask
+
+  // First cycle after init: a segment waits at the port from the reset on.
+  task automatic test_first_cycle();
+    reset_all();
+    grp_ctl[15].start_psn = 5;
+    grp_ctl[15].enable    = 1'b1;
+    grp_cfg[15].ring_log2 = 12;
+    grp_cfg[15].level     = 2;
+    rst_n                 = 1'b0;
+    monitor_on            = 1'b0;
+    step(2);
+    for (int g = 0; g < GROUPS; g++) begin
+      m_mode[g] = M_CLOSED;
+      command_expected[g].delete();
+    end
+    ok_expected.delete();
+    ok_optional.delete();
+    lost_expected.delete();
+    lost_optional.delete();
+    nack_expected.delete();
+    free_optional = 0;
+    m_lfsr = LFSR_SEED;
+    rst_n = 1'b1;
+    monitor_on = 1'b1;
+    grp_open[15] = 1'b1;
+    step(1);
+    grp_open[15] = 1'b0;
+    send_seg(15, 5);
+    send_ctl(15, OP_SYNC, 9);
+    compare_state("access in the first cycles after init");
+  endtask
+
+  task automatic run_tests();
+    test_duplicates();
+    test_window();
+    test_wrap();
+    test_join();
+    test_ring();
+    test_confirm();
+    test_expiry_repair();
+    test_close();
+    test_random(3000, 0);
+    test_random(3000, 60);
+    test_reset();
+    test_first_cycle();
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    // A falling reset before the first edge clears every checker's enable.
+    rst_n = 1'b1;
+    #1;
+    rst_n                 = 1'b0;
+    passed                = 0;
+    failed                = 0;
+    cycle                 = 0;
+    nacks_seen            = 0;
+    seg_gap               = 0;
+    place_ready_percent   = 70;
+    nack_ready_percent    = 70;
+    done_latency          = 30;
+    seg_valid             = 1'b0;
+    ctl_valid             = 1'b0;
+    exp_valid             = 1'b0;
+    done_valid            = 1'b0;
+    error_valid           = 1'b0;
+    error_group           = '0;
+    place_ready           = 1'b0;
+    nack_ready            = 1'b0;
+    cmd_ready             = 1'b0;
+    slot_now              = '0;
+    seg                   = '0;
+    ctl                   = '0;
+    exp                   = '0;
+    done                  = '0;
+    gcfg                  = '0;
+    gcfg.supp_interval_us = 8'd16;
+    gcfg.retry_us         = 8'd80;
+    gcfg.node_ip          = 32'h0A00_1234;
+    grp_cfg               = '0;
+    grp_ctl               = '0;
+    for (int i = 0; i < STATS; i++) begin
+      stat_expected[i] = 0;
+      stat_seen[i]     = 0;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      data_expected[g] = 0;
+      data_seen[g]     = 0;
+      sync_expected[g] = 0;
+      sync_seen[g]     = 0;
+    end
+
+    run_tests();
+
+    $display("NACKs %0d, LOST records %0d, duplicates %0d, beyond the window %0d, ring full %0d",
+             nacks_seen, stat_seen[ST_LOST], stat_seen[ST_DUPLICATE], stat_seen[ST_OUT_OF_WINDOW],
+             stat_seen[ST_RING_FULL]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+    $finish;
+  end
+
+  // The wheel pointer moves on its own, so arms land at varying slots.
+  initial begin
+    forever begin
+      step($urandom_range(5, 40));
+      slot_now = slot_now + 1'b1;
+    end
+  end
+
+endmodule

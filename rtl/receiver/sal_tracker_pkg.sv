@@ -1,0 +1,167 @@
+// Types and bitmap helpers shared by the receive tracker and its parts.
+package sal_tracker_pkg;
+
+  import sal_pkg::*;
+
+  // SIZES
+  localparam int unsigned RANGES = GROUPS * WINDOW_BLOCKS;
+  localparam int unsigned RANGE_W = GROUP_W + BLOCK_IDX_W;
+  localparam int unsigned STATE_W = 2 * BLOCK_PSNS;  // received and complete bits of a block
+  localparam int unsigned PREFIX_W = BLOCK_SHIFT + 1;  // 0 to 64 complete PSNs from a block start
+  localparam int unsigned DONE_DEPTH = 8;  // placements handed to the host DMA
+  localparam int unsigned OUTSTANDING_W = 4;
+  localparam int unsigned INFLIGHT_CNT_W = 4;
+  localparam int unsigned PLACE_DEPTH = 4;
+  localparam int unsigned NACK_DEPTH = 2;
+  localparam int unsigned WORK_DEPTH = 4;
+  localparam int unsigned LOST_DEPTH = 2;
+  localparam int unsigned SWEEP_LEAD_BLOCKS = WINDOW_BLOCKS - 1;
+  localparam logic [WHEEL_W-1:0] DELAY_MAX = 8'd254;
+
+  typedef logic [PREFIX_W-1:0] prefix_t;
+  typedef logic [WINDOW_BLOCKS-1:0] block_mask_t;
+  typedef logic [RANGE_W-1:0] range_index_t;
+
+  typedef enum logic [1:0] {
+    MODE_CLOSED,
+    MODE_JOIN,
+    MODE_ACTIVE,
+    MODE_STOPPED
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    RANGE_IDLE,
+    RANGE_ARMED,
+    RANGE_WAIT
+  } range_state_e;
+
+  typedef enum logic [2:0] {
+    EV_SEG,
+    EV_CTL,
+    EV_EXP,
+    EV_DONE,
+    EV_SWEEP,
+    EV_OPEN,
+    EV_CLOSE,
+    EV_STOP
+  } event_e;
+
+  // One pipeline event, whatever its source
+  typedef struct packed {
+    event_e             kind;
+    group_t             group;
+    block_idx_t         block;
+    psn_t               psn;
+    opcode_e            opcode;
+    flags_t             flags;
+    bitmap_t            bitmap;
+    len_t               len;
+    buf_slot_t          buf_slot;
+    logic [WHEEL_W-1:0] slot;
+    epoch_t             epoch;
+    logic               error;
+  } event_t;
+
+  // Flop state changes of one group at write back
+  typedef struct packed {
+    logic        valid;
+    group_t      group;
+    logic        mode_en;
+    mode_e       mode;
+    logic        base_en;
+    psn_t        base;
+    logic        high_en;
+    psn_t        high;
+    logic        epoch_step;
+    logic        error_set;
+    logic        error_clear;
+    block_mask_t block_clear;
+    logic        block_write;
+    block_idx_t  block;
+    prefix_t     prefix;
+    logic        sweep_start;
+    psn_t        sweep_target;
+    logic        sweep_stop;
+  } group_update_t;
+
+  // Pending-range changes of one group at write back
+  typedef struct packed {
+    logic                          valid;
+    group_t                        group;
+    block_mask_t                   state_en;
+    logic [WINDOW_BLOCKS-1:0][1:0] state;
+    block_mask_t                   forget;
+  } range_update_t;
+
+  // Wheel commands owed by one event
+  typedef struct packed {
+    group_t      group;
+    block_mask_t arm;
+    block_mask_t cancel;
+    logic        retry;
+  } wheel_work_t;
+
+  typedef struct packed {
+    group_t                     group;
+    epoch_t                     epoch;
+    logic [PSN_W-1:BLOCK_SHIFT] block_base;
+    bitmap_t                    mask;
+  } lost_req_t;
+
+  // BITMAP HELPERS
+  function automatic bitmap_t below_mask(input prefix_t count);
+    bitmap_t mask;
+    for (int i = 0; i < BLOCK_PSNS; i++) begin
+      mask[i] = prefix_t'(i) < count;
+    end
+    return mask;
+  endfunction
+
+  function automatic bitmap_t span_mask(input prefix_t low, input prefix_t high);
+    return below_mask(high) & ~below_mask(low);
+  endfunction
+
+  function automatic prefix_t trailing_ones(input bitmap_t word);
+    prefix_t count;
+    count = prefix_t'(BLOCK_PSNS);
+    for (int i = BLOCK_PSNS - 1; i >= 0; i--) begin
+      if (!word[i]) begin
+        count = prefix_t'(i);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [BLOCK_SHIFT-1:0] lowest_set(input bitmap_t word);
+    logic [BLOCK_SHIFT-1:0] index;
+    index = '0;
+    for (int i = BLOCK_PSNS - 1; i >= 0; i--) begin
+      if (word[i]) begin
+        index = BLOCK_SHIFT'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic block_idx_t lowest_block(input block_mask_t mask);
+    block_idx_t index;
+    index = '0;
+    for (int i = WINDOW_BLOCKS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = BLOCK_IDX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Rotates a mask of window positions onto block slots
+  function automatic block_mask_t position_to_slot(input block_mask_t positions,
+                                                   input block_idx_t base_slot);
+    block_mask_t slots;
+    for (int i = 0; i < WINDOW_BLOCKS; i++) begin
+      slots[BLOCK_IDX_W'(i)+base_slot] = positions[i];
+    end
+    return slots;
+  endfunction
+
+endpackage

@@ -1,0 +1,228 @@
+// Suppression timer wheel: 256 slots of one microsecond, one bit per pending range.
+module sal_wheel
+  import sal_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     tick_us,
+    output logic                     wheel_init_done,
+    input  logic                     track_wheel_cmd_valid,
+    input  wheel_cmd_t               track_wheel_cmd,
+    output logic                     wheel_track_cmd_ready,
+    output logic       [WHEEL_W-1:0] wheel_track_slot_now,
+    output logic                     wheel_track_exp_valid,
+    output expiry_t                  wheel_track_exp,
+    input  logic                     track_wheel_exp_ready
+);
+
+  localparam int unsigned RANGES = GROUPS * WINDOW_BLOCKS;
+  localparam int unsigned RANGE_W = GROUP_W + BLOCK_IDX_W;
+  localparam int unsigned LAG_W = WHEEL_W + 1;
+
+  typedef logic [WHEEL_W-1:0] slot_t;
+  typedef logic [RANGES-1:0] slot_word_t;
+
+  logic                         init_active_q;
+  slot_t                        init_addr_q;
+  logic       [      LAG_W-1:0] lag_q;
+  slot_t                        slot_now_q;
+  slot_t                        slot_next;
+  logic       [WHEEL_SLOTS-1:0] occupied_q;
+  logic                         read_pending_q;
+  slot_word_t                   drain_q;
+  slot_word_t                   drain_d;
+  logic                         drain_busy;
+  logic                         counted_tick;
+  logic                         advance;
+  logic                         advance_blocked;
+  logic                         starved_q;
+  logic                         command;
+  logic                         command_hit;
+  slot_word_t                   command_bit;
+  logic       [    RANGE_W-1:0] exp_index;
+  logic                         exp_take;
+
+  logic                         ram_req;
+  logic                         ram_we;
+  slot_t                        ram_addr;
+  slot_word_t                   ram_wdata;
+  slot_word_t                   ram_wmask;
+  slot_word_t                   ram_rdata;
+
+  // INIT SWEEP
+  sal_reg #(
+      .RESET_VALUE(1'b1)
+  ) u_init_active (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (init_active_q && (init_addr_q == slot_t'(WHEEL_SLOTS - 1))),
+      .d    (1'b0),
+      .q    (init_active_q)
+  );
+
+  sal_reg #(
+      .WIDTH(WHEEL_W)
+  ) u_init_addr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (init_active_q),
+      .d    (init_addr_q + 1'b1),
+      .q    (init_addr_q)
+  );
+
+  assign wheel_init_done       = !init_active_q;
+
+  // COMMANDS
+  // A command is taken in every cycle but the one after a command held back
+  // a slot advance, so the slot pointer never starves.
+  assign wheel_track_cmd_ready = wheel_init_done && !starved_q;
+  assign command               = track_wheel_cmd_valid && wheel_track_cmd_ready;
+  assign command_hit           = occupied_q[track_wheel_cmd.slot];
+  assign command_bit           = slot_word_t'(1) << {track_wheel_cmd.group, track_wheel_cmd.block};
+
+  // SLOT POINTER
+  // The pointer follows the ticks one slot at a time. It waits while a slot
+  // is drained, so a drain longer than a tick delays the later slots and
+  // never skips one.
+  assign counted_tick          = tick_us && wheel_init_done;
+  assign drain_busy            = read_pending_q || (drain_q != '0);
+  assign advance               = (lag_q != '0) && !drain_busy && !command;
+  assign advance_blocked       = (lag_q != '0) && !drain_busy && command;
+  assign slot_next             = slot_now_q + 1'b1;
+
+  sal_reg #(
+      .WIDTH(LAG_W)
+  ) u_lag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (counted_tick != advance),
+      .d    (counted_tick ? lag_q + 1'b1 : lag_q - 1'b1),
+      .q    (lag_q)
+  );
+
+  sal_reg #(
+      .WIDTH(WHEEL_W)
+  ) u_slot_now (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (advance),
+      .d    (slot_next),
+      .q    (slot_now_q)
+  );
+
+  sal_reg u_starved (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (advance_blocked || starved_q),
+      .d    (advance_blocked),
+      .q    (starved_q)
+  );
+
+  assign wheel_track_slot_now = slot_now_q;
+
+  // OCCUPIED SLOTS
+  for (genvar s = 0; s < WHEEL_SLOTS; s++) begin : g_occupied
+    logic set;
+    logic clear;
+
+    assign set   = command && (track_wheel_cmd.op == WHEEL_ARM) && (track_wheel_cmd.slot == slot_t'(s));
+    assign clear = advance && (slot_next == slot_t'(s));
+
+    sal_reg u_occupied (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (set || clear),
+        .d    (set),
+        .q    (occupied_q[s])
+    );
+  end
+
+  // SLOT RAM
+  // An arm into an empty slot writes the whole word, which clears what the
+  // last drain left there, so a drain only reads.
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = slot_next;
+    ram_wdata = '0;
+    ram_wmask = '1;
+    if (init_active_q) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = init_addr_q;
+    end else if (command) begin
+      ram_req   = (track_wheel_cmd.op == WHEEL_ARM) || command_hit;
+      ram_we    = 1'b1;
+      ram_addr  = track_wheel_cmd.slot;
+      ram_wdata = (track_wheel_cmd.op == WHEEL_ARM) ? command_bit : '0;
+      ram_wmask = ((track_wheel_cmd.op == WHEEL_ARM) && !command_hit) ? '1 : command_bit;
+    end else if (advance) begin
+      ram_req = occupied_q[slot_next];
+    end
+  end
+
+  sal_ram_1p #(
+      .WORDS(WHEEL_SLOTS),
+      .WIDTH(RANGES)
+  ) u_slot_ram (
+      .clk  (clk),
+      .req  (ram_req),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask),
+      .rdata(ram_rdata)
+  );
+
+  sal_reg u_read_pending (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((advance && occupied_q[slot_next]) || read_pending_q),
+      .d    (advance && occupied_q[slot_next]),
+      .q    (read_pending_q)
+  );
+
+  // DRAIN
+  // Expiries go block by block across the groups, so consecutive expiries
+  // belong to different groups and the tracker takes them at full rate.
+  always_comb begin
+    logic [ RANGES-1:0] order;
+    logic [RANGE_W-1:0] first;
+    for (int i = 0; i < RANGES; i++) begin
+      order[i] = drain_q[(i%GROUPS)*WINDOW_BLOCKS+(i/GROUPS)];
+    end
+    first = '0;
+    for (int i = RANGES - 1; i >= 0; i--) begin
+      if (order[i]) begin
+        first = RANGE_W'(i);
+      end
+    end
+    exp_index = {first[GROUP_W-1:0], first[RANGE_W-1:GROUP_W]};
+  end
+
+  assign wheel_track_exp_valid = drain_q != '0;
+  assign wheel_track_exp.group = exp_index[RANGE_W-1:BLOCK_IDX_W];
+  assign wheel_track_exp.block = exp_index[BLOCK_IDX_W-1:0];
+  assign wheel_track_exp.slot  = slot_now_q;
+  assign exp_take              = wheel_track_exp_valid && track_wheel_exp_ready;
+
+  always_comb begin
+    drain_d = drain_q;
+    if (read_pending_q) begin
+      drain_d = ram_rdata;
+    end else if (exp_take) begin
+      drain_d[exp_index] = 1'b0;
+    end
+  end
+
+  sal_reg #(
+      .WIDTH(RANGES)
+  ) u_drain (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (read_pending_q || exp_take),
+      .d    (drain_d),
+      .q    (drain_q)
+  );
+
+endmodule
