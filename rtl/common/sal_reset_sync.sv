@@ -15,6 +15,8 @@ module sal_reset_sync (
     end
   end
 
-  assign rst_n_out = sync_q[1];
+  // The input is ANDed in so that assertion reaches every flop at once, even
+  // when the release flops already hold zero and see no edge of their own.
+  assign rst_n_out = sync_q[1] & rst_n_in;
 
 endmodule
