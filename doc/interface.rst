@@ -292,8 +292,8 @@ Receiver
   its pending range with a delay drawn uniformly from [0, SUPP_INTERVAL x
   level) microseconds. The timer fires after 1 + delay microsecond ticks.
 - A range is IDLE, ARMED or WAIT. When it fires, it builds a NACK from the
-  block's PSNs that are missing now (at or above *b*, below *h*). If none are
-  missing it goes IDLE and sends nothing. Otherwise the NACK goes to the
+  block's PSNs that are missing now (at or above *b*, at or below *h*, and
+  not received). If none are missing it goes IDLE and sends nothing. Otherwise the NACK goes to the
   aggregator and the range goes WAIT, firing again after RETRY_DELAY.
 - A CONFIRM without RELEASED that covers every missing PSN of a block moves
   its range to WAIT with the retry delay. A new gap in a WAIT block re-arms

@@ -68,9 +68,11 @@ module sal_frame_tx_checker
       unit_tx_ctl
   ));
 
+  // The DMA withdraws a waiting segment whose group was closed, so valid may
+  // fall, but a segment still offered never changes.
   a_seg_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_tx_seg_valid && !tx_dma_seg_ready |=> dma_tx_seg_valid && $stable(
+      dma_tx_seg_valid && !tx_dma_seg_ready |=> !dma_tx_seg_valid || $stable(
       dma_tx_seg
   ));
 
