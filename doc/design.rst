@@ -125,3 +125,69 @@ Every flop is a ``sal_reg`` or ``sal_reg_nr`` with an explicit enable, and
 every enable is qualified so that an idle block moves only the time base.
 Timers of groups with nothing pending do not count, and the timer wheel
 skips empty slots through its occupied vector without touching the RAM.
+
+Unit notes
+----------
+
+Frame engine:
+
+- The transmitter latches a frame's configuration when it accepts the
+  request. It accepts the next request once the current frame has at most
+  four beats left, so a control request raised during a long segment still
+  takes the next frame boundary.
+- Back-to-back frames without payload leave every 7 cycles, because the next
+  header is built after the current one is sent. Frames with three or more
+  payload beats follow with no gap.
+- Flags and bitmap are cleaned per opcode on transmit. A received frame's
+  byte count is the sum of its ``tkeep`` bits. A DATA or REPAIR frame takes
+  its receive-buffer slot at its fourth beat.
+- After reset the receiver starts on a frame only after an idle cycle or a
+  ``tlast``, so the tail of a frame cut by reset is never counted.
+
+Host DMA:
+
+- The W beats of a burst are queued in the cycle its AW enters the output
+  register, so W never leads AW.
+- A segment whose group was closed while it waited for the frame
+  transmitter is withdrawn and its slot freed, so ``valid`` towards the frame
+  transmitter can fall without a handshake.
+- A read error always counts AXI_ERROR, but stops the group only if the job's
+  epoch is still current, so a drained read of a closed group never stops the
+  reopened group.
+- The read count per group runs up to two bursts ahead of the AR handshake.
+
+Receive tracker and timer wheel:
+
+- The state RAM holds two bitmaps per block, received and complete. A 7-bit
+  count of complete PSNs per block in flops finds the next incomplete block,
+  so a base advance never needs a second RAM read.
+- LOST PSNs count as complete as soon as they are marked. Only one
+  out-of-window sweep runs at a time.
+- Among the segment, control and expiry queues the oldest event goes first.
+  Ties go to the segment, so a repair is seen before an expiry that arrives
+  with it.
+- The delay draw is a 16-bit Galois LFSR (taps 0xB400) mixed with the node IP,
+  so nodes do not draw in lockstep. Draws and the retry delay are capped at
+  254 µs.
+- A re-arm first cancels the old wheel bit, so the wheel holds at most one bit
+  per range. The wheel's current slot waits while a drain is in progress, so
+  no slot is skipped.
+
+Aggregator:
+
+- Alive, known, pending and missed-interval state of the children sits in
+  flops per group. The child table RAM holds the eight ACK values, so a child
+  ACK is one read and one write.
+- One ACK-interval counter serves every group and runs only while some group
+  has a child to watch.
+- A child ACK that arrives before the node has a base of its own is ignored
+  (ACK_IGNORED) and the child's next keepalive brings it in.
+- Forwarded NACKs leave ahead of ACKs. Each request in the NACK filter keeps a
+  place in the upstream queue, so no response is ever lost.
+
+Held-PSN table:
+
+- The epoch counter stops two epochs after the last write, when nothing can
+  still be held, so an idle table moves no flop. The epoch number is 8 bits,
+  so an entry left untouched for a multiple of 256 epochs with the same tag
+  can read as recent and hold its old PSNs for up to two more epochs.
