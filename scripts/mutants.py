@@ -26,22 +26,21 @@ import tempfile
 TABLE = "dv/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
-# Unit: RTL files and the unit test that must kill its faults
+# Unit: each RTL file with the unit test that must kill its faults
 UNITS = {
-    "frame": (["rtl/shared/sal_frame_tx.sv", "rtl/shared/sal_frame_rx.sv",
-               "rtl/shared/sal_frame_rx_check.sv", "rtl/shared/sal_pacer.sv"], "frame_rx"),
-    "sched": (["rtl/source/sal_sched.sv"], "sched_random"),
-    "repair": (["rtl/source/sal_repair.sv", "rtl/source/sal_repair_ctl.sv",
-                "rtl/source/sal_repair_release.sv", "rtl/source/sal_repair_tail.sv"], "repair"),
-    "dma": (["rtl/shared/sal_host_dma.sv", "rtl/shared/sal_dma_read.sv", "rtl/shared/sal_dma_place.sv",
-             "rtl/shared/sal_dma_wdata.sv", "rtl/shared/sal_dma_release.sv"], "dma_source"),
-    "tracker": (["rtl/receiver/sal_tracker.sv", "rtl/receiver/sal_tracker_pipe.sv",
-                 "rtl/receiver/sal_tracker_issue.sv", "rtl/receiver/sal_tracker_place.sv",
-                 "rtl/receiver/sal_tracker_range.sv", "rtl/receiver/sal_tracker_groups.sv",
-                 "rtl/receiver/sal_tracker_ack.sv"], "tracker"),
-    "wheel": (["rtl/receiver/sal_wheel.sv"], "wheel"),
-    "aggr": (["rtl/receiver/sal_aggr.sv", "rtl/receiver/sal_aggr_table.sv"], "aggr"),
-    "regs": (["rtl/shared/sal_regs.sv"], "top_registers"),
+    "frame": {"rtl/shared/sal_frame_tx.sv": "frame_tx_source", "rtl/shared/sal_frame_rx.sv": "frame_rx_receiver",
+              "rtl/shared/sal_frame_rx_check.sv": "frame_rx_receiver", "rtl/shared/sal_pacer.sv": "frame_tx_source"},
+    "sched": {"rtl/source/sal_sched.sv": "sched_random"},
+    "repair": {"rtl/source/sal_repair.sv": "repair_random", "rtl/source/sal_repair_ctl.sv": "repair_random",
+               "rtl/source/sal_repair_release.sv": "repair_random", "rtl/source/sal_repair_tail.sv": "repair_directed"},
+    "dma": {"rtl/shared/sal_host_dma.sv": "dma_source", "rtl/shared/sal_dma_read.sv": "dma_source",
+            "rtl/shared/sal_dma_release.sv": "dma_source", "rtl/shared/sal_dma_place.sv": "dma_receiver",
+            "rtl/shared/sal_dma_wdata.sv": "dma_receiver"},
+    "tracker": {f"rtl/receiver/sal_tracker{part}.sv": "tracker"
+                for part in ("", "_pipe", "_issue", "_place", "_range", "_groups", "_ack")},
+    "wheel": {"rtl/receiver/sal_wheel.sv": "wheel"},
+    "aggr": {"rtl/receiver/sal_aggr.sv": "aggr_random_1", "rtl/receiver/sal_aggr_table.sv": "aggr_random_1"},
+    "regs": {"rtl/shared/sal_regs.sv": "regs_receiver"},
 }
 
 # Fault operators, tried in this order on a drawn line
@@ -120,7 +119,7 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for unit in args.units:
-        files, test = UNITS[unit]
+        files = UNITS[unit]
         pool = {"control": [], "data": []}
         for path in files:
             for number, text in candidates(path):
@@ -133,7 +132,8 @@ def draw(args):
                     text = handle.read().split("\n")[int(number) - 1]
                 operator, new = mutate(text)
                 rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number, "class": kind,
-                             "operator": operator, "old": text.strip(), "new": new.strip(), "test": test})
+                             "operator": operator, "old": text.strip(), "new": new.strip(),
+                             "test": files[path]})
                 next_id += 1
     write_table(rows)
 
