@@ -10,14 +10,27 @@ EQCHECK ?= eqcheck
 # The kit's SRAM views (SRAM_VERILOG) declare the macros and are trusted, not judged.
 GATESYN_LINT_FLAGS = --rules chip --no-latches --blackbox sal_clock_gate $(addprefix --ours ,$(SRAM_VERILOG))
 
-# $(call gatesyn_lint,TOP,FILELIST)
-gatesyn_lint = $(GATESYN) lint --top $(1) $(GATESYN_LINT_FLAGS) -f $(2)
+# $(call synth_lint,TOP,FILELIST)
+synth_lint = $(GATESYN) lint --top $(1) $(GATESYN_LINT_FLAGS) -f $(2)
+
+# SYNTHESIS
+# The script reads the file list, builds one top and writes its reports and
+# summary.txt into the output folder, with the tool's own log beside them.
+GATESYN_THREADS ?= $(shell nproc)
+GATESYN_EFFORT ?= medium
+
+# $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
+synth_run = mkdir -p $(4) && $(GATESYN) tools/synth.tcl -top $(1) -list $(2) -sdc $(3) -out $(4) \
+  $(addprefix -lib ,$(SYN_LIBS)) $(addprefix -lef ,$(SYN_LEFS)) -rc $(SYN_RC) \
+  $(addprefix -dont_use ,$(SYN_DONT_USE)) -latch '$(SYN_LATCH_CELLS)' \
+  -threads $(GATESYN_THREADS) -effort $(GATESYN_EFFORT) >$(4)/synth.log 2>&1 \
+  || { tail -20 $(4)/synth.log; exit 1; }
 
 # SIMULATION
 POPPY_SIM_FLAGS := --timescale 1ns/1ps --threads 1
 
-# $(call poppy_sim,FILELIST,TOP,SEED) starts every variable from a random two-state value
-poppy_sim = $(POPPY) sim $(POPPY_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3)
+# $(call simulator_run,FILELIST,TOP,SEED) starts every variable from a random two-state value
+simulator_run = $(POPPY) sim $(POPPY_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3)
 
 # PLACE AND ROUTE
 # The stock flow runs the router through OPENROAD_EXE
