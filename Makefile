@@ -45,7 +45,7 @@ SLANG_FLAGS := -Wextra -Werror -f $(SLANG_WAIVERS)
 TEST_DIR := $(BUILD)/test
 TEST_LISTS = $(sort $(wildcard dv/unit/*/tests.list)) $(wildcard dv/tests/tests.list)
 TEST_INDEX := $(TEST_DIR)/tests.txt
-SIMULATORS := verilator poppy
+SIMULATORS := verilator simulator
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --build-jobs 2 $(VERILATOR_WAIVERS)
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -103,14 +103,14 @@ elab-common:
 	$(call require_sram)
 	@for top in $(COMMON_ELAB_TOPS); do \
 	  echo "synthesis lint $$top"; \
-	  $(call gatesyn_lint,$$top,$(COMMON_LIST)); \
+	  $(call synth_lint,$$top,$(COMMON_LIST)); \
 	done
 
 define elab_build
 elab-$(1):
 	$$(call require_list,$($(1)_LIST))
 	$$(call require_sram)
-	$(call gatesyn_lint,$($(1)_TOP),$($(1)_LIST))
+	$(call synth_lint,$($(1)_TOP),$($(1)_LIST))
 .PHONY: elab-$(1)
 endef
 $(foreach build,$(BUILDS),$(eval $(call elab_build,$(build))))
@@ -140,8 +140,8 @@ test-summary:
 define test_rules
 $(TEST_DIR)/verilator/$(1)/result: FORCE
 	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call verilator_test,$(2),$(3),$$(@D))'
-$(TEST_DIR)/poppy/$(1)/result: FORCE
-	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call poppy_sim,$(2),$(3),$(SEED))'
+$(TEST_DIR)/simulator/$(1)/result: FORCE
+	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call simulator_run,$(2),$(3),$(SEED))'
 endef
 $(foreach entry,$(TEST_ENTRIES),$(eval $(call test_rules,$(call entry_field,$(entry),1),\
   $(call entry_field,$(entry),2),$(call entry_field,$(entry),3))))
@@ -178,3 +178,35 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# SYNTHESIS
+# Both builds are synthesized at the slow corner with syn/sal.sdc.
+include syn/macros.mk
+
+SYN_DIR := $(BUILD)/syn
+SYN_SDC := syn/sal.sdc
+SYN_LIBS = $(SAL_PDK_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(SAL_MACRO_SLOW_LIBS)
+SYN_LEFS = $(SAL_PDK_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+  $(SAL_PDK_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef $(SAL_MACRO_LEFS)
+SYN_RC = $(FLOW_HOME)/platforms/ihp-sg13g2/setRC.tcl
+SYN_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+SYN_LATCH_CELLS := sg13g2_dl[hl]*
+
+require_files = @for file in $(1); do \
+  test -f $$file || { echo "$$file does not exist, so synthesis cannot run"; exit 1; }; \
+done
+
+.PHONY: synth
+
+synth: $(addprefix synth-,$(BUILDS))
+	@for build in $(BUILDS); do echo "=== $$build"; cat $(SYN_DIR)/$$build/summary.txt; done
+
+define synth_build
+synth-$(1):
+	$$(call require_list,$($(1)_LIST))
+	$$(call require_files,$$(SYN_LIBS) $$(SYN_LEFS) $$(SYN_RC))
+	rm -rf $(SYN_DIR)/$(1)
+	$$(call synth_run,$($(1)_TOP),$($(1)_LIST),$(SYN_SDC),$(SYN_DIR)/$(1))
+.PHONY: synth-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))

@@ -1076,6 +1076,8 @@ Departures from the plan
   from the minimum never overwrites unconsumed slots.
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception, so a receiver that missed more than a window recovers.
-- Group configuration is about 210 bits per group, 3,360 bits in all, so it
-  is kept in flops rather than a RAM, which also removes a four-way read
-  arbiter. Child addresses, 4,096 bits, sit with the aggregator's tables.
+- Group configuration (addresses, ring and record bases, sizes, level and
+  child index) is 217 bits per group, 3,472 bits in all, so it is kept in
+  flops rather than a RAM, which also removes a four-way read arbiter. The
+  enables, shares, child masks, start PSNs and doorbells were flops in the
+  plan already. Child addresses, 4,096 bits, sit with the aggregator's tables.
