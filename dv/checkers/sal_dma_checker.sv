@@ -48,7 +48,11 @@ module sal_dma_checker
 
   localparam int unsigned COUNT_W = 8;
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the
   // design take asynchronously.
@@ -91,13 +95,20 @@ module sal_dma_checker
   end
 
   // RESET
+  // From a random start a reset that is already low at time zero reaches the
+  // flops at the first clock edge, so these hold from the second clock edge of
+  // the run. Later resets fall with an edge and are checked from their first.
+  bit reset_edge_seen = 1'b0;
+
+  always @(posedge clk) reset_edge_seen <= 1'b1;
+
   a_closed_in_reset :
-  assert property (@(posedge clk) !checks_on |-> !dma_mem_arvalid && !dma_mem_awvalid && !dma_mem_wvalid
+  assert property (@(posedge clk) !checks_on && reset_edge_seen |-> !dma_mem_arvalid && !dma_mem_awvalid && !dma_mem_wvalid
       && !dma_mem_rready && !dma_mem_bready && !dma_sched_job_ready && !dma_repair_release_ready
       && !dma_track_place_ready);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !checks_on |-> !dma_sched_done_valid && !dma_tx_seg_valid
+  assert property (@(posedge clk) !checks_on && reset_edge_seen |-> !dma_sched_done_valid && !dma_tx_seg_valid
       && !dma_track_done_valid && !dma_rx_free_valid && !dma_buf_wr_en && !dma_buf_rd_en
       && !dma_unit_error_valid);
 

@@ -30,7 +30,11 @@ module sal_dma_place_checker
     input logic               desc_ready
 );
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,7 +20,11 @@ module sal_fifo_checker #(
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
   localparam logic [PTR_W:0] PTR_LIMIT = (PTR_W + 1)'(DEPTH);
 
-  logic               checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic               checks_on = 1'b0;
   logic               fifo_push;
   logic               fifo_pop;
   logic [COUNT_W-1:0] count_next;

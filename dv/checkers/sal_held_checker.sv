@@ -15,7 +15,11 @@ module sal_held_checker #(
     input logic        valid_s2
 );
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
   logic req_accept;
 
   // Assertions sample this flop instead of the reset, which the flops of the

@@ -12,7 +12,11 @@ module sal_skid_checker #(
     input logic [WIDTH-1:0] spare_data
 );
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the
   // design take asynchronously.

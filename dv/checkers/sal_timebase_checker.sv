@@ -7,7 +7,11 @@ module sal_timebase_checker (
     input logic [15:0] now_us
 );
 
-  logic       checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic       checks_on = 1'b0;
   logic [7:0] cycles_since_tick;
   logic       period_known;
   logic [6:0] prescale_at_tick;

@@ -37,7 +37,11 @@ module sal_tracker_checker
     input range_state_e  [ RANGES-1:0] range_pipe_state
 );
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the
   // design take asynchronously.

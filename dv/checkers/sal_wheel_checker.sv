@@ -18,7 +18,11 @@ module sal_wheel_checker
     input logic       [WHEEL_SLOTS-1:0] occupied
 );
 
-  logic checks_on;
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the
   // design take asynchronously.

@@ -1,0 +1,77 @@
+// Group disable and re-enable with reads in flight, and a group stopped by an AXI error.
+module sal_test_disable;
+  import sal_pkg::*;
+  import sal_tb_pkg::*;
+
+  localparam int unsigned GROUPS_USED = 4;
+  localparam int unsigned LENGTH = 2048;
+
+  sal_tb_env #(
+    .RECEIVERS      (1),
+    .NAME           ("disable"),
+    .WATCHDOG_CYCLES(64'd4_000_000),
+    .SEED           (64'd505)
+  ) env ();
+
+  // Closes the group at both ends and opens it again from a new PSN with new ring contents
+  task automatic restart(input int unsigned group, input int unsigned segments);
+    psn_t start;
+    env.close_source_group(group);
+    env.close_receiver_group(1, group);
+    start = psn_t'(env.random.next32());
+    $display("disable: group %0d restarts at PSN 0x%06x", group, start);
+    env.plan_tree();
+    env.receiver_group(1, group, start, 1'b0);
+    env.source_group(group, start, LENGTH, group + 1);
+    env.stream(group, segments);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    psn_t victim;
+    addr_t slot;
+    int unsigned index;
+    int unsigned polls;
+
+    env.start();
+    memory[0].set_backpressure(80, 50, 700);
+    memory[1].set_backpressure(85, 10, 300);
+    for (int g = 0; g < GROUPS_USED; g++) env.open_group(g, psn_t'(env.random.next32()), LENGTH, g + 1);
+    for (int g = 0; g < GROUPS_USED; g++) env.stream(g, 150);
+
+    // DISABLE WITH READS IN FLIGHT
+    env.wait_sent(1, psn_add(model.start[1], 40));
+    while (memory[0].reads.size() < 2) @(posedge env.clk);
+    restart(1, 80);
+
+    // AXI ERROR ON A READ
+    env.wait_sent(2, psn_add(model.start[2], 30));
+    // a PSN written to the ring but some way ahead of the fetches
+    victim = psn_add(model.data_next[2], 12);
+    check(model.off(2, victim) < model.off(2, model.producer[2]), "victim PSN not in the ring yet");
+    index = 32'(victim) % (32'd1 << env.source_ring_log2[2]);
+    slot = ring_base(2) + addr_t'(index) * 48'd4096;
+    memory[0].add_error(slot, slot + 48'd4096, 1'b0, 1);
+    $display("disable: read error armed on group 2 PSN 0x%06x", victim);
+    polls = 0;
+    do begin
+      env.wait_cycles(200);
+      env.reg_read(0, REG_GROUP_ERROR, value);
+      polls++;
+    end while (!value[2] && polls < 2000);
+    check(memory[0].reads_failed == 1, $sformatf("%0d reads answered with an error", memory[0].reads_failed));
+    check(value == 32'h4, $sformatf("GROUP_ERROR reads 0x%08x after the read error", value));
+    env.stat_expect(0, ST_AXI_ERROR, 1);
+    env.reg_expect(0, REG_IRQ_STATUS, 32'h2, 32'h2, "error interrupt");
+    check(env.host_irq[0] == 1'b1, "sal_host_irq low with the error cause enabled");
+    env.reg_write(0, REG_IRQ_STATUS, 32'h2);
+    env.reg_expect(0, REG_IRQ_STATUS, 32'h2, 32'h0, "error interrupt cleared");
+    restart(2, 60);
+    env.reg_expect(0, REG_GROUP_ERROR, '1, 32'h0, "GROUP_ERROR after the enable");
+
+    for (int g = 0; g < GROUPS_USED; g++) env.wait_done(g, 64'd3_000_000);
+    for (int g = 0; g < GROUPS_USED; g++) model.final_check(g, 0);
+    env.finish();
+  end
+
+endmodule

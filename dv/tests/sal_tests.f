@@ -1,0 +1,45 @@
+-Wno-MODDUP
++incdir+dv/tb
+-f rtl/sal_source.f
+-f rtl/sal_receiver.f
+dv/checkers/sal_activity_pkg.sv
+dv/checkers/sal_cycle_activity.sv
+dv/checkers/sal_dma_checker.sv
+dv/checkers/sal_dma_place_checker.sv
+dv/checkers/sal_dma_read_checker.sv
+dv/checkers/sal_fifo_checker.sv
+dv/checkers/sal_frame_rx_checker.sv
+dv/checkers/sal_frame_tx_checker.sv
+dv/checkers/sal_held_checker.sv
+dv/checkers/sal_ram_1p_checker.sv
+dv/checkers/sal_ram_2p_checker.sv
+dv/checkers/sal_ram_activity.sv
+dv/checkers/sal_reg_activity.sv
+dv/checkers/sal_repair_checker.sv
+dv/checkers/sal_reset_sync_checker.sv
+dv/checkers/sal_sched_checker.sv
+dv/checkers/sal_skid_checker.sv
+dv/checkers/sal_timebase_checker.sv
+dv/checkers/sal_tracker_checker.sv
+dv/checkers/sal_wheel_checker.sv
+dv/checkers/sal_activity_bind.sv
+dv/checkers/sal_common_bind.sv
+dv/checkers/sal_dma_bind.sv
+dv/checkers/sal_frame_bind.sv
+dv/checkers/sal_repair_bind.sv
+dv/checkers/sal_sched_bind.sv
+dv/checkers/sal_tracker_bind.sv
+dv/checkers/sal_wheel_bind.sv
+dv/tb/sal_tb_pkg.sv
+dv/tb/sal_tb_mac.sv
+dv/tb/sal_tb_mem.sv
+dv/tb/sal_tb_env.sv
+dv/tests/sal_test_stream.sv
+dv/tests/sal_test_backpressure.sv
+dv/tests/sal_test_rx_drops.sv
+dv/tests/sal_test_reset.sv
+dv/tests/sal_test_disable.sv
+dv/tests/sal_test_window_wrap.sv
+dv/tests/sal_test_control_burst.sv
+dv/tests/sal_test_loss.sv
+dv/tests/sal_test_tree.sv
