@@ -275,24 +275,53 @@ module sal_aggr
   end
 
   // UPSTREAM QUEUE
-  // Forwarded NACKs go ahead of ACKs.
+  // The next frame is loaded into an output register, so the request stays
+  // stable until the frame transmitter takes it. Forwarded NACKs go ahead of
+  // ACKs, and an ACK commits its value when it is loaded.
+  logic    out_valid_q;
+  tx_ctl_t out_q;
+  tx_ctl_t out_d;
+  logic    out_load;
+
+  assign out_load     = (!out_valid_q || tx_aggr_ctl_ready) && (nack_out_valid || ack_found);
+  assign nack_out_pop = out_load && nack_out_valid;
+  assign ack_sent     = out_load && !nack_out_valid;
+
   always_comb begin
-    aggr_tx_ctl_valid = nack_out_valid || ack_found;
-    aggr_tx_ctl       = '0;
+    out_d = '0;
     if (nack_out_valid) begin
-      aggr_tx_ctl.opcode = OP_NACK;
-      aggr_tx_ctl.group  = nack_out.group;
-      aggr_tx_ctl.psn    = nack_out.base;
-      aggr_tx_ctl.bitmap = nack_out.bitmap;
+      out_d.opcode = OP_NACK;
+      out_d.group  = nack_out.group;
+      out_d.psn    = nack_out.base;
+      out_d.bitmap = nack_out.bitmap;
     end else begin
-      aggr_tx_ctl.opcode = OP_ACK;
-      aggr_tx_ctl.group  = ack_group;
-      aggr_tx_ctl.psn    = state_q[ack_group].minimum;
+      out_d.opcode = OP_ACK;
+      out_d.group  = ack_group;
+      out_d.psn    = state_q[ack_group].minimum;
     end
   end
 
-  assign nack_out_pop = nack_out_valid && tx_aggr_ctl_ready;
-  assign ack_sent     = !nack_out_valid && ack_found && tx_aggr_ctl_ready;
+  sal_reg #(
+    .WIDTH(1)
+  ) u_out_valid (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   (out_load || (out_valid_q && tx_aggr_ctl_ready)),
+    .d    (out_load),
+    .q    (out_valid_q)
+  );
+
+  sal_reg_nr #(
+    .WIDTH($bits(tx_ctl_t))
+  ) u_out (
+    .clk(clk),
+    .en (out_load),
+    .d  (out_d),
+    .q  (out_q)
+  );
+
+  assign aggr_tx_ctl_valid = out_valid_q;
+  assign aggr_tx_ctl       = out_q;
 
   // NACK FILTER
   logic                    held_req_valid;

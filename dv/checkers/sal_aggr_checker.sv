@@ -1,0 +1,195 @@
+// Assertions bound to the ports of the aggregator.
+module sal_aggr_checker
+  import sal_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        tick_us,
+    input gcfg_t                       regs_aggr_gcfg,
+    input grp_ctl_t   [    GROUPS-1:0] regs_aggr_grp_ctl,
+    input logic       [    GROUPS-1:0] regs_aggr_grp_open,
+    input logic                        aggr_init_done,
+    input logic                        rx_aggr_ctl_valid,
+    input ctl_evt_t                    rx_aggr_ctl,
+    input logic                        aggr_rx_ctl_ready,
+    input logic                        track_aggr_ack_valid,
+    input group_psn_t                  track_aggr_ack,
+    input logic                        track_aggr_nack_valid,
+    input nack_t                       track_aggr_nack,
+    input logic                        aggr_track_nack_ready,
+    input logic                        aggr_tx_ctl_valid,
+    input tx_ctl_t                     aggr_tx_ctl,
+    input logic                        tx_aggr_ctl_ready,
+    input logic                        regs_aggr_req_valid,
+    input logic                        aggr_regs_rsp_valid,
+    input logic       [     STATS-1:0] aggr_regs_stat,
+    input logic       [IRQ_CAUSES-1:0] aggr_regs_irq
+);
+
+  // The gate may open this many microsecond ticks early, for the tick that
+  // is in flight when the group is enabled.
+  localparam int unsigned GATE_SLACK_US = 2;
+
+  function automatic logic [STATS-1:0] aggr_stats();
+    logic [STATS-1:0] mask;
+    mask = '0;
+    mask[ST_NACK_SENT] = 1'b1;
+    mask[ST_NACK_FORWARDED] = 1'b1;
+    mask[ST_NACK_ABSORBED] = 1'b1;
+    mask[ST_CHILD_DROP] = 1'b1;
+    mask[ST_CHILD_READMIT] = 1'b1;
+    mask[ST_CHILD_BAD_IP] = 1'b1;
+    mask[ST_ACK_IGNORED] = 1'b1;
+    mask[ST_UNALIGNED] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [STATS-1:0] AGGR_STATS = aggr_stats();
+
+  // Starts off: a reset that is already low at time zero from a random start
+
+  // reaches the flops only at the first clock edge.
+
+  logic checks_on = 1'b0;
+
+  // Assertions sample this flop instead of the reset, which the flops of the
+  // design take asynchronously.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // REQUEST TRACKING
+  logic rsp_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_owed_q <= 1'b0;
+    end else if (regs_aggr_req_valid) begin
+      rsp_owed_q <= 1'b1;
+    end else if (aggr_regs_rsp_valid) begin
+      rsp_owed_q <= 1'b0;
+    end
+  end
+
+  // GATE TRACKING
+  // A child counts as reported once any ACK with its index was taken, so the
+  // gate check below can only be weaker than the rule, never stricter.
+  logic [GROUPS-1:0][CHILDREN-1:0] reported_q;
+  logic [GROUPS-1:0]               own_seen_q;
+  logic [GROUPS-1:0]               join_q;
+  logic [GROUPS-1:0][    US_W-1:0] open_us_q;
+  logic [  US_W-1:0]               gate_us;
+
+  assign gate_us = US_W'(regs_aggr_gcfg.missed_limit) * US_W'(regs_aggr_gcfg.ack_interval_us);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+      own_seen_q <= '0;
+      join_q     <= '0;
+      open_us_q  <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (regs_aggr_grp_open[g]) begin
+          reported_q[g] <= '0;
+          own_seen_q[g] <= 1'b0;
+          join_q[g]     <= regs_aggr_grp_ctl[g].join_mode;
+          open_us_q[g]  <= '0;
+        end else begin
+          if (rx_aggr_ctl_valid && aggr_rx_ctl_ready && rx_aggr_ctl.opcode == OP_ACK
+              && rx_aggr_ctl.group == group_t'(g)) begin
+            reported_q[g][rx_aggr_ctl.child] <= 1'b1;
+          end
+          if (track_aggr_ack_valid && track_aggr_ack.group == group_t'(g)) begin
+            own_seen_q[g] <= 1'b1;
+          end
+          if (tick_us && open_us_q[g] != '1) begin
+            open_us_q[g] <= open_us_q[g] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // INIT
+  a_nothing_before_init :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      !aggr_init_done |-> !aggr_rx_ctl_ready && !aggr_track_nack_ready && !aggr_tx_ctl_valid
+      && !aggr_regs_rsp_valid);
+
+  a_init_stays_done :
+  assert property (@(posedge clk) disable iff (!checks_on) aggr_init_done |=> aggr_init_done);
+
+  // HANDSHAKES
+  a_tx_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid && !tx_aggr_ctl_ready |=> aggr_tx_ctl_valid && $stable(
+      aggr_tx_ctl
+  ));
+
+  a_rx_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rx_aggr_ctl_valid && !aggr_rx_ctl_ready |=> rx_aggr_ctl_valid && $stable(
+      rx_aggr_ctl
+  ));
+
+  a_own_nack_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      track_aggr_nack_valid && !aggr_track_nack_ready |=> track_aggr_nack_valid && $stable(
+      track_aggr_nack
+  ));
+
+  // SOFTWARE ACCESS
+  a_rsp_answers_request :
+  assert property (@(posedge clk) disable iff (!checks_on) aggr_regs_rsp_valid |-> rsp_owed_q);
+
+  a_one_request_at_a_time :
+  assert property (@(posedge clk) disable iff (!checks_on) regs_aggr_req_valid |-> !rsp_owed_q);
+
+  // UPSTREAM FRAMES
+  a_frame_opcode :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid |-> aggr_tx_ctl.opcode == OP_ACK || aggr_tx_ctl.opcode == OP_NACK);
+
+  a_ack_fields :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK |-> aggr_tx_ctl.bitmap == '0
+      && aggr_tx_ctl.flags == '0);
+
+  a_nack_fields :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_NACK |-> aggr_tx_ctl.psn[BLOCK_SHIFT-1:0] == '0
+      && aggr_tx_ctl.bitmap != '0 && aggr_tx_ctl.flags == '0);
+
+  // COUNTERS AND INTERRUPTS
+  a_own_stats_only :
+  assert property (@(posedge clk) disable iff (!checks_on) (aggr_regs_stat & ~AGGR_STATS) == '0);
+
+  a_child_drop_irq_only :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      !aggr_regs_irq[IRQ_COMPLETION] && !aggr_regs_irq[IRQ_ERROR]);
+
+  // RESTART GATE
+  for (genvar g = 0; g < GROUPS; g++) begin : g_gate
+    logic unreported;
+    logic gate_time;
+
+    assign unreported = (regs_aggr_grp_ctl[g].child_mask & ~reported_q[g]) != '0;
+    assign gate_time  = 32'(open_us_q[g]) + GATE_SLACK_US >= 32'(gate_us);
+
+    a_no_ack_before_own_base :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK && aggr_tx_ctl.group == group_t'(g)
+        |-> !join_q[g] || own_seen_q[g]);
+
+    a_no_ack_while_gated :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK && aggr_tx_ctl.group == group_t'(g)
+        |-> !unreported || gate_time);
+  end
+
+endmodule
