@@ -493,8 +493,11 @@ The APB slave decodes ``paddr[15:0]``. Accesses are 32-bit; ``pstrb`` selects
 the bytes written. Registers in flops answer with ``pready`` in the access
 phase. Child addresses, which sit in the aggregator's RAM, hold ``pready`` low
 until the access is done. ``pready`` is low until initialisation is done. An
-address that no register decodes in the build, or a write to a read-only
-register, completes with ``pslverr`` and has no effect. A write takes effect
+address that no register decodes in the build, an address with
+``paddr[1:0]`` not zero, a write to a read-only register, or a write to a
+child address with ``pstrb`` other than 0xF completes with ``pslverr`` and
+has no effect. RING_LOG2 is clamped to 9 to 24 and SEG_LEN to 4,096 on
+write. A write takes effect
 for frames that start after its ``pready``.
 
 .. list-table:: Global registers

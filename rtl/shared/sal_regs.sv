@@ -149,10 +149,10 @@ module sal_regs
   logic [31:0]           read_data_s0;
   logic [31:0]           read_data_q;
 
-  // Accesses are whole words, so the byte offset is not decoded
-  logic unused_byte_offset;
+  logic word_aligned;
+  logic child_partial;
 
-  assign unused_byte_offset = ^apb_regs_paddr[1:0];
+  assign word_aligned = apb_regs_paddr[1:0] == 2'b00;
   assign apb_setup    = apb_regs_psel && !apb_regs_penable;
   assign apb_access   = apb_regs_psel && apb_regs_penable;
   assign apb_wmask    = {{8{apb_regs_pstrb[3]}}, {8{apb_regs_pstrb[2]}},
@@ -167,7 +167,10 @@ module sal_regs
   assign sel_group  = apb_regs_paddr[15:10] == 6'b000001;
   assign sel_stat   = (apb_regs_paddr[15:8] == 8'h08) && (stat_index < 6'(STATS));
   assign sel_child  = (BUILD == BUILD_RECEIVER) && (apb_regs_paddr[15:9] == 7'b0000110);
-  assign sel_mapped = sel_global || sel_group || sel_stat || sel_child;
+  assign sel_mapped = word_aligned && (sel_global || sel_group || sel_stat || sel_child);
+
+  // Child addresses sit in a RAM word and are only written whole
+  assign child_partial = sel_child && apb_regs_pwrite && (apb_regs_pstrb != 4'hf);
 
   always_comb begin
     sel_read_only = 1'b0;
@@ -183,12 +186,15 @@ module sal_regs
   // APB RESPONSE
   // The slave opens one cycle after initialisation ends, so an access that
   // waited for it reads status taken after the end.
-  assign regs_apb_pready  = apb_access && apb_open_q && (!sel_child || child_done_q);
-  assign regs_apb_pslverr = regs_apb_pready && (!sel_mapped || (apb_regs_pwrite && sel_read_only));
+  assign regs_apb_pready  = apb_access && apb_open_q &&
+                            (!sel_child || !sel_mapped || child_partial || child_done_q);
+  assign regs_apb_pslverr = regs_apb_pready &&
+                            (!sel_mapped || child_partial || (apb_regs_pwrite && sel_read_only));
   assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
                             ? (sel_child ? child_data_q : read_data_q) : '0;
   assign transfer_done    = regs_apb_pready;
-  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only;
+  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only &&
+                            !sel_child;
 
   sal_reg #(
     .WIDTH(1)
@@ -213,7 +219,8 @@ module sal_regs
   // UNIT-HELD REGISTERS
   // The child-address RAM belongs to the aggregator. One request goes out per
   // access and pready waits for its answer.
-  assign regs_unit_req_valid = apb_access && apb_open_q && sel_child && !child_busy_q && !child_done_q;
+  assign regs_unit_req_valid = apb_access && apb_open_q && sel_child && sel_mapped && !child_partial &&
+                               !child_busy_q && !child_done_q;
   assign regs_unit_req_write = apb_regs_pwrite;
   assign regs_unit_req_addr  = {5'd0, apb_regs_paddr[8:2]};
   assign regs_unit_req_wdata = apb_regs_pwdata;

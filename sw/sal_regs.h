@@ -1,0 +1,284 @@
+#ifndef SAL_REGS_H
+#define SAL_REGS_H
+
+#include <stdint.h>
+
+/* BUILDS */
+#define SAL_BUILD_SOURCE   1u
+#define SAL_BUILD_RECEIVER 2u
+
+/* GLOBAL REGISTERS */
+#define SAL_REG_ID                 0x000u
+#define SAL_REG_STATUS             0x004u
+#define SAL_REG_IRQ_STATUS         0x008u
+#define SAL_REG_IRQ_ENABLE         0x00Cu
+#define SAL_REG_NODE_MAC_LO        0x010u
+#define SAL_REG_NODE_MAC_HI        0x014u
+#define SAL_REG_NODE_IP            0x018u
+#define SAL_REG_UDP_PORT           0x01Cu
+#define SAL_REG_IP_TTL             0x020u
+#define SAL_REG_PRESCALE           0x024u
+#define SAL_REG_SUPP_INTERVAL      0x028u
+#define SAL_REG_RETRY_DELAY        0x02Cu
+#define SAL_REG_HOLDOFF            0x030u
+#define SAL_REG_ACK_INTERVAL       0x034u
+#define SAL_REG_ACK_QUIET          0x038u
+#define SAL_REG_MISSED_LIMIT       0x03Cu
+#define SAL_REG_TAIL_INTERVAL      0x040u
+#define SAL_REG_PACE_RATE          0x044u
+#define SAL_REG_PARK_LIMIT         0x048u
+#define SAL_REG_GROUP_ENABLE       0x04Cu
+#define SAL_REG_GROUP_JOIN         0x050u
+#define SAL_REG_GROUP_DISABLE_DONE 0x054u
+#define SAL_REG_GROUP_ERROR        0x058u
+#define SAL_REG_STATS_CLEAR        0x05Cu
+
+/* ID */
+#define SAL_ID_BUILD_MASK     0x000000FFu
+#define SAL_ID_BUILD_SHIFT    0
+#define SAL_ID_VERSION_MASK   0x0000FF00u
+#define SAL_ID_VERSION_SHIFT  8
+#define SAL_ID_MAGIC_MASK     0xFFFF0000u
+#define SAL_ID_MAGIC_SHIFT    16
+#define SAL_ID_VERSION        1u
+#define SAL_ID_MAGIC          0x5341u
+#define SAL_ID_RESET(build)                                              \
+  ((SAL_ID_MAGIC << SAL_ID_MAGIC_SHIFT) | (SAL_ID_VERSION << SAL_ID_VERSION_SHIFT) | \
+   ((uint32_t)(build) & SAL_ID_BUILD_MASK))
+
+/* STATUS */
+#define SAL_STATUS_INIT_DONE_MASK  0x00000001u
+#define SAL_STATUS_INIT_DONE_SHIFT 0
+#define SAL_STATUS_RESET           0u
+
+/* IRQ_STATUS AND IRQ_ENABLE */
+#define SAL_IRQ_COMPLETION_MASK  0x00000001u
+#define SAL_IRQ_COMPLETION_SHIFT 0
+#define SAL_IRQ_ERROR_MASK       0x00000002u
+#define SAL_IRQ_ERROR_SHIFT      1
+#define SAL_IRQ_CHILD_DROP_MASK  0x00000004u
+#define SAL_IRQ_CHILD_DROP_SHIFT 2
+#define SAL_IRQ_ALL_MASK         0x00000007u
+#define SAL_IRQ_STATUS_RESET     0u
+#define SAL_IRQ_ENABLE_RESET     0u
+
+/* NODE ADDRESSES */
+#define SAL_NODE_MAC_LO_MASK  0xFFFFFFFFu
+#define SAL_NODE_MAC_LO_SHIFT 0
+#define SAL_NODE_MAC_LO_RESET 0u
+#define SAL_NODE_MAC_HI_MASK  0x0000FFFFu
+#define SAL_NODE_MAC_HI_SHIFT 0
+#define SAL_NODE_MAC_HI_RESET 0u
+#define SAL_NODE_IP_MASK      0xFFFFFFFFu
+#define SAL_NODE_IP_SHIFT     0
+#define SAL_NODE_IP_RESET     0u
+#define SAL_UDP_PORT_MASK     0x0000FFFFu
+#define SAL_UDP_PORT_SHIFT    0
+#define SAL_UDP_PORT_RESET    0xD5A0u
+#define SAL_IP_TTL_MASK       0x000000FFu
+#define SAL_IP_TTL_SHIFT      0
+#define SAL_IP_TTL_RESET      64u
+
+/* TIMING */
+#define SAL_PRESCALE_MASK       0x0000007Fu
+#define SAL_PRESCALE_SHIFT      0
+#define SAL_PRESCALE_RESET      95u
+#define SAL_SUPP_INTERVAL_MASK  0x000000FFu
+#define SAL_SUPP_INTERVAL_SHIFT 0
+#define SAL_SUPP_INTERVAL_RESET 16u
+#define SAL_RETRY_DELAY_MASK    0x000000FFu
+#define SAL_RETRY_DELAY_SHIFT   0
+#define SAL_RETRY_DELAY_RESET   80u
+#define SAL_HOLDOFF_MASK        0x000000FFu
+#define SAL_HOLDOFF_SHIFT       0
+#define SAL_HOLDOFF_RESET       24u
+#define SAL_ACK_INTERVAL_MASK   0x00000FFFu
+#define SAL_ACK_INTERVAL_SHIFT  0
+#define SAL_ACK_INTERVAL_RESET  256u
+#define SAL_ACK_QUIET_MASK      0x000000FFu
+#define SAL_ACK_QUIET_SHIFT     0
+#define SAL_ACK_QUIET_RESET     8u
+#define SAL_MISSED_LIMIT_MASK   0x0000000Fu
+#define SAL_MISSED_LIMIT_SHIFT  0
+#define SAL_MISSED_LIMIT_RESET  4u
+#define SAL_TAIL_INTERVAL_MASK  0x00000FFFu
+#define SAL_TAIL_INTERVAL_SHIFT 0
+#define SAL_TAIL_INTERVAL_RESET 50u
+#define SAL_PACE_RATE_MASK      0x0000FFFFu
+#define SAL_PACE_RATE_SHIFT     0
+#define SAL_PACE_RATE_RESET     0x0CE4u
+#define SAL_PARK_LIMIT_MASK     0x00000007u
+#define SAL_PARK_LIMIT_SHIFT    0
+#define SAL_PARK_LIMIT_RESET    2u
+
+/* GROUP CONTROL, ONE BIT PER GROUP */
+#define SAL_GROUP_BIT(group)          (1u << (group))
+#define SAL_GROUP_ENABLE_MASK         0x0000FFFFu
+#define SAL_GROUP_ENABLE_SHIFT        0
+#define SAL_GROUP_ENABLE_RESET        0u
+#define SAL_GROUP_JOIN_MASK           0x0000FFFFu
+#define SAL_GROUP_JOIN_SHIFT          0
+#define SAL_GROUP_JOIN_RESET          0u
+#define SAL_GROUP_DISABLE_DONE_MASK   0x0000FFFFu
+#define SAL_GROUP_DISABLE_DONE_SHIFT  0
+#define SAL_GROUP_DISABLE_DONE_RESET  0xFFFFu
+#define SAL_GROUP_ERROR_MASK          0x0000FFFFu
+#define SAL_GROUP_ERROR_SHIFT         0
+#define SAL_GROUP_ERROR_RESET         0u
+
+/* STATS_CLEAR */
+#define SAL_STATS_CLEAR_ALL_MASK  0x00000001u
+#define SAL_STATS_CLEAR_ALL_SHIFT 0
+
+/* GROUP REGISTERS */
+#define SAL_GROUPS                16u
+#define SAL_GROUP_BASE            0x400u
+#define SAL_GROUP_STRIDE          0x40u
+#define SAL_GROUP_REG(group, reg) \
+  (SAL_GROUP_BASE + (uint32_t)(group) * SAL_GROUP_STRIDE + (uint32_t)(reg))
+
+#define SAL_GRP_GROUP_IP       0x00u
+#define SAL_GRP_PARENT_IP      0x04u
+#define SAL_GRP_PARENT_MAC_LO  0x08u
+#define SAL_GRP_PARENT_MAC_HI  0x0Cu
+#define SAL_GRP_TREE           0x10u
+#define SAL_GRP_RING_BASE_LO   0x14u
+#define SAL_GRP_RING_BASE_HI   0x18u
+#define SAL_GRP_RING_LOG2      0x1Cu
+#define SAL_GRP_RECORD_BASE_LO 0x20u
+#define SAL_GRP_RECORD_BASE_HI 0x24u
+#define SAL_GRP_SEG_LEN        0x28u
+#define SAL_GRP_START_PSN      0x2Cu
+#define SAL_GRP_DOORBELL       0x30u
+#define SAL_GRP_STATUS_A       0x34u
+#define SAL_GRP_STATUS_B       0x38u
+#define SAL_GRP_STATUS_C       0x3Cu
+
+/* GROUP ADDRESSES */
+#define SAL_GRP_GROUP_IP_MASK       0xFFFFFFFFu
+#define SAL_GRP_GROUP_IP_SHIFT      0
+#define SAL_GRP_GROUP_IP_RESET      0u
+#define SAL_GRP_PARENT_IP_MASK      0xFFFFFFFFu
+#define SAL_GRP_PARENT_IP_SHIFT     0
+#define SAL_GRP_PARENT_IP_RESET     0u
+#define SAL_GRP_PARENT_MAC_LO_MASK  0xFFFFFFFFu
+#define SAL_GRP_PARENT_MAC_LO_SHIFT 0
+#define SAL_GRP_PARENT_MAC_LO_RESET 0u
+#define SAL_GRP_PARENT_MAC_HI_MASK  0x0000FFFFu
+#define SAL_GRP_PARENT_MAC_HI_SHIFT 0
+#define SAL_GRP_PARENT_MAC_HI_RESET 0u
+
+/* TREE */
+#define SAL_GRP_TREE_CHILD_INDEX_MASK  0x00000007u
+#define SAL_GRP_TREE_CHILD_INDEX_SHIFT 0
+#define SAL_GRP_TREE_LEVEL_MASK        0x00000F00u
+#define SAL_GRP_TREE_LEVEL_SHIFT       8
+#define SAL_GRP_TREE_CHILD_MASK_MASK   0x00FF0000u
+#define SAL_GRP_TREE_CHILD_MASK_SHIFT  16
+#define SAL_GRP_TREE_SHARE_MASK        0x0F000000u
+#define SAL_GRP_TREE_SHARE_SHIFT       24
+#define SAL_GRP_TREE_RESET             0u
+
+/* HOST RING AND RECORDS */
+#define SAL_GRP_RING_BASE_LO_MASK    0xFFFFF000u
+#define SAL_GRP_RING_BASE_LO_SHIFT   12
+#define SAL_GRP_RING_BASE_LO_RESET   0u
+#define SAL_GRP_RING_BASE_HI_MASK    0x0000FFFFu
+#define SAL_GRP_RING_BASE_HI_SHIFT   0
+#define SAL_GRP_RING_BASE_HI_RESET   0u
+#define SAL_GRP_RING_LOG2_MASK       0x0000001Fu
+#define SAL_GRP_RING_LOG2_SHIFT      0
+#define SAL_GRP_RING_LOG2_RESET      9u
+#define SAL_GRP_RING_LOG2_MIN        9u
+#define SAL_GRP_RING_LOG2_MAX        24u
+#define SAL_GRP_RECORD_BASE_LO_MASK  0xFFFFFFF0u
+#define SAL_GRP_RECORD_BASE_LO_SHIFT 4
+#define SAL_GRP_RECORD_BASE_LO_RESET 0u
+#define SAL_GRP_RECORD_BASE_HI_MASK  0x0000FFFFu
+#define SAL_GRP_RECORD_BASE_HI_SHIFT 0
+#define SAL_GRP_RECORD_BASE_HI_RESET 0u
+#define SAL_GRP_SEG_LEN_MASK         0x00001FFFu
+#define SAL_GRP_SEG_LEN_SHIFT        0
+#define SAL_GRP_SEG_LEN_RESET        0u
+#define SAL_GRP_SEG_LEN_MAX          4096u
+
+/* PSNS */
+#define SAL_PSN_MASK               0x00FFFFFFu
+#define SAL_GRP_START_PSN_MASK     SAL_PSN_MASK
+#define SAL_GRP_START_PSN_SHIFT    0
+#define SAL_GRP_START_PSN_RESET    0u
+#define SAL_GRP_DOORBELL_MASK      SAL_PSN_MASK
+#define SAL_GRP_DOORBELL_SHIFT     0
+#define SAL_GRP_DOORBELL_RESET     0u
+#define SAL_GRP_STATUS_A_MASK      SAL_PSN_MASK
+#define SAL_GRP_STATUS_A_SHIFT     0
+#define SAL_GRP_STATUS_A_RESET     0u
+#define SAL_GRP_STATUS_B_MASK      SAL_PSN_MASK
+#define SAL_GRP_STATUS_B_SHIFT     0
+#define SAL_GRP_STATUS_B_RESET     0u
+#define SAL_GRP_STATUS_C_MASK      SAL_PSN_MASK
+#define SAL_GRP_STATUS_C_SHIFT     0
+#define SAL_GRP_STATUS_C_RESET     0u
+
+/* CHILD ADDRESSES, RECEIVER ONLY */
+#define SAL_CHILDREN           8u
+#define SAL_CHILD_BASE         0xC00u
+#define SAL_CHILD_ADDR(group, child) \
+  (SAL_CHILD_BASE + ((uint32_t)(group) * SAL_CHILDREN + (uint32_t)(child)) * 4u)
+#define SAL_CHILD_ADDR_RESET   0u
+
+/* STATISTICS COUNTERS */
+#define SAL_STAT_BASE  0x800u
+#define SAL_STAT(n)    (SAL_STAT_BASE + 4u * (uint32_t)(n))
+
+#define SAL_STAT_TX_DATA            0
+#define SAL_STAT_TX_REPAIR          1
+#define SAL_STAT_TX_NACK            2
+#define SAL_STAT_TX_ACK             3
+#define SAL_STAT_TX_CONFIRM         4
+#define SAL_STAT_TX_SYNC            5
+#define SAL_STAT_RX_DATA            6
+#define SAL_STAT_RX_REPAIR          7
+#define SAL_STAT_RX_NACK            8
+#define SAL_STAT_RX_ACK             9
+#define SAL_STAT_RX_CONFIRM         10
+#define SAL_STAT_RX_SYNC            11
+#define SAL_STAT_DROP_MAC_STATUS    12
+#define SAL_STAT_DROP_RUNT          13
+#define SAL_STAT_DROP_OVERSIZE      14
+#define SAL_STAT_DROP_ETHERTYPE     15
+#define SAL_STAT_DROP_IP_VERSION    16
+#define SAL_STAT_DROP_FRAGMENT      17
+#define SAL_STAT_DROP_IP_CHECKSUM   18
+#define SAL_STAT_DROP_PROTOCOL      19
+#define SAL_STAT_DROP_LENGTH        20
+#define SAL_STAT_DROP_UDP_PORT      21
+#define SAL_STAT_DROP_DST_MAC       22
+#define SAL_STAT_DROP_DST_IP        23
+#define SAL_STAT_DROP_GROUP         24
+#define SAL_STAT_DROP_OPCODE        25
+#define SAL_STAT_DROP_BAD_LEN       26
+#define SAL_STAT_DROP_NO_BUFFER     27
+#define SAL_STAT_DUPLICATE          28
+#define SAL_STAT_OUT_OF_WINDOW      29
+#define SAL_STAT_RING_FULL          30
+#define SAL_STAT_LOST               31
+#define SAL_STAT_NACK_SENT          32
+#define SAL_STAT_NACK_FORWARDED     33
+#define SAL_STAT_NACK_ABSORBED      34
+#define SAL_STAT_CHILD_DROP         35
+#define SAL_STAT_CHILD_READMIT      36
+#define SAL_STAT_CHILD_BAD_IP       37
+#define SAL_STAT_ACK_IGNORED        38
+#define SAL_STAT_REPAIR_HELD        39
+#define SAL_STAT_RELEASED_ERROR     40
+#define SAL_STAT_BEYOND_NEXT_ERROR  41
+#define SAL_STAT_UNALIGNED          42
+#define SAL_STAT_ACK_ERROR          43
+#define SAL_STAT_ACK_OLD            44
+#define SAL_STAT_TAIL_PROBE         45
+#define SAL_STAT_AXI_ERROR          46
+#define SAL_STAT_COUNT              47
+#define SAL_STAT_RESET              0u
+
+#endif
