@@ -1,0 +1,155 @@
+// Assertions bound to the repair engine.
+module sal_repair_checker
+  import sal_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input logic       [   GROUPS-1:0] grp_open,
+    input logic                       rx_valid,
+    input logic                       rx_ready,
+    input logic                       req_valid,
+    input logic                       rsp_valid,
+    input psn_t       [   GROUPS-1:0] cumack,
+    input psn_t       [   GROUPS-1:0] released,
+    input psn_hold_t                  sched_hold,
+    input psn_hold_t  [BUF_SLOTS-1:0] busy,
+    input logic                       tx_valid,
+    input logic                       tx_ready,
+    input tx_ctl_t                    tx_ctl,
+    input logic                       release_valid,
+    input logic                       release_ready,
+    input group_psn_t                 release_record,
+    input logic                       sweep_active,
+    input logic                       ram_read_s2,
+    input logic                       ram_write_s4,
+    input logic                       ram_write_s5,
+    input logic                       held_req_valid,
+    input logic                       held_req_ready,
+    input logic                       held_rsp_valid,
+    input logic                       valid_s2,
+    input logic                       valid_s5,
+    input logic                       push_valid,
+    input logic       [          2:0] confirm_free,
+    input logic       [          3:0] merge_hit
+);
+
+  logic                 pop_outstanding_q;
+  logic [BUF_SLOTS-1:0] busy_stale_q;
+
+  // A fetch that outlives a reopen of its group belongs to the old epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_stale_q <= '0;
+    end else begin
+      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        if (!busy[slot].valid) begin
+          busy_stale_q[slot] <= 1'b0;
+        end else if (grp_open[busy[slot].group]) begin
+          busy_stale_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_outstanding_q <= 1'b0;
+    end else if (req_valid || rsp_valid) begin
+      pop_outstanding_q <= req_valid;
+    end
+  end
+
+  // INIT
+  a_no_event_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !rx_ready);
+
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  // HANDSHAKES
+  a_tx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_ctl
+  ));
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && !release_ready |=> release_valid && $stable(
+      release_record
+  ));
+
+  a_tx_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid |-> (tx_ctl.opcode == OP_CONFIRM) || (tx_ctl.opcode == OP_SYNC));
+
+  a_confirm_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && (tx_ctl.opcode == OP_CONFIRM)
+      |-> (tx_ctl.psn[BLOCK_SHIFT-1:0] == '0) && (tx_ctl.bitmap != '0));
+
+  // POPS
+  a_one_pop_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !pop_outstanding_q || rsp_valid);
+
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pop_outstanding_q);
+
+  // PIPELINE
+  a_ram_port_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sweep_active, ram_read_s2, ram_write_s4, ram_write_s5}
+  ));
+
+  a_issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |=> !valid_s2);
+
+  a_holdoff_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) held_req_valid |-> held_req_ready);
+
+  a_holdoff_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) held_rsp_valid == valid_s5);
+
+  a_confirm_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && (merge_hit == '0) |-> confirm_free != '0);
+
+  // RELEASE
+  // The released PSN never passes the cumulative ACK nor a REPAIR that is
+  // popped, offered or fetched.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    a_released_behind_cumack :
+    assert property (@(posedge clk) disable iff (!rst_n) !psn_before(cumack[g], released[g]));
+
+    a_released_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        released[g]
+    ) |-> $past(
+        grp_open[g]
+    ) || psn_before(
+        $past(released[g]), released[g]
+    ));
+
+    a_released_behind_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_hold.valid && (sched_hold.group == g) |-> !psn_before(
+        sched_hold.psn, released[g]
+    ));
+
+    for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
+      a_released_behind_fetch :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          busy[slot].valid && !busy_stale_q[slot] && (busy[slot].group == g)
+          |-> !psn_before(
+          busy[slot].psn, released[g]
+      ));
+    end
+  end
+
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {init_done, rx_ready, rsp_valid, tx_valid, release_valid}
+  ));
+
+endmodule

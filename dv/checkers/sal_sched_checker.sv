@@ -1,0 +1,141 @@
+// Assertions bound to the slot scheduler.
+module sal_sched_checker
+  import sal_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input grp_ctl_t  [GROUPS-1:0]      grp_ctl,
+    input logic      [GROUPS-1:0]      grp_open,
+    input logic      [GROUPS-1:0]      grp_close,
+    input logic                        job_valid,
+    input tx_job_t                     job,
+    input logic                        job_ready,
+    input logic                        error_valid,
+    input group_t                      error_group,
+    input epoch_t    [GROUPS-1:0]      epoch,
+    input logic                        req_valid,
+    input group_t                      req_group,
+    input logic                        rsp_valid,
+    input psn_t      [GROUPS-1:0]      cumack,
+    input psn_t      [GROUPS-1:0]      next,
+    input logic                        data_valid,
+    input psn_hold_t                   hold,
+    input logic      [GROUPS-1:0][2:0] waiting,
+    input logic      [GROUPS-1:0]      disable_done
+);
+
+  logic              pop_outstanding_q;
+  logic [GROUPS-1:0] group_event_q;  // closed or stopped in the previous cycle
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_event_q <= '0;
+    end else begin
+      group_event_q <= grp_close | ({GROUPS{error_valid}} & (GROUPS'(1) << error_group));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_outstanding_q <= 1'b0;
+    end else if (req_valid || rsp_valid) begin
+      pop_outstanding_q <= req_valid;
+    end
+  end
+
+  // JOB HANDSHAKE
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+
+  a_job_epoch_known :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && $rose(
+      job_valid
+  ) |-> (job.epoch == epoch[job.group]) || group_event_q[job.group]);
+
+  // A new DATA job lies in the window of its group and is never an old PSN.
+  a_data_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && $rose(
+      job_valid
+  ) && !job.repair |-> in_window(
+      cumack[job.group], job.psn
+  ) && (job.psn == next[job.group]) && (job.psn != grp_ctl[job.group].doorbell_psn));
+
+  a_data_last :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && $rose(
+      job_valid
+  ) && !job.repair |-> job.last == ((job.psn + 1'b1) == grp_ctl[job.group].doorbell_psn));
+
+  a_repair_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job.repair |-> !job.last);
+
+  a_job_group_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && (job.epoch == epoch[job.group]) |-> grp_ctl[job.group].enable);
+
+  // REPAIR POP
+  a_pop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid);
+
+  a_one_pop_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !pop_outstanding_q);
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pop_outstanding_q);
+
+  a_pop_group_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !group_event_q[req_group] |-> grp_ctl[req_group].enable);
+
+  a_no_job_during_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_outstanding_q |-> !job_valid);
+
+  // RELEASE HOLD
+  a_hold_is_offered_repair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold.valid |-> job_valid && job.repair && (hold.psn == job.psn) && (hold.group == job.group));
+
+  a_hold_until_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job.repair && (job.epoch == epoch[job.group]) |-> hold.valid);
+
+  // CONTEXT STATE
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    a_next_steps :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        next[g]
+    ) |-> $past(
+        grp_open[g]
+    ) || (next[g] == $past(
+        next[g]
+    ) + 1'b1));
+
+    a_epoch_steps :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        epoch[g]
+    ) |-> $past(
+        grp_close[g]
+    ) || $past(
+        error_valid && (error_group == g)
+    ));
+
+    a_disable_done_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) disable_done[g] |-> !grp_ctl[g].enable);
+
+    a_disable_done_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) disable_done[g] |-> waiting[g] == '0);
+  end
+
+  a_data_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> $past(
+      job_valid && job_ready && !job.repair
+  ));
+
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {job_valid, req_valid, data_valid, hold.valid, disable_done}
+  ));
+
+endmodule

@@ -1,0 +1,804 @@
+// Unit test of the slot scheduler against a pick-by-pick model.
+module tb_sched #(
+    parameter int unsigned TEST = 0,  // 0 shares, 1 directed cases, 2 random traffic
+    parameter int unsigned SEED = 1
+);
+  import sal_pkg::*;
+
+  localparam int CREDIT_HIGH = 2047;
+  localparam int CREDIT_LOW = -2048;
+  localparam int TIMEOUT = 200;
+  localparam int unsigned TEST_SHARES = 0;
+  localparam int unsigned TEST_DIRECTED = 1;
+  localparam int unsigned TEST_RANDOM = 2;
+
+  typedef bit [PSN_W-1:0] seq_t;
+
+  // DUT PORTS
+  logic                     clk;
+  logic                     rst_n;
+  gcfg_t                    gcfg;
+  grp_ctl_t    [GROUPS-1:0] grp_ctl;
+  logic        [GROUPS-1:0] grp_open;
+  logic        [GROUPS-1:0] grp_close;
+  logic                     job_valid;
+  tx_job_t                  job;
+  logic                     job_ready;
+  inflight_t   [GROUPS-1:0] inflight;
+  logic                     done_valid;
+  group_t                   done_group;
+  logic                     error_valid;
+  group_t                   error_group;
+  epoch_t      [GROUPS-1:0] epoch;
+  logic                     req_valid;
+  group_t                   req_group;
+  logic                     rsp_valid;
+  logic                     rsp_found;
+  psn_t                     rsp_psn;
+  logic        [GROUPS-1:0] pending;
+  psn_t        [GROUPS-1:0] cumack;
+  psn_t        [GROUPS-1:0] next;
+  logic        [GROUPS-1:0] blocked;
+  logic                     data_valid;
+  group_t                   data_group;
+  psn_hold_t                hold;
+  logic        [GROUPS-1:0] disable_done;
+  logic        [GROUPS-1:0] group_error;
+
+  // MODEL
+  int                       m_credit                                                  [GROUPS];
+  int                       m_waiting                                                 [GROUPS];
+  int                       m_epoch                                                   [GROUPS];
+  bit                       m_error                                                   [GROUPS];
+  seq_t                     m_next                                                    [GROUPS];
+  seq_t                     m_repairs                                                 [GROUPS] [$];
+  int                       m_picks                                                   [GROUPS];
+  int                       m_total_picks;
+  int                       m_data_notice;
+  group_t                   m_data_group;
+  int unsigned              passed;
+  int unsigned              failed;
+  int unsigned              data_jobs;
+  int unsigned              repair_jobs;
+  int unsigned              empty_pops;
+
+  // TEST STATE
+  int                       owner;  // group of the pick on offer or waiting for a pop
+  int                       dma_jobs                                                  [     $];
+  bit                       req_waiting;
+  bit                       cycle_group_event;
+
+  sal_sched u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_sched_gcfg        (gcfg),
+      .regs_sched_grp_ctl     (grp_ctl),
+      .regs_sched_grp_open    (grp_open),
+      .regs_sched_grp_close   (grp_close),
+      .sched_dma_job_valid    (job_valid),
+      .sched_dma_job          (job),
+      .dma_sched_job_ready    (job_ready),
+      .dma_sched_inflight     (inflight),
+      .dma_sched_done_valid   (done_valid),
+      .dma_sched_done_group   (done_group),
+      .dma_sched_error_valid  (error_valid),
+      .dma_sched_error_group  (error_group),
+      .sched_dma_epoch        (epoch),
+      .sched_repair_req_valid (req_valid),
+      .sched_repair_req_group (req_group),
+      .repair_sched_rsp_valid (rsp_valid),
+      .repair_sched_rsp_found (rsp_found),
+      .repair_sched_rsp_psn   (rsp_psn),
+      .repair_sched_pending   (pending),
+      .repair_sched_cumack    (cumack),
+      .sched_repair_next      (next),
+      .sched_repair_blocked   (blocked),
+      .sched_repair_data_valid(data_valid),
+      .sched_repair_data_group(data_group),
+      .sched_repair_hold      (hold),
+      .sched_regs_disable_done(disable_done),
+      .sched_regs_error       (group_error)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // CHECKS
+  // The message is formatted only when the check fails.
+  `define CHECK(condition, what) \
+    if (condition) passed++; \
+    else fail(what);
+
+  function automatic void fail(input string what);
+    failed++;
+    $error("%s at %0t", what, $time);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // MODEL FUNCTIONS
+  function automatic int model_weight(input int g);
+    return (grp_ctl[g].share == 0) ? 1 : int'(grp_ctl[g].share);
+  endfunction
+
+  function automatic bit model_data_ready(input int g);
+    seq_t window_start;
+    seq_t offset;
+    window_start = seq_t'(cumack[g]) & ~seq_t'(63);
+    offset = m_next[g] - window_start;
+    return (m_next[g] != seq_t'(grp_ctl[g].doorbell_psn)) && (offset < 512);
+  endfunction
+
+  function automatic bit model_parked(input int g);
+    return (gcfg.park_limit != 0) && (m_waiting[g] >= int'(gcfg.park_limit));
+  endfunction
+
+  function automatic bit model_eligible(input int g);
+    return grp_ctl[g].enable && !m_error[g] && !model_parked(g) &&
+        ((m_repairs[g].size() != 0) || model_data_ready(g));
+  endfunction
+
+  function automatic bit model_any_eligible();
+    for (int g = 0; g < GROUPS; g++) begin
+      if (model_eligible(g)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int saturate(input int value);
+    if (value > CREDIT_HIGH) return CREDIT_HIGH;
+    if (value < CREDIT_LOW) return CREDIT_LOW;
+    return value;
+  endfunction
+
+  // Smooth weighted round robin with repairs ahead of share order.
+  function automatic int model_pick(output bit repair);
+    int total;
+    int best;
+    int candidate[GROUPS];
+    bit eligible[GROUPS];
+    bit best_repair;
+    bit this_repair;
+    total = 0;
+    best = -1;
+    best_repair = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      eligible[g]  = model_eligible(g);
+      candidate[g] = m_credit[g];
+      if (eligible[g]) begin
+        total += model_weight(g);
+        candidate[g] = saturate(m_credit[g] + model_weight(g));
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (!eligible[g]) continue;
+      this_repair = m_repairs[g].size() != 0;
+      if (best < 0 || (this_repair && !best_repair)
+          || (this_repair == best_repair && candidate[g] > candidate[best])
+          || (this_repair == best_repair && candidate[g] == candidate[best]
+              && inflight[g] < inflight[best])) begin
+        best = g;
+        best_repair = this_repair;
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (eligible[g]) m_credit[g] = candidate[g];
+    end
+    if (best >= 0) begin
+      m_credit[best] = saturate(candidate[best] - total);
+      m_picks[best]++;
+      m_total_picks++;
+    end
+    repair = best_repair;
+    return best;
+  endfunction
+
+  function automatic void model_reset();
+    for (int g = 0; g < GROUPS; g++) begin
+      m_credit[g]  = 0;
+      m_waiting[g] = 0;
+      m_epoch[g]   = 0;
+      m_error[g]   = 1'b0;
+      m_next[g]    = '0;
+      m_repairs[g].delete();
+      m_picks[g] = 0;
+    end
+    m_total_picks = 0;
+    m_data_notice = 0;
+  endfunction
+
+  // STIMULUS
+  // Inputs change just after the falling edge, and one-cycle pulses are
+  // cleared at the next one. Model updates are made with the input change
+  // that the DUT sees at the following rising edge.
+  event cycle_done;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      grp_open    = '0;
+      grp_close   = '0;
+      done_valid  = 1'b0;
+      error_valid = 1'b0;
+      rsp_valid   = 1'b0;
+      rsp_found   = 1'b0;
+      cycle_group_event = 1'b0;
+      for (int g = 0; g < GROUPS; g++) begin
+        pending[g] = m_repairs[g].size() != 0;
+      end
+      check_quiet_state();
+      ->cycle_done;
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
+  endtask
+
+  // Status outputs that follow from the model in every cycle.
+  function automatic void check_quiet_state();
+    bit owned;
+    if (!rst_n) return;
+    if (m_data_notice == 1) begin
+      `CHECK(data_valid && (data_group == m_data_group), "data notice after a DATA job")
+    end else begin
+      `CHECK(!data_valid, "no data notice without a DATA job")
+    end
+    if (m_data_notice > 0) m_data_notice--;
+
+    for (int g = 0; g < GROUPS; g++) begin
+      owned = (job_valid || req_waiting) && (owner == g);
+      `CHECK(next[g] == m_next[g], $sformatf("next PSN of group %0d", g))
+      `CHECK(epoch[g] == epoch_t'(m_epoch[g]), $sformatf("epoch of group %0d", g))
+      `CHECK(group_error[g] == m_error[g], $sformatf("error flag of group %0d", g))
+      `CHECK(blocked[g] == (grp_ctl[g].enable && !m_error[g] && !model_data_ready(g)), $sformatf(
+             "blocked flag of group %0d", g))
+      if (!owned) begin
+        `CHECK(disable_done[g] == (!grp_ctl[g].enable && inflight[g] == 0 && m_waiting[g] == 0),
+               $sformatf("disable done %0d of group %0d with %0d jobs waiting", disable_done[g], g,
+                         m_waiting[g]))
+      end
+    end
+  endfunction
+
+  task automatic open_group(input int g, input seq_t start, input int share);
+    grp_ctl[g].start_psn = start;
+    grp_ctl[g].share = 4'(share);
+    grp_open[g] = 1'b1;
+    m_next[g] = start;
+    m_credit[g] = 0;
+    m_error[g] = 1'b0;
+    m_repairs[g].delete();
+    step();
+    grp_ctl[g].enable = 1'b1;
+  endtask
+
+  task automatic close_group(input int g);
+    grp_close[g] = 1'b1;
+    m_epoch[g]   = (m_epoch[g] + 1) % 16;
+    m_credit[g]  = 0;
+    m_repairs[g].delete();
+    step();
+    grp_ctl[g].enable = 1'b0;
+  endtask
+
+  task automatic dma_error(input int g);
+    error_valid = 1'b1;
+    error_group = group_t'(g);
+    m_error[g]  = 1'b1;
+    m_epoch[g]  = (m_epoch[g] + 1) % 16;
+  endtask
+
+  // The DMA model holds one transmit slot per job and reports each job done
+  // once, in any order.
+  task automatic dma_done(input int g);
+    done_valid = 1'b1;
+    done_group = group_t'(g);
+    if (m_waiting[g] > 0) m_waiting[g]--;
+    foreach (dma_jobs[index]) begin
+      if (dma_jobs[index] == g) begin
+        dma_jobs.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  task automatic dma_done_any();
+    if (dma_jobs.size() != 0) begin
+      dma_done(dma_jobs[$urandom_range(dma_jobs.size()-1, 0)]);
+    end
+  endtask
+
+  task automatic do_reset();
+    #3;
+    rst_n = 1'b0;
+    job_ready = 1'b0;
+    grp_ctl = '0;
+    inflight = '0;
+    model_reset();
+    dma_jobs.delete();
+    req_waiting = 1'b0;
+    repeat (3) step();
+    rst_n = 1'b1;
+  endtask
+
+  // SERVING SLOTS
+  // One slot: ready rises with the model state stable, the DUT picks, and a
+  // repair pick pops the test's repair queue first. Returns the group served,
+  // or -1 when nothing was eligible.
+  task automatic serve_slot(output int served, input int hold_cycles, input bit keep_ready);
+    int expect_group;
+    bit expect_repair;
+    int wait_cycles;
+    seq_t expect_psn;
+    bit expect_last;
+    int expect_epoch;
+    tx_job_t offered;
+    served = -1;
+    while (gcfg.park_limit == 0 && dma_jobs.size() >= BUF_SLOTS) begin
+      dma_done_any();
+      step();
+    end
+    forever begin
+      job_ready = 1'b1;
+      if (!model_any_eligible()) begin
+        job_ready = keep_ready;
+        return;
+      end
+      expect_group = model_pick(expect_repair);
+      owner = expect_group;
+      wait_cycles = 0;
+      while (!job_valid && !req_valid && wait_cycles < TIMEOUT) begin
+        step();
+        if (hold_cycles > 0 && chance(30)) job_ready = 1'b0;
+        wait_cycles++;
+      end
+      if (expect_repair) begin
+        `CHECK(req_valid && !job_valid, $sformatf("repair pop expected for group %0d",
+                                                  expect_group))
+        `CHECK(req_group == group_t'(expect_group), $sformatf("pop group %0d expected %0d",
+                                                              req_group, expect_group))
+        req_waiting  = 1'b1;
+        expect_epoch = m_epoch[expect_group];
+        repeat ($urandom_range(5, 1)) step();
+        rsp_valid = 1'b1;
+        if (chance(12) || m_repairs[expect_group].size() == 0) begin
+          rsp_found = 1'b0;
+          rsp_psn   = psn_t'($urandom);
+          if (m_repairs[expect_group].size() != 0 && chance(50)) begin
+            void'(m_repairs[expect_group].pop_front());
+          end
+          req_waiting = 1'b0;
+          empty_pops++;
+          step();
+          continue;
+        end
+        rsp_found = 1'b1;
+        expect_psn = m_repairs[expect_group].pop_front();
+        rsp_psn = psn_t'(expect_psn);
+        expect_last = 1'b0;
+        req_waiting = 1'b0;
+        step();
+      end else begin
+        `CHECK(job_valid && !req_valid, $sformatf("DATA job expected for group %0d", expect_group))
+        expect_psn   = m_next[expect_group];
+        expect_last  = (expect_psn + 1'b1) == seq_t'(grp_ctl[expect_group].doorbell_psn);
+        expect_epoch = m_epoch[expect_group];
+      end
+
+      // OFFER
+      wait_cycles = 0;
+      while (!job_valid && wait_cycles < TIMEOUT) begin
+        step();
+        wait_cycles++;
+      end
+      `CHECK(job.group == group_t'(expect_group), $sformatf(
+             "job group %0d expected %0d", job.group, expect_group))
+      `CHECK(job.psn == psn_t'(expect_psn), $sformatf("job PSN %h expected %h", job.psn, expect_psn
+             ))
+      `CHECK(job.repair == expect_repair, "job kind")
+      `CHECK(job.last == expect_last, $sformatf("LAST flag of PSN %h", job.psn))
+      `CHECK(job.epoch == epoch_t'(expect_epoch), "job epoch")
+      `CHECK(hold.valid == expect_repair, "release hold while a REPAIR is offered")
+      offered = job;
+      repeat (hold_cycles) begin
+        job_ready = 1'b0;
+        step();
+        `CHECK(job_valid && (job == offered), "job held under backpressure")
+      end
+      job_ready = 1'b1;
+      m_waiting[expect_group]++;
+      if (expect_repair) repair_jobs++;
+      else data_jobs++;
+      dma_jobs.push_back(expect_group);
+      if (!expect_repair) begin
+        m_next[expect_group] = m_next[expect_group] + 1'b1;
+        m_data_notice = 1;
+        m_data_group = group_t'(expect_group);
+      end
+      served = expect_group;
+      step();
+      job_ready = keep_ready;
+      return;
+    end
+  endtask
+
+  // TEST: SHARES
+  task automatic test_shares();
+    int groups;
+    int order[$];
+    int weights[GROUPS];
+    int total;
+    int served;
+    real ideal;
+    real worst;
+    bit change_inflight;
+    for (int round = 0; round < 6; round++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (grp_ctl[g].enable) close_group(g);
+      end
+      groups = (round == 0) ? GROUPS : $urandom_range(GROUPS, 2);
+      order.delete();
+      for (int g = 0; g < GROUPS; g++) order.push_back(g);
+      order.shuffle();
+      total = 0;
+      gcfg.park_limit = '0;
+      for (int g = 0; g < GROUPS; g++) weights[g] = 0;
+      for (int index = 0; index < groups; index++) begin
+        weights[order[index]] = (round == 1) ? 1 : $urandom_range(15, 0);
+        total += (weights[order[index]] == 0) ? 1 : weights[order[index]];
+        grp_ctl[order[index]].doorbell_psn = psn_t'(24'h80_0000);
+        cumack[order[index]] = psn_t'($urandom);
+        open_group(order[index], seq_t'(cumack[order[index]]), weights[order[index]]);
+      end
+      step();
+      for (int g = 0; g < GROUPS; g++) m_picks[g] = 0;
+      m_total_picks = 0;
+      worst = 0.0;
+      change_inflight = 1'b0;
+      for (int pick = 0; pick < 600; pick++) begin
+        if (change_inflight) begin
+          for (int g = 0; g < GROUPS; g++) inflight[g] = inflight_t'($urandom_range(16, 0));
+          step();
+        end
+        change_inflight = chance(20) || (pick == 599);
+        serve_slot(served, chance(10) ? $urandom_range(3, 1) : 0, !change_inflight);
+        `CHECK(served >= 0, "every slot is served while all groups are eligible")
+        cumack[served] = job.psn;
+        for (int g = 0; g < GROUPS; g++) begin
+          if (weights[g] == 0 && !grp_ctl[g].enable) continue;
+          ideal = real'(m_total_picks) * real'((weights[g] == 0) ? 1 : weights[g]) / real'(total);
+          if ((real'(m_picks[g]) - ideal) > worst) worst = real'(m_picks[g]) - ideal;
+          if ((ideal - real'(m_picks[g])) > worst) worst = ideal - real'(m_picks[g]);
+          `CHECK((real'(m_picks[g]) - ideal < 1.0) && (ideal - real'(m_picks[g]) < 1.0), $sformatf(
+                 "group %0d has %0d of %0d slots at weight %0d of %0d",
+                 g,
+                 m_picks[g],
+                 m_total_picks,
+                 weights[g],
+                 total
+                 ))
+        end
+      end
+      job_ready = 1'b0;
+      step();
+      $display("share round %0d: %0d groups, largest deviation %0.3f slots", round, groups, worst);
+    end
+  endtask
+
+  // TEST: DIRECTED CASES
+  task automatic test_directed();
+    int   served;
+    int   count  [GROUPS];
+    seq_t base;
+    bit   repair;
+
+    // Tie-break: equal weights and credits go to the fewest reads in
+    // flight, then the lowest group.
+    gcfg.park_limit = '0;
+    for (int g = 0; g < 3; g++) begin
+      grp_ctl[g].doorbell_psn = psn_t'(1000);
+      cumack[g] = psn_t'(0);
+      open_group(g, 0, 4);
+    end
+    inflight[0] = 5'd3;
+    inflight[1] = 5'd1;
+    inflight[2] = 5'd1;
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 1, "tie goes to the fewest reads in flight, then the lowest group")
+    inflight[1] = 5'd4;
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 2, "tie goes to the fewest reads in flight")
+    for (int g = 0; g < 3; g++) close_group(g);
+    inflight = '0;
+
+    // Repair ahead of share order, and charged to the share.
+    grp_ctl[0].doorbell_psn = psn_t'(5000);
+    grp_ctl[1].doorbell_psn = psn_t'(5000);
+    cumack[0] = psn_t'(4000);
+    cumack[1] = psn_t'(4000);
+    open_group(0, 4000, 15);
+    open_group(1, 4000, 1);
+    for (int slot = 0; slot < 5; slot++) begin
+      serve_slot(served, 0, 1'b0);
+    end
+    m_repairs[1].push_back(seq_t'(4001));
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 1 && job.repair, "a pending repair takes the next slot ahead of share order")
+    count = '{default: 0};
+    for (int slot = 0; slot < 15; slot++) begin
+      serve_slot(served, 0, 1'b0);
+      count[served]++;
+    end
+    `CHECK(count[1] == 0, "the repair slot was charged to the light group's share")
+    close_group(0);
+    close_group(1);
+
+    // Window across PSN wrap from an unaligned cumulative ACK.
+    base = 24'hFF_FFC0;
+    cumack[2] = psn_t'(base + seq_t'(37));
+    grp_ctl[2].doorbell_psn = psn_t'(base + seq_t'(2000));
+    open_group(2, base + seq_t'(37), 3);
+    for (int slot = 0; slot < 600; slot++) begin
+      serve_slot(served, 0, 1'b1);
+      if (served < 0) break;
+    end
+    job_ready = 1'b0;
+    step();
+    `CHECK(next[2] == psn_t'(base + seq_t'(512)),
+           "DATA stops at the end of the block-aligned window")
+    `CHECK(blocked[2], "a closed window blocks the group")
+    cumack[2] = psn_t'(base + seq_t'(64));
+    step();
+    `CHECK(!blocked[2], "an ACK past one block opens the window")
+    for (int slot = 0; slot < 70; slot++) begin
+      serve_slot(served, 0, 1'b1);
+      if (served < 0) break;
+    end
+    job_ready = 1'b0;
+    step();
+    `CHECK(next[2] == psn_t'(base + seq_t'(576)), "the window moves by whole blocks")
+    close_group(2);
+
+    // Parking at the limit of jobs waiting for data.
+    gcfg.park_limit = 3'd2;
+    for (int g = 4; g < 6; g++) begin
+      cumack[g] = psn_t'(100);
+      grp_ctl[g].doorbell_psn = psn_t'(300);
+      open_group(g, 100, 8);
+    end
+    for (int slot = 0; slot < 4; slot++) serve_slot(served, 0, 1'b0);
+    `CHECK(m_waiting[4] == 2 && m_waiting[5] == 2, "both groups reach the park limit")
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served < 0 && !job_valid, "parked groups yield every slot")
+    dma_done(5);
+    step();
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 5, "a done job unparks its group")
+
+    // Epoch change on close with a job on offer, and on a DMA error.
+    dma_done(4);
+    step();
+    step();
+    `CHECK(model_pick(repair) == 4 && !repair, "group 4 is the only eligible group")
+    job_ready = 1'b1;
+    while (!job_valid) step();
+    `CHECK(job.group == 4, "group 4 is offered a job")
+    job_ready = 1'b0;
+    grp_close[4] = 1'b1;
+    m_epoch[4]++;
+    m_credit[4] = 0;
+    step();
+    grp_ctl[4].enable = 1'b0;
+    `CHECK(job_valid && job.epoch != epoch[4], "the offered job keeps the old epoch")
+    `CHECK(!hold.valid, "no release hold for a job of an old epoch")
+    job_ready = 1'b1;
+    m_waiting[4]++;
+    dma_jobs.push_back(4);
+    step();
+    job_ready = 1'b0;
+    `CHECK(next[4] == psn_t'(m_next[4]), "a job of an old epoch does not move the next PSN")
+    step();
+    `CHECK(!disable_done[4], "disable waits for jobs to drain")
+    repeat (3) begin
+      dma_done(4);
+      step();
+    end
+    step();
+    `CHECK(disable_done[4], "disable done once the jobs have drained")
+    dma_error(5);
+    step();
+    step();
+    `CHECK(group_error[5] && blocked[5] == 1'b0, "a DMA error stops the group")
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served < 0, "a stopped group is not served")
+    close_group(5);
+    dma_done(5);
+    step();
+    dma_done(5);
+    step();
+    open_group(5, 200, 1);
+    step();
+    `CHECK(!group_error[5], "enabling the group clears its error")
+
+    // LAST flag on the final queued PSN.
+    gcfg.park_limit = '0;
+    grp_ctl[5].doorbell_psn = psn_t'(202);
+    cumack[5] = psn_t'(200);
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 5 && !job.last, "PSN 200 of 202 is not LAST")
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 5 && job.last, "PSN 201 of 202 is LAST")
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served < 0, "nothing to send at the producer PSN")
+    `CHECK(blocked[5], "blocked at the producer PSN")
+
+    // A group event during a pick throws the pick away, with no credit
+    // charged, and the next pick sees the new state.
+    grp_ctl[5].doorbell_psn = psn_t'(260);
+    cumack[6] = psn_t'(0);
+    grp_ctl[6].doorbell_psn = psn_t'(50);
+    step();
+    job_ready = 1'b1;
+    step();
+    grp_open[6] = 1'b1;
+    grp_ctl[6].start_psn = '0;
+    grp_ctl[6].share = 4'd15;
+    m_next[6] = '0;
+    m_credit[6] = 0;
+    step();
+    grp_ctl[6].enable = 1'b1;
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 6, "the pick after a group event takes the new group")
+  endtask
+
+  // TEST: RANDOM TRAFFIC
+  task automatic random_event();
+    int   g;
+    seq_t span;
+    g = $urandom_range(GROUPS - 1, 0);
+    randcase
+      20: begin
+        if (grp_ctl[g].enable) begin
+          grp_ctl[g].doorbell_psn = chance(20) ? psn_t'(m_next[g]) :
+              grp_ctl[g].doorbell_psn + psn_t'($urandom_range(40, 0));
+        end
+      end
+      20: begin
+        span = m_next[g] - seq_t'(cumack[g]);
+        if (grp_ctl[g].enable && span != 0)
+          cumack[g] = cumack[g] + psn_t'($urandom_range(32'(span), 0));
+      end
+      10: begin
+        span = m_next[g] - seq_t'(cumack[g]);
+        if (grp_ctl[g].enable && !m_error[g] && span != 0 && m_repairs[g].size() < 4) begin
+          m_repairs[g].push_back(seq_t'(cumack[g]) + seq_t'($urandom_range(32'(span) - 1, 0)));
+        end
+      end
+      15: if (!done_valid) dma_done_any();
+      10: inflight[g] = inflight_t'($urandom_range(16, 0));
+      3:
+      if (!cycle_group_event) begin
+        cycle_group_event = 1'b1;
+        if (grp_ctl[g].enable) begin
+          close_group(g);
+        end else begin
+          cumack[g] = psn_t'($urandom);
+          grp_ctl[g].doorbell_psn = cumack[g] + psn_t'($urandom_range(900, 0));
+          open_group(g, seq_t'(cumack[g]), $urandom_range(15, 0));
+        end
+      end
+      1: begin
+        if (grp_ctl[g].enable && !m_error[g] && !cycle_group_event) begin
+          cycle_group_event = 1'b1;
+          dma_error(g);
+        end
+      end
+      2:  grp_ctl[g].share = 4'($urandom_range(15, 0));
+      2:  gcfg.park_limit = 3'($urandom_range(4, 0));
+    endcase
+  endtask
+
+  task automatic test_random();
+    int served;
+    int slots;
+    gcfg.park_limit = 3'd2;
+    for (int iteration = 0; iteration < 4000; iteration++) begin
+      repeat ($urandom_range(
+          3, 0
+      )) begin
+        repeat ($urandom_range(3, 1)) random_event();
+        step();
+      end
+      slots = $urandom_range(4, 1);
+      for (int slot = 0; slot < slots && dma_jobs.size() < BUF_SLOTS; slot++) begin
+        serve_slot(served, chance(15) ? $urandom_range(4, 1) : 0,
+                   (slot < slots - 1) && (dma_jobs.size() + 1 < BUF_SLOTS));
+        if (served < 0) break;
+      end
+      job_ready = 1'b0;
+      step();
+
+      // Reset in mid-traffic, then a doorbell, an open and a ready in the
+      // first cycle after reset.
+      if (iteration % 1000 == 700) begin
+        job_ready = 1'b1;
+        grp_ctl[3].doorbell_psn = psn_t'(40);
+        cumack[3] = psn_t'(0);
+        m_repairs[3].delete();
+        repeat ($urandom_range(4, 1)) @(posedge clk);
+        do_reset();
+        cumack = '0;
+        grp_ctl[3].doorbell_psn = psn_t'(40);
+        grp_ctl[3].start_psn = '0;
+        grp_ctl[3].share = 4'd2;
+        grp_open[3] = 1'b1;
+        job_ready = 1'b1;
+        step();
+        grp_ctl[3].enable = 1'b1;
+        `CHECK(!job_valid && !req_valid, "nothing offered before the group is enabled")
+        serve_slot(served, 0, 1'b0);
+        `CHECK(served == 3 && job.psn == 0, "the first job after reset")
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    void'($urandom(SEED + TEST));
+    passed = 0;
+    failed = 0;
+    data_jobs = 0;
+    repair_jobs = 0;
+    empty_pops = 0;
+    rst_n = 1'b0;
+    gcfg = '0;
+    grp_ctl = '0;
+    grp_open = '0;
+    grp_close = '0;
+    job_ready = 1'b0;
+    inflight = '0;
+    done_valid = 1'b0;
+    done_group = '0;
+    error_valid = 1'b0;
+    error_group = '0;
+    rsp_valid = 1'b0;
+    rsp_found = 1'b0;
+    rsp_psn = '0;
+    pending = '0;
+    cumack = '0;
+    owner = 0;
+    req_waiting = 1'b0;
+    model_reset();
+    repeat (3) step();
+    rst_n = 1'b1;
+    step();
+    `CHECK(disable_done == '1 && group_error == '0, "status after reset")
+
+    case (TEST)
+      TEST_SHARES:   test_shares();
+      TEST_DIRECTED: test_directed();
+      default:       test_random();
+    endcase
+    repeat (5) step();
+
+    $display("%0d DATA jobs, %0d REPAIR jobs, %0d empty pops", data_jobs, repair_jobs, empty_pops);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,290 @@
+// Released PSN per group and the coalesced release record requests.
+module sal_repair_release
+  import sal_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  grp_ctl_t   [   GROUPS-1:0] regs_release_grp_ctl,
+    input  logic       [   GROUPS-1:0] regs_release_grp_open,
+    input  logic       [   GROUPS-1:0] regs_release_grp_close,
+    input  psn_t       [   GROUPS-1:0] ack_release_cumack,
+    input  psn_hold_t  [BUF_SLOTS-1:0] dma_release_busy,
+    input  psn_hold_t                  sched_release_hold,
+    input  psn_hold_t                  pop_release_hold,
+    output psn_t       [   GROUPS-1:0] release_regs_released,
+    output logic                       release_dma_valid,
+    output group_psn_t                 release_dma_record,
+    input  logic                       dma_release_ready,
+    output logic                       release_regs_completion
+);
+
+  localparam int unsigned HOLDS = BUF_SLOTS + 2;
+  localparam int unsigned TERMS = HOLDS + 1;
+  localparam int unsigned OFFSET_W = 11;
+  localparam int unsigned RECORD_W = $bits(group_psn_t);
+  localparam logic [OFFSET_W-1:0] OFFSET_MAX = '1;
+
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef psn_hold_t [HOLDS-1:0] hold_array_t;
+  typedef offset_t [TERMS-1:0] offset_array_t;
+  typedef logic [TERMS*OFFSET_W-1:0] offset_bits_t;
+
+  psn_t         [GROUPS-1:0] released_q;
+  logic         [GROUPS-1:0] lagging;
+  logic         [GROUPS-1:0] in_pipe;
+  logic         [GROUPS-1:0] candidate;
+  logic         [GROUPS-1:0] group_reset;
+  psn_hold_t    [ HOLDS-1:0] holds;
+
+  // EVALUATION PIPELINE
+  group_t                    rr_next_q;
+  group_t                    select_group;
+  logic                      select_valid;
+  logic                      eval_valid_s1_q;
+  group_t                    eval_group_s1_q;
+  logic                      eval_live_s1;
+  offset_t      [ TERMS-1:0] offset_s1;
+  logic                      eval_valid_s2_q;
+  group_t                    eval_group_s2_q;
+  logic                      eval_live_s2;
+  offset_t      [ TERMS-1:0] offset_s2_q;
+  offset_bits_t              offset_s1_bits;
+  offset_bits_t              offset_s2_bits;
+  offset_t                   min_s2;
+  logic                      eval_valid_s3_q;
+  group_t                    eval_group_s3_q;
+  logic                      eval_live_s3;
+  offset_t                   min_s3_q;
+  logic                      advance_s3;
+  psn_t                      released_s3;
+
+  // RECORD REQUESTS
+  logic         [GROUPS-1:0] record_pending_q;
+  logic                      record_valid_q;
+  logic                      record_load;
+  group_t                    record_group;
+  group_t                    record_rr_q;
+  group_psn_t                record_q;
+
+  // Round-robin choice: the first requester at or after the pointer.
+  function automatic logic [GROUP_W:0] rr_pick(input logic [GROUPS-1:0] request,
+                                               input group_t start);
+    logic [2*GROUPS-1:0] doubled;
+    doubled = {request, request} >> start;
+    for (int unsigned step = 0; step < GROUPS; step++) begin
+      if (doubled[step]) begin
+        return {1'b1, start + group_t'(step)};
+      end
+    end
+    return '0;
+  endfunction
+
+  // A term before the released PSN holds it where it is. Terms are capped so
+  // that the minimum stays narrow. Far terms cannot occur inside the window.
+  function automatic offset_t term_offset(input psn_t psn, input psn_t base);
+    psn_t distance;
+    distance = psn - base;
+    if (distance[PSN_W-1]) begin
+      return '0;
+    end
+    if (distance[PSN_W-2:OFFSET_W] != '0) begin
+      return OFFSET_MAX;
+    end
+    return distance[OFFSET_W-1:0];
+  endfunction
+
+  assign group_reset = regs_release_grp_open | regs_release_grp_close;
+  assign holds = hold_array_t'({pop_release_hold, sched_release_hold, dma_release_busy});
+
+  // GROUP SELECTION
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      lagging[g] = released_q[g] != ack_release_cumack[g];
+      in_pipe[g] = (eval_valid_s1_q && (eval_group_s1_q == group_t'(g)))
+          || (eval_valid_s2_q && (eval_group_s2_q == group_t'(g)))
+          || (eval_valid_s3_q && (eval_group_s3_q == group_t'(g)));
+    end
+  end
+
+  assign candidate = lagging & ~in_pipe & ~group_reset;
+  assign {select_valid, select_group} = rr_pick(candidate, rr_next_q);
+
+  sal_reg #(
+      .WIDTH(GROUP_W)
+  ) u_rr_next (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (select_valid),
+      .d    (select_group + 1'b1),
+      .q    (rr_next_q)
+  );
+
+  // STAGE 1: OFFSETS FROM THE RELEASED PSN
+  sal_reg u_eval_valid_s1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (select_valid || eval_valid_s1_q),
+      .d    (select_valid),
+      .q    (eval_valid_s1_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_eval_group_s1 (
+      .clk(clk),
+      .en (select_valid),
+      .d  (select_group),
+      .q  (eval_group_s1_q)
+  );
+
+  assign eval_live_s1 = eval_valid_s1_q && !group_reset[eval_group_s1_q];
+
+  always_comb begin
+    offset_s1[0] = term_offset(ack_release_cumack[eval_group_s1_q], released_q[eval_group_s1_q]);
+    for (int unsigned hold = 0; hold < HOLDS; hold++) begin
+      offset_s1[hold+1] = OFFSET_MAX;
+      if (holds[hold].valid && (holds[hold].group == eval_group_s1_q)) begin
+        offset_s1[hold+1] = term_offset(holds[hold].psn, released_q[eval_group_s1_q]);
+      end
+    end
+  end
+
+  sal_reg u_eval_valid_s2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (eval_live_s1 || eval_valid_s2_q),
+      .d    (eval_live_s1),
+      .q    (eval_valid_s2_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_eval_group_s2 (
+      .clk(clk),
+      .en (eval_live_s1),
+      .d  (eval_group_s1_q),
+      .q  (eval_group_s2_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(TERMS * OFFSET_W)
+  ) u_offset_s2 (
+      .clk(clk),
+      .en (eval_live_s1),
+      .d  (offset_s1_bits),
+      .q  (offset_s2_bits)
+  );
+
+  assign offset_s1_bits = offset_bits_t'(offset_s1);
+  assign offset_s2_q = offset_array_t'(offset_s2_bits);
+
+  // STAGE 2: MINIMUM
+  assign eval_live_s2 = eval_valid_s2_q && !group_reset[eval_group_s2_q];
+
+  always_comb begin
+    min_s2 = offset_s2_q[0];
+    for (int unsigned term = 1; term < TERMS; term++) begin
+      if (offset_s2_q[term] < min_s2) begin
+        min_s2 = offset_s2_q[term];
+      end
+    end
+  end
+
+  sal_reg u_eval_valid_s3 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (eval_live_s2 || eval_valid_s3_q),
+      .d    (eval_live_s2),
+      .q    (eval_valid_s3_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_eval_group_s3 (
+      .clk(clk),
+      .en (eval_live_s2),
+      .d  (eval_group_s2_q),
+      .q  (eval_group_s3_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(OFFSET_W)
+  ) u_min_s3 (
+      .clk(clk),
+      .en (eval_live_s2),
+      .d  (min_s2),
+      .q  (min_s3_q)
+  );
+
+  // STAGE 3: ADVANCE
+  // No other evaluation of the group is in flight, so the released PSN that
+  // the offsets were taken from is still current here.
+  assign eval_live_s3 = eval_valid_s3_q && !group_reset[eval_group_s3_q];
+  assign advance_s3   = eval_live_s3 && (min_s3_q != '0);
+  assign released_s3  = released_q[eval_group_s3_q] + PSN_W'(min_s3_q);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_released
+    logic advance_group;
+
+    assign advance_group = advance_s3 && (eval_group_s3_q == group_t'(g));
+
+    sal_reg #(
+        .WIDTH(PSN_W)
+    ) u_released (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (regs_release_grp_open[g] || advance_group),
+        .d    (regs_release_grp_open[g] ? regs_release_grp_ctl[g].start_psn : released_s3),
+        .q    (released_q[g])
+    );
+
+    sal_reg u_record_pending (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_reset[g] || advance_group || (record_load && (record_group == group_t'(g)))),
+        .d    (!group_reset[g] && advance_group),
+        .q    (record_pending_q[g])
+    );
+  end
+
+  assign release_regs_released = released_q;
+  assign release_regs_completion = advance_s3;
+
+  // RECORD OUTPUT
+  // The record takes the newest released PSN when it is loaded, so several
+  // advances of one group coalesce into one write.
+  assign {record_load, record_group} = rr_pick(
+      record_pending_q, record_rr_q
+  ) & {(GROUP_W + 1) {!record_valid_q || dma_release_ready}};
+
+  sal_reg u_record_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (record_load || (record_valid_q && dma_release_ready)),
+      .d    (record_load),
+      .q    (record_valid_q)
+  );
+
+  sal_reg #(
+      .WIDTH(GROUP_W)
+  ) u_record_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (record_load),
+      .d    (record_group + 1'b1),
+      .q    (record_rr_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(RECORD_W)
+  ) u_record (
+      .clk(clk),
+      .en (record_load),
+      .d  ({record_group, released_q[record_group]}),
+      .q  (record_q)
+  );
+
+  assign release_dma_valid  = record_valid_q;
+  assign release_dma_record = record_q;
+
+endmodule
