@@ -30,7 +30,7 @@ require_sram = @test -n "$(SRAM_VERILOG)" \
 # CI STEPS
 # A build whose file list is not written yet is left out of ci, never out of lint or elab.
 PRESENT_BUILDS = $(foreach build,$(BUILDS),$(if $(wildcard $($(build)_LIST)),$(build)))
-CI_TARGETS = lint test elab
+CI_TARGETS = lint test elab mutants
 
 # LINT SETTINGS
 VERILATOR ?= verilator
@@ -210,3 +210,12 @@ synth-$(1):
 .PHONY: synth-$(1)
 endef
 $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
+
+# MUTANTS
+# Each unit's rows run once its own tests pass; dv/mutants.tsv holds every row.
+MUTANT_UNITS ?= frame dma
+
+.PHONY: mutants
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(NPROC) $(MUTANT_UNITS)

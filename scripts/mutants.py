@@ -39,7 +39,7 @@ UNITS = {
     "tracker": {f"rtl/receiver/sal_tracker{part}.sv": "tracker"
                 for part in ("", "_pipe", "_issue", "_place", "_range", "_groups", "_ack")},
     "wheel": {"rtl/receiver/sal_wheel.sv": "wheel"},
-    "aggr": {"rtl/receiver/sal_aggr.sv": "aggr_random_1", "rtl/receiver/sal_aggr_table.sv": "aggr_random_1"},
+    "aggr": {"rtl/receiver/sal_aggr.sv": "aggr_random", "rtl/receiver/sal_aggr_table.sv": "aggr_random"},
     "regs": {"rtl/shared/sal_regs.sv": "regs_receiver"},
 }
 

@@ -26,3 +26,25 @@ synchronizer now passes assertion straight through, the power-on checks of the
 memory and MAC models start at the second clock edge of the run, and the
 bound checkers start with their checks off. Resets in mid-run fall with an
 edge and are checked from their first cycle.
+
+## Aggregator unit test (`aggr_directed`, `aggr_random`)
+
+Found by the aggregator's unit testbench with ACK_INTERVAL 20 µs and
+MISSED_LIMIT 2, a microsecond tick every 16 cycles. The upstream request
+that changed while valid and not ready, and the NACK_SENT count, were fixed
+by registering the request. These remain open:
+
+- A1. After a restart with START_PSN 0x8C, child 1 reports 0x64. Expected an
+  ACK of 0x64. Seen: the child's ACKs counted as ACK_IGNORED and an ACK of
+  0x8C, past the child. In join mode nothing is sent at all.
+- A2. Own value and children 0 and 1 at 0x2050, then child 2 reports 0x2048
+  and opens the gate. Expected an ACK of 0x2048. Seen: 0x2050, after which
+  0x2048 is ignored.
+- A3. Two silent children: the ACK left 22 µs after enable against an
+  expected 40 µs. Three silent children: one dropped at 25 µs and the other
+  two at 45 µs.
+- A4. A child that sends only NACKs, one every 6 µs, is dropped 54 µs after
+  its last ACK.
+- A5. A keepalive ACK 25 µs after the previous one with ACK_INTERVAL 36 µs.
+- A6. After a SYNC, group 9 sent ACKs 0x2269F0, 0x2269EE, 0x2269F0 within
+  five cycles.
