@@ -29,8 +29,9 @@ marked "planned" does not exist yet, and the row is open until it does.
      - The tail timer runs only when no DATA can be sent, is restarted by
        DATA, and doubles up to eight times. Nodes send their ACK after a
        short quiet time following the last DATA.
-     - planned: ``top_tail_streaming`` (no probe while streaming),
-       ``top_tail_loss`` (last three segments lost at one receiver)
+     - ``repair_directed`` (tail timer runs only when no DATA can be sent,
+       cancel by DATA, backoff); ``top_loss`` (tail loss repaired after the
+       SYNC probe); planned: a streaming test that counts zero probes
    * - R2
      - A receiver misses PSN 20, the cumulative ACK stays at 20 and the
        source sends up to 531. Blocks 0 and 8 share slot 0 of the per-block
@@ -39,7 +40,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The window is aligned to 64-PSN blocks on both sides, costing up to
        63 PSNs.
-     - planned: ``top_window_wrap``; ``sal_pkg::in_window`` proof (planned)
+     - ``top_window_wrap``; ``sched_directed`` (window rule across wrap from
+       an unaligned cumulative ACK); planned: ``in_window`` proof
    * - R3
      - Group 3 has 16 reads in flight when it is disabled and enabled again.
        A new job on ARID 3 takes the old bursts and sends a valid PSN with
@@ -50,8 +52,8 @@ marked "planned" does not exist yet, and the row is open until it does.
        read tags until every read has returned and is never sent. Disable
        completes only when no read is in flight. Receiver placement events
        carry the epoch too.
-     - planned: ``top_disable_inflight``, ``top_axi_error``; DMA unit test
-       close and reopen with reads in flight
+     - ``top_disable`` (disable and re-enable with reads in flight, and an
+       AXI error); ``dma_source`` (close and reopen with reads in flight)
    * - R4
      - Leaf L1 misses PSN 100. Its aggregator is reset, rejoins at 140 and
        reports only its own progress (192). The source releases 100 to 191
@@ -61,7 +63,8 @@ marked "planned" does not exist yet, and the row is open until it does.
        ACK, and no ACK goes upstream until each has reported or timed out. A
        readmitted child's ACK behind the reported minimum counts as that
        minimum.
-     - planned: ``top_aggr_reset``
+     - ``aggr_directed`` (a restart while a child misses a PSN), which fails
+       today (known issue A1 to A3); planned: ``top_aggr_reset``
    * - R5
      - A zero delay draw (2 % of draws at level 3) armed into the current
        slot, which was already read at this tick, and waited a full 256 µs
@@ -69,8 +72,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - medium
      - Arm into slot now + 1 + delay. SUPP_INTERVAL x deepest level and
        RETRY_DELAY are limited to 254 µs.
-     - assertion in the timer wheel's checker; wheel unit test with a zero
-       draw; planned: ``top_latency``
+     - assertion in the timer wheel's checker; ``wheel`` (zero draw);
+       planned: ``top_latency``
    * - R6
      - With every slot filled, the multicast stream takes the whole line at
        every node, and aggregator ports also carry their children's ACKs and
@@ -80,8 +83,9 @@ marked "planned" does not exist yet, and the row is open until it does.
      - A token-bucket pacer holds the source below the line. The
        specification gives the rule for PACE_RATE from fan-out and active
        groups.
-     - frame engine unit test (pacer rate); planned: target tests report the
-       peak aggregator queue and see no queue drop
+     - ``frame_tx_source`` (pacer); the network model fails any test whose
+       port queue overflows; planned: target tests that report the peak
+       aggregator queue
    * - R7
      - With shares 15 to 1, a repair of the light group waits up to 15 slots
        (50 µs) for its turn, so about 16 % of its single losses exceed
@@ -89,8 +93,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - medium
      - A group with a repair pending takes the next free slot ahead of
        share order, charged to its credit.
-     - scheduler unit test (repair ahead of share order, long-run ratio);
-       planned: ``top_latency_shares``
+     - ``sched_shares`` and ``sched_directed`` (repair ahead of share order,
+       long-run ratio); planned: ``top_latency_shares``
    * - R8
      - Read-modify-write pipelines on single-port RAMs cannot issue every
        cycle, and a child table of one word per child needs eight reads per
@@ -98,7 +102,7 @@ marked "planned" does not exist yet, and the row is open until it does.
      - medium
      - The tracker and aggregator issue one event every two cycles. The
        child table is one word per group.
-     - tracker unit test (back-to-back events); planned: ``top_ctl_burst``
+     - ``tracker`` (back-to-back events); ``top_control_burst``
    * - R9
      - One time stamp per (group, block) either repairs a later PSN of the
        block twice or keeps earlier PSNs held forever while new forwards move
@@ -108,21 +112,22 @@ marked "planned" does not exist yet, and the row is open until it does.
        epoch, so each PSN is held one to two holdoff times. One module
        serves the source holdoff and the NACK filter. RETRY_DELAY rises to
        80 µs.
-     - ``common_held`` unit test at epoch boundaries; planned:
-       ``top_lost_repair_lost_confirm``
+     - ``common_held`` at epoch boundaries; ``top_loss`` (a lost repair
+       followed by a lost confirm)
    * - R10
      - In join mode an old REPAIR could set the window base and open a gap of
        up to 511 PSNs of repairs or LOST records.
      - medium
      - Only DATA (or SYNC) sets the base in join mode.
-     - tracker unit test (join by DATA and SYNC, never REPAIR); planned:
+     - ``tracker`` (join by DATA and SYNC, never by REPAIR); planned:
        ``top_rejoin``
    * - R11
      - A RELEASED CONFIRM and an ordinary CONFIRM for the same block merged in
        the queue and carried one flag.
      - low
      - CONFIRMs merge only when the RELEASED flag matches.
-     - repair engine unit test (NACK spanning released and live PSNs)
+     - ``repair_directed`` (a NACK spanning released and live PSNs gives two
+       CONFIRMs that never merge)
    * - R12
      - Budget figures were off: full-segment slots come every 321 cycles,
        minimum control frames every 6.76 cycles, and the latency budget left
@@ -147,7 +152,7 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The released PSN waits for every REPAIR being fetched or buffered.
        Pending repairs below the cumulative ACK are discarded.
-     - repair engine unit test (release hold); planned:
+     - ``repair_directed`` and ``repair_random`` (release hold); planned:
        ``top_release_hold``
    * - S3
      - A leaf paused at consumer PSN 1000 with a 512-entry ring is dropped
@@ -156,7 +161,7 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The tracker refuses PSNs at or beyond consumer PSN + ring entries and
        leaves them missing. LOST records obey the same limit.
-     - tracker unit test (ring limit); planned: ``top_ring_limit``
+     - ``tracker`` (ring limit); planned: ``top_ring_limit``
    * - S4
      - A leaf's link is down for 3 ms. DATA 1895 arrives beyond its window
        and is dropped, no gap opens and no RELEASED CONFIRM ever comes, so the
@@ -164,8 +169,7 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - A segment beyond the window proves that PSNs before floor64(p) - 448
        are released. They complete as LOST and the base moves there.
-     - tracker unit test (out-of-window sweep); planned:
-       ``top_long_outage``
+     - ``tracker`` (out-of-window sweep); planned: ``top_long_outage``
    * - S5
      - The only receiver, the root, is reset for 5 ms. The source's window
        closes, and the root in join mode waits for DATA that the source
