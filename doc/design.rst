@@ -67,9 +67,11 @@ good status. Control frames use their own queues and never wait for payload
 room.
 
 The tracker and the aggregator each run one read-modify-write pipeline on a
-single-port RAM (issue, read, compute, write back). An event issues at most
-every second cycle, and an event of a group that already has one in flight
-waits at issue, so there is no bypass to get wrong.
+single-port RAM (issue, read, compute, write back). The RAM is read in the
+issue cycle, and nothing issues while the write-back stage writes, so a read
+never meets a write on the one port. An event issues at most every second
+cycle, and an event of a group that already has one in flight waits at
+issue, so there is no bypass to get wrong.
 
 Memories
 --------

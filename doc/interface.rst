@@ -110,7 +110,7 @@ byte 15 is ``tdata[127:120]``. The FCS is not on the bus.
    * - 43
      - flags
      - 8
-     - bit 0 RELEASED, bit 1 LAST, others 0
+     - bit 0 RELEASED, bit 1 LAST, bit 2 PARTIAL, others 0
    * - 44
      - group
      - 8
@@ -185,7 +185,7 @@ byte 15 is ``tdata[127:120]``. The FCS is not on the bus.
      - node, parent
      - cumulative PSN
      - 0
-     - 0
+     - PARTIAL while an input of the subtree is dropped
      - none
    * - 5
      - CONFIRM
@@ -255,7 +255,8 @@ Source
   reuse ring slots before the released PSN only. When it advances, the
   release record is written and the completion interrupt is raised.
 - Tail timer: it runs while PSNs are unacknowledged (c differs from n) and
-  no DATA can be sent (n equals the producer PSN, or the window is closed).
+  no DATA can be sent (n equals the producer PSN, or the window is closed),
+  and also while the root's last ACK carried PARTIAL.
   Sending DATA restarts it at TAIL_INTERVAL. On expiry the source multicasts
   a SYNC carrying *n*, counts TAIL_PROBE, and doubles the interval, up to eight
   times TAIL_INTERVAL. The interval returns to TAIL_INTERVAL when the group is
@@ -354,8 +355,9 @@ Aggregator
   alive child that sent nothing in the interval and whose ACK is before
   *h* + 1 counts a miss. At MISSED_LIMIT misses the child leaves the minimum
   (CHILD_DROP, child-drop interrupt). Its next ACK admits it again
-  (CHILD_READMIT). If that ACK is before *r*, it counts as *r*, because the
-  PSNs between were released without it and will be completed there as LOST.
+  (CHILD_READMIT), but it counts in the minimum again only once its ACK
+  reaches *r*. Until then, and while any input is dropped or a child's last
+  ACK carried PARTIAL, the node's ACKs carry PARTIAL.
 
 Ports
 -----
@@ -1073,6 +1075,13 @@ Departures from the plan
 - DATA carries a LAST flag, and the quiet-time ACK applies only after it.
   With several groups, segments of one group are further apart than the
   quiet time, so the plain rule sent an ACK per segment per child.
+- ACKs carry PARTIAL while some part of the subtree is not counted, and the
+  source keeps its tail timer running while the root's ACK is PARTIAL. The
+  message model found a node that was dropped, rejoined, lost the last DATA
+  and was readmitted at the reported minimum. The source was then fully
+  acknowledged, stopped its tail timer, and the node never finished. A
+  readmitted child also waits until its ACK reaches the reported minimum
+  before it counts, instead of counting as that minimum.
 - The released PSN waits for repairs in flight, so a ring slot is never
   refilled while a REPAIR of its old PSN is still being fetched.
 - A receiver refuses PSNs at or beyond the consumer limit, so a node dropped
