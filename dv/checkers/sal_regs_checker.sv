@@ -121,9 +121,11 @@ module sal_regs_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       access && settled && !child_access |-> regs_apb_pready);
 
+  // A partial or unaligned child write is refused at once with pslverr
   a_child_waits_for_unit :
   assert property (@(posedge clk) disable iff (!checks_on)
-      child_access && regs_apb_pready && !(apb_regs_pwrite && apb_regs_pstrb == '0) |->
+      child_access && regs_apb_pready && (apb_regs_paddr[1:0] == 2'b00) &&
+      !(apb_regs_pwrite && apb_regs_pstrb != 4'hf) |->
       answered || unit_regs_rsp_valid);
 
   // CHILD REQUESTS

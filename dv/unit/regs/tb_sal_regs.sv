@@ -990,6 +990,8 @@ module tb_sal_regs #(
       KIND_STAT: error_expected = access_write;
       KIND_GLOBAL, KIND_GROUP:
       error_expected = access_write && reg_access[access_decode.id] == ACCESS_RO;
+      // A child address is written whole or not at all
+      KIND_CHILD: error_expected = access_write && access_strb != 4'hF;
       default: error_expected = 1'b0;
     endcase
 
@@ -1003,6 +1005,7 @@ module tb_sal_regs #(
     end
 
     if (error_expected) errors_seen++;
+    if (error_expected && access_decode.kind == KIND_CHILD) child_partial++;
     if (pslverr !== error_expected) begin
       if (access_write) fail($sformatf("pslverr %b on a write of %s", pslverr, access_where));
       else fail($sformatf("pslverr %b on a read of %s", pslverr, access_where));
@@ -1829,7 +1832,7 @@ module tb_sal_regs #(
     check(stat_clears >= 3, $sformatf("%0d statistics clears", stat_clears));
     if (BUILD == BUILD_RECEIVER) begin
       check(child_requests >= 2 * CHILD_SLOTS && child_partial != 0, $sformatf(
-            "%0d child requests, %0d partial writes", child_requests, child_partial));
+            "%0d child requests, %0d partial writes refused", child_requests, child_partial));
     end else begin
       check(child_requests == 0, "child requests in the source build");
     end

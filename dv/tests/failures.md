@@ -48,3 +48,13 @@ by registering the request. These remain open:
 - A5. A keepalive ACK 25 µs after the previous one with ACK_INTERVAL 36 µs.
 - A6. After a SYNC, group 9 sent ACKs 0x2269F0, 0x2269EE, 0x2269F0 within
   five cycles.
+
+## F2. A PSN completed that the source never sent (`top_disable`, simulator)
+
+- Stimulus: groups streaming to one receiver, then an AXI read error armed on
+  group 2 at PSN 0x8ED031, which stops the group at the source. The test then
+  disables and enables the group from a new START_PSN.
+- Expected: the receiver completes only PSNs that the source sent.
+- Seen: at cycle 63,043 the receiver writes a completion record for group 2,
+  PSN 0x8ED030, which the reference model never saw on the wire. Not yet
+  traced to a unit.
