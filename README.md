@@ -93,6 +93,10 @@ measured yet (see below).
   that sends only NACKs is dropped, keepalive ACKs leave early, and ACKs can
   go out of order after a SYNC). They are written up in `dv/tests/failures.md`
   and listed in `dv/known_issues.list`.
+- `top_disable` fails in the simulator: after a read error stops a group, the
+  receiver completes a PSN that the source never sent (`dv/tests/failures.md`,
+  F2). `top_loss` and `top_tree` have not been seen passing on the final RTL.
+  All three are in `dv/known_issues.list`.
 - The PARTIAL ACK flag, which the protocol model showed is needed so that a
   readmitted node that lost the tail still finishes, is specified but not yet
   in the RTL. The aggregator still counts a readmitted child at the reported
