@@ -219,3 +219,41 @@ MUTANT_UNITS ?= frame dma
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(NPROC) $(MUTANT_UNITS)
+
+# FORMAL
+# Every SymbiYosys task runs in its own folder, two at a time. A task that
+# fails, ends undecided or runs out of time counts as failed.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 540
+FORMAL_TASKS := window-prove cancel-bmc cancel-cover aggr-minimum aggr-union aggr-cover \
+  release-cumack release-holds release-cover
+FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix /result,$(FORMAL_TASKS)))
+
+.PHONY: formal formal-run
+
+formal:
+	@rm -rf $(FORMAL_RESULTS)
+	@$(MAKE) -j2 -k formal-run || true
+	@passed=0; failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  result=$(FORMAL_DIR)/$$task/result; \
+	  if [ ! -f $$result ]; then mkdir -p $$(dirname $$result); echo "FAIL  $$task (no result)" >$$result; fi; \
+	  cat $$result; \
+	  if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-run: $(FORMAL_RESULTS)
+
+$(FORMAL_DIR)/%/result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@task=$*; start=$$(date +%s); status=0; \
+	(cd formal && timeout --kill-after=30 $(FORMAL_TIMEOUT) \
+	  sby -f -d ../$(FORMAL_DIR)/$$task $${task%%-*}.sby $${task#*-}) >$(FORMAL_DIR)/$$task.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	done_line=$$(grep -o 'DONE (.*)' $(FORMAL_DIR)/$$task.log | tail -n 1 || true); \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then done_line="time-out after $(FORMAL_TIMEOUT) s"; fi; \
+	mkdir -p $(FORMAL_DIR)/$$task; \
+	printf '%-5s %-15s %4d s  %s\n' $$verdict $$task $$seconds "$$done_line" >$@
