@@ -43,6 +43,7 @@ installs the Debian packages it needs and calls it.
 | `make mutants` | one-line faults of `dv/mutants.tsv`, each applied to a copy and run against its unit test |
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
 | `make model` | the Murphi models with rumur (outside CI) |
+| `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI) |
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -91,7 +92,9 @@ measured yet (see below).
   ACK behind the start value is dropped, the report that opens the restart
   gate is left out of the minimum, silent children are dropped early, a child
   that sends only NACKs is dropped, keepalive ACKs leave early, and ACKs can
-  go out of order after a SYNC). They are written up in `dv/tests/failures.md`
+  go out of order after a SYNC), and the `aggr-minimum` proof of `make formal`
+  finds a seventh: the registered minimum lags the child table by a cycle, so
+  an ACK can pass a child's first report. They are written up in `dv/tests/failures.md`
   and listed in `dv/known_issues.list`.
 - `top_disable` fails in the simulator: after a read error stops a group, the
   receiver completes a PSN that the source never sent (`dv/tests/failures.md`,
@@ -105,7 +108,7 @@ measured yet (see below).
   not yet directed RTL tests.
 - Not built yet: the goodput, single-NACK, repairs-per-PSN and 100 µs latency
   target tests, the idle-activity measurement, line and branch coverage, the
-  SymbiYosys proofs in CI, and the top-level tests of the corner cases that
+  SymbiYosys proofs in CI (`make formal` gives 8 passed, 1 failed), and the top-level tests of the corner cases that
   need a tree (timer expiring with its repair, silent child, receiver rejoin,
   lost final ACK, root rejoin after more than the window).
 - Synthesis meets 96 MHz only after layout sizing. The netlist as written

@@ -58,3 +58,14 @@ by registering the request. These remain open:
 - Seen: at cycle 63,043 the receiver writes a completion record for group 2,
   PSN 0x8ED030, which the reference model never saw on the wire. Not yet
   traced to a unit.
+
+## A7. The aggregator commits an ACK past a child's first report (formal, `aggr-minimum`)
+
+- Stimulus: group 1 opened with START_PSN 0x7F00 and child 7 in CHILD_MASK;
+  child 7 reports 0x3000 in the opening cycle and the own tracker reports
+  0x8000 two cycles later.
+- Expected: no ACK upstream beyond child 7's value (0x7F00 after the clamp).
+- Seen: in cycle 4 the gate is open while the registered minimum still holds
+  0x8000, so ACK 0x8000 is committed and the next ACK goes backwards. The
+  minimum register lags the child table by one cycle, and once the reported
+  value passes a known child its 10-bit offset wraps.
