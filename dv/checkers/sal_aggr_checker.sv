@@ -47,9 +47,7 @@ module sal_aggr_checker
   localparam logic [STATS-1:0] AGGR_STATS = aggr_stats();
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the

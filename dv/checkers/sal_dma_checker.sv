@@ -49,9 +49,7 @@ module sal_dma_checker
   localparam int unsigned COUNT_W = 8;
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the

@@ -38,9 +38,7 @@ module sal_dma_read_checker
 );
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic checks_on = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin

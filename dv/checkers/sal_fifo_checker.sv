@@ -21,9 +21,7 @@ module sal_fifo_checker #(
   localparam logic [PTR_W:0] PTR_LIMIT = (PTR_W + 1)'(DEPTH);
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic               checks_on = 1'b0;
   logic               fifo_push;
   logic               fifo_pop;

@@ -16,9 +16,7 @@ module sal_held_checker #(
 );
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic checks_on = 1'b0;
   logic req_accept;
 

@@ -34,9 +34,7 @@ module sal_regs_checker
   localparam logic [APB_ADDR_W-1:0] CHILD_END = CHILD_BASE + APB_ADDR_W'(GROUPS * CHILDREN * 4);
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic                  checks_on = 1'b0;
   logic                  opened;  // init_done was sampled, so the slave may answer
   logic                  settled;  // a cycle later, when the slave must answer

@@ -8,9 +8,7 @@ module sal_timebase_checker (
 );
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic       checks_on = 1'b0;
   logic [7:0] cycles_since_tick;
   logic       period_known;

@@ -19,9 +19,7 @@ module sal_wheel_checker
 );
 
   // Starts off: a reset that is already low at time zero from a random start
-
   // reaches the flops only at the first clock edge.
-
   logic checks_on = 1'b0;
 
   // Assertions sample this flop instead of the reset, which the flops of the
