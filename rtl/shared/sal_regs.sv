@@ -193,8 +193,7 @@ module sal_regs
   assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
                             ? (sel_child ? child_data_q : read_data_q) : '0;
   assign transfer_done    = regs_apb_pready;
-  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only &&
-                            !sel_child;
+  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only;
 
   sal_reg #(
     .WIDTH(1)
