@@ -6,9 +6,8 @@ POPPY ?= poppy
 EQCHECK ?= eqcheck
 
 # SYNTHESIS LINT
-# The clock gate holds the only latch, so it stays a black box while latches are refused.
 # The kit's SRAM views (SRAM_VERILOG) declare the macros and are trusted, not judged.
-GATESYN_LINT_FLAGS = --rules chip --no-latches --blackbox sal_clock_gate $(addprefix --ours ,$(SRAM_VERILOG))
+GATESYN_LINT_FLAGS = --rules chip --no-latches $(addprefix --ours ,$(SRAM_VERILOG))
 
 # $(call synth_lint,TOP,FILELIST)
 synth_lint = $(GATESYN) lint --top $(1) $(GATESYN_LINT_FLAGS) -f $(2)
@@ -29,8 +28,11 @@ synth_run = mkdir -p $(4) && $(GATESYN) tools/synth.tcl -top $(1) -list $(2) -sd
 # SIMULATION
 POPPY_SIM_FLAGS := --timescale 1ns/1ps --threads 1
 
-# $(call simulator_run,FILELIST,TOP,SEED) starts every variable from a random two-state value
-simulator_run = $(POPPY) sim $(POPPY_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3)
+# $(call simulator_run,FILELIST,TOP,SEED,CACHE,PLUSARGS) starts every variable from a random
+# two-state value. CACHE is the bench's work folder; a run from a random start state
+# does not reuse it, so every run compiles.
+simulator_run = $(POPPY) sim $(POPPY_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) \
+  --cache $(4) $(5)
 
 # PLACE AND ROUTE
 # The stock flow runs the router through OPENROAD_EXE
