@@ -44,17 +44,19 @@ SLANG_FLAGS := -Wextra -Werror -f $(SLANG_WAIVERS)
 # TEST SETTINGS
 TEST_DIR := $(BUILD)/test
 TEST_LISTS = $(sort $(wildcard dv/unit/*/tests.list)) $(wildcard dv/tests/tests.list)
-TEST_INDEX := $(TEST_DIR)/tests.txt
+TEST_RULES := $(TEST_DIR)/tests.mk
+BENCH_DIR := $(TEST_DIR)/bench
+BUILD_TIMEOUT ?= 3600
 SIMULATORS := verilator simulator
-VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  --timescale 1ns/1ps --build-jobs 2 $(VERILATOR_WAIVERS)
+VERILATOR_BUILD_JOBS ?= $(NPROC)
+VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS)
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# Only a seed given to make reaches the testbench, so that each test keeps its own default.
+# TEST_PLUSARGS go to every test run.
+TEST_SEED_ARGS = $(if $(filter command line environment,$(origin SEED)),+SEED=$(SEED)) $(TEST_PLUSARGS)
 
-# $(call verilator_test,FILELIST,TOP,DIR)
-verilator_test = $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $(3)/obj -o sim --top-module $(2) -f $(1) \
-  && $(3)/obj/sim $(VERILATOR_RUN_FLAGS)
-
-.PHONY: ci lint lint-common elab elab-common test test-run test-summary model versions clean check-verilator FORCE
+.PHONY: ci lint lint-common elab elab-common test test-run test-summary test-lint test-lint-run model versions clean check-verilator FORCE
 
 ci:
 	@failed=""; \
@@ -116,35 +118,78 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call elab_build,$(build))))
 
 # TESTS
-# Results are collected by a second make, so every test and simulator can run in parallel.
+# A first make turns the test lists into rules. A second make builds each
+# Verilator bench once, builds first, and runs every test of the bench from
+# that build. Tests of the same file list and top share a bench.
 test: check-verilator
-	@rm -rf $(TEST_DIR)/summary.txt $(TEST_INDEX)
+	@rm -rf $(TEST_DIR)/summary.txt $(TEST_RULES)
 	@mkdir -p $(TEST_DIR)
-	@scripts/tests list $(TEST_LISTS) >$(TEST_INDEX).new
-	@mv $(TEST_INDEX).new $(TEST_INDEX)
+	@scripts/tests rules $(TEST_LISTS) >$(TEST_RULES).new
+	@mv $(TEST_RULES).new $(TEST_RULES)
 	@$(MAKE) -j$(NPROC) test-run
 	@$(MAKE) test-summary
 
-TEST_ENTRIES := $(if $(wildcard $(TEST_INDEX)),$(shell cat $(TEST_INDEX)))
-TEST_ENTRIES := $(if $(TESTS),$(filter $(addsuffix :%,$(TESTS)),$(TEST_ENTRIES)),$(TEST_ENTRIES))
-entry_field = $(word $(2),$(subst :, ,$(1)))
-TEST_RESULTS := $(foreach entry,$(TEST_ENTRIES),\
-  $(foreach sim,$(SIMULATORS),$(TEST_DIR)/$(sim)/$(call entry_field,$(entry),1)/result))
+ifneq ($(filter test-run test-summary test-lint-run,$(MAKECMDGOALS)),)
+include $(TEST_RULES)
+endif
 
-test-run: $(TEST_RESULTS)
+TEST_SELECTED = $(if $(TESTS),$(filter $(TESTS),$(TEST_NAMES)),$(TEST_NAMES))
+BENCH_SELECTED = $(sort $(foreach test,$(TEST_SELECTED),$(TEST_BENCH_$(test))))
+# The top-level bench holds 22 nodes, and its Verilator model did not finish
+# building within an hour on eight cores, so Verilator runs the unit benches only.
+VERILATOR_BENCHES = $(filter-out dv-tests-sal_tests.sal_tb_top,$(BENCH_SELECTED))
+VERILATOR_TESTS = $(foreach test,$(TEST_SELECTED),$(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
+BENCH_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach bench,$(VERILATOR_BENCHES),$(BENCH_DIR)/verilator/$(bench)/result))
+TEST_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach test,$(VERILATOR_TESTS),$(TEST_DIR)/verilator/$(test)/result)) \
+  $(if $(filter simulator,$(SIMULATORS)),$(foreach test,$(TEST_SELECTED),$(TEST_DIR)/simulator/$(test)/result))
+
+test-run: $(BENCH_RESULTS) $(TEST_RESULTS)
 	@:
 
+# Verilator lint of the benches of the selected tests, which the mutant runs use as their build check
+test-lint: check-verilator
+	@mkdir -p $(TEST_DIR)
+	@scripts/tests rules $(TEST_LISTS) >$(TEST_RULES).new
+	@mv $(TEST_RULES).new $(TEST_RULES)
+	@$(MAKE) test-lint-run
+
+test-lint-run:
+	@for test in $(filter-out $(TEST_NAMES),$(TESTS)); do echo "no test named $$test"; exit 1; done
+	@$(foreach bench,$(BENCH_SELECTED),$(VERILATOR) --lint-only $(filter-out --binary --build-jobs $(VERILATOR_BUILD_JOBS),\
+	  $(VERILATOR_TEST_FLAGS)) --top-module $(BENCH_TOP_$(bench)) -f $(BENCH_LIST_$(bench)) &&) true
+
 test-summary:
+	@for test in $(filter-out $(TEST_NAMES),$(TESTS)); do echo "FAIL  no test named $$test in $(TEST_LISTS)"; done
+	@$(if $(filter verilator,$(SIMULATORS)),$(if $(filter-out $(VERILATOR_TESTS),$(TEST_SELECTED)),\
+	  echo "NOT RUN in Verilator (top-level bench, see README): $(filter-out $(VERILATOR_TESTS),$(TEST_SELECTED))";))true
 	@scripts/tests summary $(TEST_DIR)/summary.txt $(TEST_RESULTS)
+	@test -z "$(filter-out $(TEST_NAMES),$(TESTS))"
+
+# $(call verilator_build,BENCH,DIR) and $(call verilator_run,BENCH,TEST,DIR)
+verilator_build = $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $(2)/obj -o sim \
+  --top-module $(BENCH_TOP_$(1)) -f $(BENCH_LIST_$(1))
+verilator_run = $(BENCH_DIR)/verilator/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
+  $(TEST_ARGS_$(2)) $(TEST_SEED_ARGS) +PCAP=$(3)/capture.pcap
+
+# The simulator compiles at every run and may keep its work in the bench's
+# cache. A top-level test is compiled with only the receivers it asks for.
+# $(call simulator_test,BENCH,TEST,DIR)
+simulator_test = $(call simulator_run,$(BENCH_LIST_$(1)),$(BENCH_TOP_$(1)),$(SEED),$(BENCH_DIR)/simulator/$(1)/cache,\
+  $(TEST_SIZE_$(2)) $(TEST_ARGS_$(2)) $(TEST_SEED_ARGS) +PCAP=$(3)/capture.pcap)
+
+define bench_rules
+$(BENCH_DIR)/verilator/$(1)/result: FORCE
+	@scripts/tests build $$(@D) $(BUILD_TIMEOUT) '$$(call verilator_build,$(1),$$(@D))'
+endef
+$(foreach bench,$(BENCH_SELECTED),$(eval $(call bench_rules,$(bench))))
 
 define test_rules
-$(TEST_DIR)/verilator/$(1)/result: FORCE
-	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call verilator_test,$(2),$(3),$$(@D))'
+$(TEST_DIR)/verilator/$(1)/result: $(BENCH_DIR)/verilator/$(2)/result FORCE
+	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call verilator_run,$(2),$(1),$$(@D))' $(BENCH_DIR)/verilator/$(2)
 $(TEST_DIR)/simulator/$(1)/result: FORCE
-	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call simulator_run,$(2),$(3),$(SEED))'
+	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call simulator_test,$(2),$(1),$$(@D))'
 endef
-$(foreach entry,$(TEST_ENTRIES),$(eval $(call test_rules,$(call entry_field,$(entry),1),\
-  $(call entry_field,$(entry),2),$(call entry_field,$(entry),3))))
+$(foreach test,$(TEST_SELECTED),$(eval $(call test_rules,$(test),$(TEST_BENCH_$(test)))))
 
 # PROTOCOL MODELS
 MODELS := $(wildcard model/*.m)
@@ -212,13 +257,15 @@ endef
 $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 
 # MUTANTS
-# Each unit's rows run once its own tests pass; dv/mutants.tsv holds every row.
-MUTANT_UNITS ?= frame dma
+# dv/mutants.tsv holds every row. The rows of a unit run only when every test of
+# its list passed in this build's test results, which are made first if missing.
+MUTANT_UNITS ?=
 
 .PHONY: mutants
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(NPROC) $(MUTANT_UNITS)
+	python3 scripts/mutants.py run --jobs $(NPROC) --build-root $(BUILD) --work $(BUILD)/mutants \
+	  --results $(TEST_DIR) --timeout $(TEST_TIMEOUT) $(MUTANT_UNITS)
 
 # FORMAL
 # Every SymbiYosys task runs in its own folder, two at a time. A task that

@@ -21,3 +21,7 @@ lint_off -rule UNUSEDPARAM -file "rtl/common/sal_pkg.sv"
 // RESET SYNCHRONIZER
 // The release flops are cleared asynchronously and shift the release synchronously, which is the synchronizer's purpose
 lint_off -rule SYNCASYNCNET -file "rtl/common/sal_reset_sync.sv"
+
+// TOP-LEVEL BENCH
+// The tests call the environment's start(), and Verilator takes RTL arguments of that name as hiding it
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*hides declaration in upper scope: 'start'"

@@ -1,25 +1,38 @@
-// Top-level environment: one source, RECEIVERS receivers, their MACs, memories and software.
+// Top-level environment: one source and up to 21 receivers, their MACs, memories and software.
 module sal_tb_env
   import sal_pkg::*;
   import sal_tb_pkg::*;
 #(
-  parameter int unsigned     RECEIVERS = 1,
-  parameter string           NAME = "sal_test",
-  parameter longint unsigned WATCHDOG_CYCLES = 64'd2_000_000,
-  parameter longint unsigned SEED = 64'd1
+  parameter int unsigned RECEIVERS_BUILT = NODES_MAX - 1
 ) ();
 
-  localparam int unsigned NODES = RECEIVERS + 1;
+  localparam int unsigned NODES = RECEIVERS_BUILT + 1;
   localparam int unsigned INIT_CYCLES_MAX = 300;
   localparam int unsigned APB_WAIT_MAX = 4096;
 
   // CLOCK AND RESETS
   logic clk;
+  logic node_clk[NODES];
   logic rst_n[NODES];
   logic model_rst_n[NODES];  // same reset for the models, which sample it on the clock
 
   initial clk = 1'b0;
   always #5.208 clk = ~clk;
+
+  // NODE CLOCK GATES
+  // A node beyond the test's receivers keeps its clock stopped and its reset
+  // asserted. The gate opens or closes only while the clock is low.
+  bit node_on[NODES];
+
+  for (genvar n = 0; n < NODES; n++) begin : g_clock
+    logic open;
+
+    always_latch begin
+      if (!clk) open = node_on[n];
+    end
+
+    assign node_clk[n] = clk & open;
+  end
 
   // NODE PORTS
   logic [DATA_W-1:0]    sal_mac_tdata  [NODES];
@@ -74,7 +87,7 @@ module sal_tb_env
 
   // DESIGNS
   sal_source_top u_source (
-    .clk            (clk),
+    .clk            (node_clk[0]),
     .rst_n          (rst_n[0]),
     .sal_mac_tdata  (sal_mac_tdata[0]),
     .sal_mac_tkeep  (sal_mac_tkeep[0]),
@@ -129,7 +142,7 @@ module sal_tb_env
 
   for (genvar n = 1; n < NODES; n++) begin : g_receiver
     sal_receiver_top u_receiver (
-      .clk            (clk),
+      .clk            (node_clk[n]),
       .rst_n          (rst_n[n]),
       .sal_mac_tdata  (sal_mac_tdata[n]),
       .sal_mac_tkeep  (sal_mac_tkeep[n]),
@@ -188,7 +201,7 @@ module sal_tb_env
     sal_tb_mac #(
       .NODE(n)
     ) u_mac (
-      .clk           (clk),
+      .clk           (node_clk[n]),
       .rst_n         (model_rst_n[n]),
       .mac_sal_tdata (mac_sal_tdata[n]),
       .mac_sal_tkeep (mac_sal_tkeep[n]),
@@ -205,7 +218,7 @@ module sal_tb_env
     sal_tb_mem #(
       .NODE(n)
     ) u_mem (
-      .clk    (clk),
+      .clk    (node_clk[n]),
       .rst_n  (model_rst_n[n]),
       .awid   (awid[n]),
       .awaddr (awaddr[n]),
@@ -240,6 +253,11 @@ module sal_tb_env
   end
 
   // TESTBENCH STATE
+  string           test_name;
+  int unsigned     receivers;
+  int unsigned     nodes;
+  longint unsigned watchdog_cycles;
+  longint unsigned seed;
   sal_tb_random    random;
   string           pcap_path;
   bit              apb_busy[NODES];
@@ -263,21 +281,22 @@ module sal_tb_env
   int unsigned     receiver_ring_log2;
   logic [31:0]     salt_epoch[GROUPS];
 
+  // TESTS
+  `include "sal_tests.svh"
+
   initial begin
-    string simulator;
-`ifdef VERILATOR
-    simulator = "verilator";
-`else
-    simulator = "sim";
-`endif
     // every variable starts from a random value, so the testbench sets its own
     errors = 0;
     checks = 0;
     cycle = 0;
+    receivers = 0;
+    nodes = 0;
+    watchdog_cycles = 64'd2_000_000;
     producer_on = 1'b0;
     consumer_on = 1'b0;
     for (int g = 0; g < GROUPS; g++) target[g] = '0;
     for (int n = 0; n < NODES; n++) begin
+      node_on[n] = 1'b0;
       apb_busy[n] = 1'b0;
       enable_shadow[n] = '0;
       join_shadow[n] = '0;
@@ -295,38 +314,78 @@ module sal_tb_env
       mac_ready_percent[n] = 100;
       virtual_mask[n] = '0;
     end
-    random = new(SEED);
-    model = new(NODES);
-    network = new(NODES);
-    for (int n = 0; n < NODES; n++) begin
-      memory[n] = new(n);
-      memory[n].view = model;
-      model.memories[n] = memory[n];
-    end
-    void'($system("mkdir -p build/dv/pcap"));
-    pcap_path = $sformatf("build/dv/pcap/%s_%s.pcap", NAME, simulator);
-    pcap = new(pcap_path);
     producer_batch = 64;
     receiver_ring_log2 = 10;
     for (int g = 0; g < GROUPS; g++) source_ring_log2[g] = 9;
 
     // power-on reset falls after time 0, so that every asynchronous reset sees its edge
-    #1;
-    for (int n = 0; n < NODES; n++) rst_n[n] = 1'b0;
+    fork
+      begin
+        #1;
+        for (int n = 0; n < NODES; n++) rst_n[n] = 1'b0;
+      end
+    join_none
+
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      fail("no test named, run with +TEST=<name>");
+      $fatal(1, "TEST FAILED");
+    end
+    run_test(test_name);
+    fail($sformatf("test %s returned without calling finish()", test_name));
+    $fatal(1, "TEST FAILED");
   end
+
+  // TEST SETUP
+  // Sizes the model and network, opens the clocks of the nodes in use and picks
+  // the seed, which +SEED=<n> overrides.
+  task automatic setup(input int unsigned receiver_count, input longint unsigned watchdog,
+                       input longint unsigned default_seed);
+    string simulator;
+`ifdef VERILATOR
+    simulator = "verilator";
+`else
+    simulator = "sim";
+`endif
+    if (receiver_count < 1 || receiver_count > NODES - 1) begin
+      fail($sformatf("test %s asks for %0d receivers, the environment has 1 to %0d", test_name, receiver_count,
+                     NODES - 1));
+      $fatal(1, "TEST FAILED");
+    end
+    receivers = receiver_count;
+    nodes = receiver_count + 1;
+    watchdog_cycles = watchdog;
+    seed = default_seed;
+    if ($value$plusargs("SEED=%d", seed)) $display("seed %0d from the command line", seed);
+    $display("test %s: %0d receivers, seed %0d, watchdog at %0d cycles", test_name, receivers, seed,
+             watchdog_cycles);
+    for (int n = 0; n < NODES; n++) node_on[n] = n < int'(nodes);
+    random = new(seed);
+    model = new(nodes);
+    network = new(nodes);
+    for (int n = 0; n < int'(nodes); n++) begin
+      memory[n] = new(n);
+      memory[n].view = model;
+      model.memories[n] = memory[n];
+    end
+    if (!$value$plusargs("PCAP=%s", pcap_path)) begin
+      void'($system("mkdir -p build/dv/pcap"));
+      pcap_path = $sformatf("build/dv/pcap/%s_%s.pcap", test_name, simulator);
+    end
+    pcap = new(pcap_path);
+  endtask
 
   // CYCLE COUNT AND WATCHDOG
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG_CYCLES) begin
-      fail($sformatf("watchdog: %s still running after %0d cycles", NAME, WATCHDOG_CYCLES));
+    if (cycle > watchdog_cycles) begin
+      fail($sformatf("watchdog: %s still running after %0d cycles", test_name, watchdog_cycles));
       $fatal(1, "TEST FAILED");
     end
   end
 
   // Until the first register access completes after reset, nothing may leave a node.
   always @(posedge clk) begin
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < int'(nodes); n++) begin
       if (model_rst_n[n] && init_pending[n] && (sal_mac_tvalid[n] || awvalid[n] || wvalid[n] || arvalid[n] ||
                                           bready[n] || rready[n])) begin
         fail($sformatf("node %0d drives a valid or ready before its initialisation ended (tvalid %b aw %b w %b ar %b b %b r %b)",
@@ -457,10 +516,14 @@ module sal_tb_env
   endtask
 
   task automatic start();
+    if (nodes == 0) begin
+      fail("start() called before setup()");
+      $fatal(1, "TEST FAILED");
+    end
     repeat (5) @(posedge clk);
     fork
       begin
-        for (int n = 0; n < NODES; n++) begin
+        for (int n = 0; n < int'(nodes); n++) begin
           automatic int node = n;
           fork
             reset_node(node, 8 + node);
@@ -469,7 +532,7 @@ module sal_tb_env
         wait fork;
       end
     join
-    for (int n = 0; n < NODES; n++) node_globals(n);
+    for (int n = 0; n < int'(nodes); n++) node_globals(n);
     producer_on = 1'b1;
     consumer_on = 1'b1;
   endtask
@@ -480,7 +543,7 @@ module sal_tb_env
   function automatic void plan_tree();
     int unsigned count[NODES];
     for (int n = 0; n < NODES; n++) count[n] = 0;
-    for (int n = 1; n < NODES; n++) begin
+    for (int n = 1; n < int'(nodes); n++) begin
       level_of[n] = parent_of[n] == 0 ? 1 : level_of[parent_of[n]] + 1;
       child_of[n] = count[parent_of[n]];
       count[parent_of[n]]++;
@@ -490,7 +553,7 @@ module sal_tb_env
   function automatic logic [7:0] child_mask_of(input int node);
     logic [7:0] mask;
     mask = virtual_mask[node];
-    for (int n = 1; n < NODES; n++) if (parent_of[n] == node) mask[child_of[n]] = 1'b1;
+    for (int n = 1; n < int'(nodes); n++) if (parent_of[n] == node) mask[child_of[n]] = 1'b1;
     return mask;
   endfunction
 
@@ -530,7 +593,7 @@ module sal_tb_env
     reg_write(node, group_reg(group, G_PARENT_MAC_HI), 32'(node_mac(up)[47:32]));
     reg_write(node, group_reg(group, G_TREE), {8'h0, child_mask_of(node), 4'h0, 4'(level_of[node]), 5'h0,
                                                3'(child_of[node])});
-    for (int n = 1; n < NODES; n++) begin
+    for (int n = 1; n < int'(nodes); n++) begin
       if (parent_of[n] == node) reg_write(node, child_reg(group, child_of[n]), node_ip(n));
     end
     for (int c = 0; c < CHILDREN; c++) begin
@@ -553,7 +616,7 @@ module sal_tb_env
   task automatic open_group(input int unsigned group, input psn_t start_psn, input int unsigned length,
                             input int unsigned share);
     plan_tree();
-    for (int n = NODES - 1; n >= 1; n--) receiver_group(n, group, start_psn, 1'b0);
+    for (int n = int'(nodes) - 1; n >= 1; n--) receiver_group(n, group, start_psn, 1'b0);
     source_group(group, start_psn, length, share);
   endtask
 
@@ -630,7 +693,7 @@ module sal_tb_env
     forever begin
       repeat (64) @(posedge clk);
       if (consumer_on) begin
-        for (int n = 1; n < NODES; n++) begin
+        for (int n = 1; n < int'(nodes); n++) begin
           for (int g = 0; g < GROUPS; g++) begin
             psn_t next;
             if (!model.member[n][g] || !model.based[n][g] || consumer_hold[n][g]) continue;
@@ -648,7 +711,7 @@ module sal_tb_env
   function automatic bit group_done(input int unsigned group);
     if (model.data_next[group] != target[group] || model.producer[group] != target[group]) return 1'b0;
     if (model.released[group] != target[group]) return 1'b0;
-    for (int n = 1; n < NODES; n++) begin
+    for (int n = 1; n < int'(nodes); n++) begin
       if (model.member[n][group] && model.live[n][group] &&
           (!model.based[n][group] || model.prefix[n][group] != target[group])) return 1'b0;
     end
@@ -709,7 +772,7 @@ module sal_tb_env
   // COUNTER CHECKS
   // Only between runs: the model's tallies and the counters must both be at rest.
   task automatic clear_stats();
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < int'(nodes); n++) begin
       reg_write(n, REG_STATS_CLEAR, 32'h1);
       for (int op = 0; op < 8; op++) begin
         model.sent[n][op] = 0;
@@ -760,13 +823,13 @@ module sal_tb_env
     int status;
     wait_cycles(200);
     network.report();
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < int'(nodes); n++) begin
       checks++;
       if (network.overflow_drops[n] != 0 && !network.overflow_allowed) begin
         fail($sformatf("the queue of port %0d overflowed %0d times", n, network.overflow_drops[n]));
       end
     end
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < int'(nodes); n++) begin
       $display("node %0d: %0d OK records (%0d by repair), %0d LOST, peak %0d reads and %0d writes open", n,
                model.records_ok[n], model.records_repair[n], model.records_lost[n], memory[n].peak_reads,
                memory[n].peak_writes);

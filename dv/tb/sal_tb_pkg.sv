@@ -6,7 +6,7 @@ package sal_tb_pkg;
   /* verilator lint_off UNDRIVEN */
 
   // SIZES
-  localparam int unsigned NODES_MAX = 12;
+  localparam int unsigned NODES_MAX = 22;  // the source and a three-level tree of 21
   localparam int unsigned VIRTUAL_CHILDREN = 8;
   localparam int unsigned CYCLES_PER_US = 96;
   localparam longint unsigned CYCLE_PS = 10417;
@@ -122,7 +122,7 @@ package sal_tb_pkg;
     regs.push_back('{REG_ACK_QUIET, 32'd8, 32'h0000_00FF, 1'b0});
     regs.push_back('{REG_MISSED_LIMIT, 32'd4, 32'h0000_000F, 1'b0});
     regs.push_back('{REG_TAIL_INTERVAL, 32'd50, 32'h0000_0FFF, 1'b0});
-    regs.push_back('{REG_PACE_RATE, 32'h0CE4, 32'h0000_FFFF, 1'b0});
+    regs.push_back('{REG_PACE_RATE, 32'h0CDD, 32'h0000_FFFF, 1'b0});
     regs.push_back('{REG_PARK_LIMIT, 32'd2, 32'h0000_0007, 1'b0});
     regs.push_back('{REG_GROUP_ENABLE, 32'h0, 32'h0000_FFFF, 1'b0});
     regs.push_back('{REG_GROUP_JOIN, 32'h0, 32'h0000_FFFF, 1'b0});

@@ -1,5 +1,6 @@
 -Wno-MODDUP
 +incdir+dv/tb
++incdir+dv/tests
 -f rtl/sal_source.f
 -f rtl/sal_receiver.f
 dv/checkers/sal_activity_pkg.sv
@@ -34,12 +35,4 @@ dv/tb/sal_tb_pkg.sv
 dv/tb/sal_tb_mac.sv
 dv/tb/sal_tb_mem.sv
 dv/tb/sal_tb_env.sv
-dv/tests/sal_test_stream.sv
-dv/tests/sal_test_backpressure.sv
-dv/tests/sal_test_rx_drops.sv
-dv/tests/sal_test_reset.sv
-dv/tests/sal_test_disable.sv
-dv/tests/sal_test_window_wrap.sv
-dv/tests/sal_test_control_burst.sv
-dv/tests/sal_test_loss.sv
-dv/tests/sal_test_tree.sv
+dv/tb/sal_tb_top.sv
