@@ -33,6 +33,7 @@ module sal_aggr_formal
 
   localparam int unsigned ACTIVE = 2;
   localparam int unsigned OWN_STEP_MAX = 2 * WINDOW_PSNS;
+  localparam int unsigned HIGH_REACH = 1 << (PSN_W - 2);
 
   // STIMULUS
   // Frames name groups 0 and 1 only, so the state of the other groups folds
@@ -240,7 +241,9 @@ module sal_aggr_formal
   // OWN VALUE
   // The own value of a group is the start PSN from an open without join, then
   // every ACK of the tracker taken while the group is enabled, each less than
-  // two windows ahead of the last.
+  // two windows ahead of the last. The highest PSN + 1 of a group with a known
+  // own value is at or after it and less than 2^22 ahead, so every value a
+  // child may report is ordered against the reported value.
   psn_t [ACTIVE-1:0] own_value_q;
   logic [ACTIVE-1:0] own_known_q;
   logic [ACTIVE-1:0] own_taken;
@@ -278,6 +281,9 @@ module sal_aggr_formal
       if (own_taken[g] && own_known_q[g]) begin
         assume (psn_t'(own_ack.psn - own_value_q[g]) < psn_t'(OWN_STEP_MAX));
       end
+      if (own_known_q[g]) begin
+        assume (psn_t'(highest[g] + 1'b1 - own_value_q[g]) < psn_t'(HIGH_REACH));
+      end
     end
   end
 
@@ -308,25 +314,46 @@ module sal_aggr_formal
   // MINIMUM
   // An ACK is checked when the aggregator commits its value, which is the
   // cycle it enters the output register. The value is never beyond the own
-  // value nor beyond the stored ACK of any child alive and known then.
-  logic    ack_sent;
-  tx_ctl_t ack_out;
+  // value nor beyond the stored ACK of any child counted then, and never
+  // behind the group's last ACK since the open.
+  logic              ack_sent;
+  tx_ctl_t           ack_out;
+  logic [ACTIVE-1:0] sent_q;
+  psn_t [ACTIVE-1:0] last_sent_q;
 
   assign ack_sent = u_aggr.ack_sent;
   assign ack_out  = u_aggr.out_d;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q      <= '0;
+      last_sent_q <= '0;
+    end else begin
+      for (int g = 0; g < ACTIVE; g++) begin
+        if (grp_open[g]) begin
+          sent_q[g] <= 1'b0;
+        end else if (ack_sent && (ack_out.group == group_t'(g))) begin
+          sent_q[g]      <= 1'b1;
+          last_sent_q[g] <= ack_out.psn;
+        end
+      end
+    end
+  end
+
   for (genvar g = 0; g < ACTIVE; g++) begin : g_minimum
     logic [CHILDREN-1:0] counted;
+    logic                commit_here;
 
-    assign counted = u_aggr.u_table.state_q[g].alive & u_aggr.u_table.state_q[g].known;
+    assign counted = u_aggr.u_table.state_q[g].alive & ~u_aggr.u_table.state_q[g].pending
+                     & ~u_aggr.u_table.state_q[g].waiting;
+    assign commit_here = ack_sent && (ack_out.group == group_t'(g));
 
     always_ff @(posedge clk) begin
-      if (CHECK_MINIMUM && ack_sent && (ack_out.group == group_t'(g))) begin
-        assert (own_known_q[g] && !psn_before(own_value_q[g], ack_out.psn));
+      if (CHECK_MINIMUM) begin
+        assert (!commit_here || (own_known_q[g] && !psn_before(own_value_q[g], ack_out.psn)));
+        assert (!(commit_here && sent_q[g]) || !psn_before(ack_out.psn, last_sent_q[g]));
         for (int c = 0; c < CHILDREN; c++) begin
-          if (counted[c]) begin
-            assert (!psn_before(child_ack_q[g][c], ack_out.psn));
-          end
+          assert (!(commit_here && counted[c]) || !psn_before(child_ack_q[g][c], ack_out.psn));
         end
       end
     end

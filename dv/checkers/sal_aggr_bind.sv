@@ -22,5 +22,16 @@ bind sal_aggr sal_aggr_checker u_checker (
     .regs_aggr_req_valid  (regs_aggr_req_valid),
     .aggr_regs_rsp_valid  (aggr_regs_rsp_valid),
     .aggr_regs_stat       (aggr_regs_stat),
-    .aggr_regs_irq        (aggr_regs_irq)
+    .aggr_regs_irq        (aggr_regs_irq),
+    .ack_commit           (ack_sent),
+    .ack_out              (out_d),
+    .table_busy           (table_busy),
+    .send_state           (state_q),
+    .table_state          (u_table.state_q),
+    .row_write            (u_table.row_write),
+    .row_group            (u_table.c_event_q.group),
+    .row_acks             (u_table.row_wdata),
+    .table_nack_valid     (table_nack_valid),
+    .table_nack_ready     (table_nack_ready),
+    .table_nack           (table_nack)
 );

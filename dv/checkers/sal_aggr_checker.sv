@@ -1,7 +1,12 @@
 // Assertions bound to the ports of the aggregator.
 module sal_aggr_checker
   import sal_pkg::*;
-(
+#(
+    // Own ACK in the top bits of the send state; alive, pending and waiting
+    // in the top bits of the child table record
+    parameter int unsigned SEND_STATE_W  = 75,
+    parameter int unsigned TABLE_STATE_W = 99
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        tick_us,
@@ -23,7 +28,20 @@ module sal_aggr_checker
     input logic                        regs_aggr_req_valid,
     input logic                        aggr_regs_rsp_valid,
     input logic       [     STATS-1:0] aggr_regs_stat,
-    input logic       [IRQ_CAUSES-1:0] aggr_regs_irq
+    input logic       [IRQ_CAUSES-1:0] aggr_regs_irq,
+
+    // Internal state, packed as the send state and child table records
+    input logic                        ack_commit,
+    input tx_ctl_t                     ack_out,
+    input logic       [    GROUPS-1:0] table_busy,
+    input logic       [    GROUPS-1:0][SEND_STATE_W-1:0] send_state,
+    input logic       [    GROUPS-1:0][TABLE_STATE_W-1:0] table_state,
+    input logic                        row_write,
+    input group_t                      row_group,
+    input psn_t       [  CHILDREN-1:0] row_acks,
+    input logic                        table_nack_valid,
+    input logic                        table_nack_ready,
+    input nack_t                       table_nack
 );
 
   // The gate may open this many microsecond ticks early, for the tick that
@@ -156,7 +174,7 @@ module sal_aggr_checker
   a_ack_fields :
   assert property (@(posedge clk) disable iff (!checks_on)
       aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK |-> aggr_tx_ctl.bitmap == '0
-      && aggr_tx_ctl.flags == '0);
+      && aggr_tx_ctl.flags.reserved == '0 && !aggr_tx_ctl.flags.last && !aggr_tx_ctl.flags.released);
 
   a_nack_fields :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -170,6 +188,100 @@ module sal_aggr_checker
   a_child_drop_irq_only :
   assert property (@(posedge clk) disable iff (!checks_on)
       !aggr_regs_irq[IRQ_COMPLETION] && !aggr_regs_irq[IRQ_ERROR]);
+
+  // CHILD ACKS AS STORED
+  psn_t [GROUPS-1:0][CHILDREN-1:0] child_ack_q;
+
+  always_ff @(posedge clk) begin
+    if (row_write) begin
+      child_ack_q[row_group] <= row_acks;
+    end
+  end
+
+  // LAST ACK SENT
+  logic [GROUPS-1:0] sent_q;
+  psn_t [GROUPS-1:0] last_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (regs_aggr_grp_open[g]) begin
+          sent_q[g] <= 1'b0;
+        end else if (ack_commit && (ack_out.group == group_t'(g))) begin
+          sent_q[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_commit) begin
+      last_sent_q[ack_out.group] <= ack_out.psn;
+    end
+  end
+
+  // MINIMUM
+  // An ACK is checked in the cycle its value is committed. It is taken from
+  // the table as it stands, never beyond the own value or a counted child,
+  // and never behind the last ACK of the group.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_minimum
+    psn_t                own_ack;
+    logic [CHILDREN-1:0] counted;
+    logic                commit_here;
+
+    assign own_ack = send_state[g][SEND_STATE_W-1-:PSN_W];
+    assign counted = table_state[g][TABLE_STATE_W-1-:CHILDREN]
+        & ~table_state[g][TABLE_STATE_W-1-CHILDREN-:CHILDREN]
+        & ~table_state[g][TABLE_STATE_W-1-2*CHILDREN-:CHILDREN];
+    assign commit_here = ack_commit && (ack_out.group == group_t'(g));
+
+    a_ack_from_settled_table :
+    assert property (@(posedge clk) disable iff (!checks_on) commit_here |-> !table_busy[g]);
+
+    a_ack_within_own :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        commit_here |-> !psn_before(own_ack, ack_out.psn));
+
+    a_ack_not_backwards :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        commit_here && sent_q[g] |-> !psn_before(ack_out.psn, last_sent_q[g]));
+
+    for (genvar c = 0; c < CHILDREN; c++) begin : g_child
+      a_ack_within_child :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          commit_here && counted[c] |-> !psn_before(child_ack_q[g][c], ack_out.psn));
+    end
+  end
+
+  // UNION
+  // A forwarded NACK asks only for PSNs that a NACK taken from a child or
+  // from the own tracker asked for. The filter takes the table's NACK first,
+  // so one update per cycle is enough.
+  bitmap_t asked_q[logic [GROUP_W+PSN_W-1:0]];
+
+  function automatic bitmap_t asked_bits(input group_t group, input psn_t base);
+    return asked_q.exists({group, base}) ? asked_q[{group, base}] : '0;
+  endfunction
+
+  // A dynamic array takes only blocking writes, so the assertion may see the
+  // update of the same edge. A NACK spends several cycles in the filter, so
+  // that never lets a frame through.
+  always @(posedge clk) begin
+    if (table_nack_valid && table_nack_ready) begin
+      asked_q[{table_nack.group, table_nack.base}] = asked_bits(table_nack.group, table_nack.base)
+          | table_nack.bitmap;
+    end else if (track_aggr_nack_valid && aggr_track_nack_ready) begin
+      asked_q[{track_aggr_nack.group, track_aggr_nack.base}] = asked_bits(
+          track_aggr_nack.group, track_aggr_nack.base) | track_aggr_nack.bitmap;
+    end
+  end
+
+  a_nack_union :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid && tx_aggr_ctl_ready && (aggr_tx_ctl.opcode == OP_NACK)
+      |-> (aggr_tx_ctl.bitmap & ~asked_bits(aggr_tx_ctl.group, aggr_tx_ctl.psn)) == '0);
 
   // RESTART GATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate

@@ -95,7 +95,8 @@ package sal_pkg;
   } opcode_e;
 
   typedef struct packed {
-    logic [5:0] reserved;
+    logic [4:0] reserved;
+    logic       partial;   // ACK: part of the subtree is not counted
     logic       last;      // DATA: nothing more queued for the group
     logic       released;  // CONFIRM: the listed PSNs are gone
   } flags_t;

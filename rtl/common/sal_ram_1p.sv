@@ -2,6 +2,7 @@
 module sal_ram_1p #(
     parameter  int unsigned WORDS  = 128,
     parameter  int unsigned WIDTH  = 64,
+    parameter  bit          MACRO  = 1'b0,  // macros whatever the size
     localparam int unsigned ADDR_W = $clog2(WORDS)
 ) (
     input  logic              clk,
@@ -18,6 +19,11 @@ module sal_ram_1p #(
 
   assign ram_read  = req & ~we;
   assign ram_write = req & we;
+
+  // A forced mapping must fit one macro depth in simulation as well
+  if (MACRO && (WORDS > 2048)) begin : g_no_macro
+    $error("sal_ram_1p: no one-port macro holds %0d words", WORDS);
+  end
 
 `ifndef SYNTHESIS
 
@@ -38,15 +44,19 @@ module sal_ram_1p #(
 
 `else
 
-  localparam int unsigned MACRO_WIDTH = 64;
+  // Narrow arrays of up to 256 words take the 256 x 32 macro, all others
+  // 64-bit tiles of the shallowest macro that holds them.
+  localparam bit NARROW = (WIDTH <= 32) && (WORDS <= 256);
+  localparam int unsigned MACRO_WIDTH = NARROW ? 32 : 64;
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam int unsigned TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PADDED_WIDTH = TILES * MACRO_WIDTH;
   localparam int unsigned MACRO_DEPTH =
+      NARROW ? 256 :
       (WORDS <= 64) ? 64 : (WORDS <= 256) ? 256 : (WORDS <= 512) ? 512 : (WORDS <= 1024) ? 1024 : 2048;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
 
-  if (WORDS * WIDTH <= FLOP_LIMIT_BITS) begin : g_flops
+  if (!MACRO && (WORDS * WIDTH <= FLOP_LIMIT_BITS)) begin : g_flops
 
     // FLOP ARRAY
     logic [WIDTH-1:0] word_q[WORDS];
@@ -107,7 +117,27 @@ module sal_ram_1p #(
       assign tile_mask = macro_mask[tile*MACRO_WIDTH+:MACRO_WIDTH];
       assign macro_dout[tile*MACRO_WIDTH+:MACRO_WIDTH] = tile_dout;
 
-      if (MACRO_DEPTH == 64) begin : g_64
+      if (NARROW) begin : g_256x32
+        RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
+            .A_CLK      (clk),
+            .A_MEN      (req),
+            .A_WEN      (ram_write),
+            .A_REN      (ram_read),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (tile_din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (tile_dout),
+            .A_BM       (tile_mask),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
+        );
+      end else if (MACRO_DEPTH == 64) begin : g_64
         RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
             .A_CLK      (clk),
             .A_MEN      (req),

@@ -56,8 +56,8 @@ module sal_aggr
     psn_t        own_ack;
     logic        own_known;
     psn_t        reported;
-    psn_t        minimum;
     long_timer_t since_ack;
+    logic [3:0]  gate_intervals;
     timer_t      quiet;
     logic        last_seen;
     logic        sync_pending;
@@ -73,8 +73,11 @@ module sal_aggr
   psn_t  [GROUPS-1:0] table_child_min;
   logic  [GROUPS-1:0] table_child_valid;
   logic  [GROUPS-1:0] table_gate_pending;
+  logic  [GROUPS-1:0] table_partial;
+  logic  [GROUPS-1:0] table_busy;
   logic  [GROUPS-1:0] table_need_scan;
   logic  [GROUPS-1:0] send_scan;
+  logic  [GROUPS-1:0] send_expire;
   logic  [GROUPS-1:0] own_known;
   psn_t  [GROUPS-1:0] reported;
   logic               table_init_done;
@@ -115,9 +118,12 @@ module sal_aggr
     .send_table_own_known   (own_known),
     .track_table_highest    (track_aggr_highest),
     .send_table_scan        (send_scan),
+    .send_table_expire      (send_expire),
     .table_send_child_min   (table_child_min),
     .table_send_child_valid (table_child_valid),
     .table_send_gate_pending(table_gate_pending),
+    .table_send_partial     (table_partial),
+    .table_send_busy        (table_busy),
     .table_send_need_scan   (table_need_scan),
     .table_filter_nack_valid(table_nack_valid),
     .table_filter_nack      (table_nack),
@@ -151,6 +157,7 @@ module sal_aggr
   send_state_t [GROUPS-1:0] state_q;
   send_state_t [GROUPS-1:0] state_d;
   logic        [GROUPS-1:0] state_en;
+  psn_t        [GROUPS-1:0] minimum;
   logic        [GROUPS-1:0] want_ack;
   logic                     ack_found;
   group_t                   ack_group;
@@ -158,6 +165,19 @@ module sal_aggr
   logic                     nack_out_valid;
   nack_t                    nack_out;
   logic                     nack_out_pop;
+
+  // Subtree minimum over the own value and the counted children. It is taken
+  // from the table as it stands, and no ACK of a group leaves while the
+  // table's stage C holds an event of that group, so the value committed
+  // always matches the table state that opened the gate.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      minimum[g] = state_q[g].own_ack;
+      if (table_child_valid[g] && psn_before(table_child_min[g], state_q[g].own_ack)) begin
+        minimum[g] = table_child_min[g];
+      end
+    end
+  end
 
   // Send triggers
   always_comb begin
@@ -169,41 +189,55 @@ module sal_aggr
 
       interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
       quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
-      changed       = state_q[g].minimum != state_q[g].reported;
-      outstanding   = psn_before(state_q[g].minimum, track_aggr_highest[g] + 1'b1);
+      changed       = minimum[g] != state_q[g].reported;
+      outstanding   = psn_before(minimum[g], track_aggr_highest[g] + 1'b1);
       want_ack[g] = regs_aggr_grp_ctl[g].enable && state_q[g].own_known && !table_gate_pending[g] &&
-                    ((changed && ((block_base(state_q[g].minimum) != block_base(state_q[g].reported)) ||
+                    !table_busy[g] &&
+                    ((changed && ((block_base(minimum[g]) != block_base(state_q[g].reported)) ||
                                   interval_done || (state_q[g].last_seen && quiet_done))) ||
                      (outstanding && interval_done) ||
                      state_q[g].sync_pending);
+    end
+  end
 
+  // Restart gate timer. Before the gate opens the interval timer counts whole
+  // ACK intervals from the enable, and at MISSED_LIMIT of them the table
+  // drops the children that have not reported. MISSED_LIMIT 0 turns drops
+  // off, so the gate then waits for every child.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      send_expire[g] = tick_us && regs_aggr_grp_ctl[g].enable && !regs_aggr_grp_open[g] &&
+                       table_gate_pending[g] && (regs_aggr_gcfg.missed_limit != '0) &&
+                       (state_q[g].gate_intervals + 1'b1 == regs_aggr_gcfg.missed_limit) &&
+                       (32'(state_q[g].since_ack) + 1 >= 32'(regs_aggr_gcfg.ack_interval_us));
     end
   end
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      psn_t        minimum;
       logic        interval_done;
       logic        quiet_done;
+      logic        gate_running;
       logic        data_here;
       logic        sync_here;
       logic        own_here;
 
       interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
       quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
+      gate_running  = table_gate_pending[g] && (regs_aggr_gcfg.missed_limit != '0) &&
+                      (state_q[g].gate_intervals < regs_aggr_gcfg.missed_limit);
       data_here     = track_aggr_data_valid && (track_aggr_data_group == group_t'(g));
       sync_here     = track_aggr_sync_valid && (track_aggr_sync_group == group_t'(g));
       own_here      = track_aggr_ack_valid && (track_aggr_ack.group == group_t'(g));
 
-      // Subtree minimum over the own value and the live children
-      minimum = state_q[g].own_ack;
-      if (table_child_valid[g] && psn_before(table_child_min[g], state_q[g].own_ack)) begin
-        minimum = table_child_min[g];
-      end
-
       state_d[g] = state_q[g];
-      state_d[g].minimum = minimum;
-      if (tick_us && !interval_done) begin
+      if (tick_us && gate_running &&
+          (32'(state_q[g].since_ack) + 1 >= 32'(regs_aggr_gcfg.ack_interval_us))) begin
+        // The last gate interval leaves the timer expired, so the first ACK
+        // is not held back by the interval rule.
+        state_d[g].gate_intervals = state_q[g].gate_intervals + 1'b1;
+        state_d[g].since_ack = send_expire[g] ? regs_aggr_gcfg.ack_interval_us : '0;
+      end else if (tick_us && !interval_done) begin
         state_d[g].since_ack = state_q[g].since_ack + 1'b1;
       end
       if (tick_us && state_q[g].last_seen && !quiet_done) begin
@@ -221,11 +255,10 @@ module sal_aggr
         state_d[g].own_known = 1'b1;
         if (!state_q[g].own_known) begin
           state_d[g].reported = track_aggr_ack.psn;
-          state_d[g].minimum  = track_aggr_ack.psn;
         end
       end
       if (ack_sent && (ack_group == group_t'(g))) begin
-        state_d[g].reported     = state_q[g].minimum;
+        state_d[g].reported     = minimum[g];
         state_d[g].since_ack    = '0;
         state_d[g].sync_pending = 1'b0;
       end
@@ -235,7 +268,6 @@ module sal_aggr
         state_d[g].own_known = !regs_aggr_grp_ctl[g].join_mode;
         state_d[g].own_ack   = regs_aggr_grp_ctl[g].start_psn;
         state_d[g].reported  = regs_aggr_grp_ctl[g].start_psn;
-        state_d[g].minimum   = regs_aggr_grp_ctl[g].start_psn;
       end else if (regs_aggr_grp_close[g] || !regs_aggr_grp_ctl[g].enable) begin
         state_d[g] = state_q[g];
         state_d[g].own_known    = 1'b0;
@@ -295,9 +327,10 @@ module sal_aggr
       out_d.psn    = nack_out.base;
       out_d.bitmap = nack_out.bitmap;
     end else begin
-      out_d.opcode = OP_ACK;
-      out_d.group  = ack_group;
-      out_d.psn    = state_q[ack_group].minimum;
+      out_d.opcode        = OP_ACK;
+      out_d.group         = ack_group;
+      out_d.psn           = minimum[ack_group];
+      out_d.flags.partial = table_partial[ack_group];
     end
   end
 

@@ -30,11 +30,14 @@ module sal_aggr_table
   input  logic     [GROUPS-1:0]   send_table_own_known,
   input  psn_t     [GROUPS-1:0]   track_table_highest,
   input  logic     [GROUPS-1:0]   send_table_scan,
+  input  logic     [GROUPS-1:0]   send_table_expire,
 
   // RESULTS
   output psn_t     [GROUPS-1:0]   table_send_child_min,
   output logic     [GROUPS-1:0]   table_send_child_valid,
   output logic     [GROUPS-1:0]   table_send_gate_pending,
+  output logic     [GROUPS-1:0]   table_send_partial,
+  output logic     [GROUPS-1:0]   table_send_busy,
   output logic     [GROUPS-1:0]   table_send_need_scan,
   output logic                    table_filter_nack_valid,
   output nack_t                   table_filter_nack,
@@ -46,19 +49,20 @@ module sal_aggr_table
   localparam int unsigned ADDR_WORDS = GROUPS * CHILDREN;
   localparam int unsigned ADDR_INDEX_W = $clog2(ADDR_WORDS);
   localparam int unsigned MISS_W = 4;
-  localparam int unsigned OFFSET_W = 10;
   localparam int unsigned ROW_W = CHILDREN * PSN_W;
-  localparam psn_t ACK_REACH = psn_t'(WINDOW_PSNS);
+  localparam psn_t FIRST_REACH = psn_t'(WINDOW_PSNS);
 
   typedef struct packed {
-    logic [CHILDREN-1:0]             alive;
-    logic [CHILDREN-1:0]             known;
-    logic [CHILDREN-1:0]             pending;
+    logic [CHILDREN-1:0]             alive;    // not dropped
+    logic [CHILDREN-1:0]             pending;  // no report since the enable
+    logic [CHILDREN-1:0]             waiting;  // readmitted, still behind the reported value
+    logic [CHILDREN-1:0]             partial;  // last ACK carried PARTIAL
     logic [CHILDREN-1:0]             heard;
     logic [CHILDREN-1:0][MISS_W-1:0] miss;
     psn_t                            child_min;
     logic                            child_valid;
     logic                            drop_pending;
+    logic                            expired;  // gate time passed
   } child_state_t;
 
   typedef enum logic [1:0] {
@@ -72,6 +76,7 @@ module sal_aggr_table
     group_t group;
     child_t child;
     psn_t   psn;
+    logic   partial;
   } table_event_t;
 
   // INIT SWEEP
@@ -105,6 +110,7 @@ module sal_aggr_table
   logic                    s2_is_ack;
   logic                    s2_drop;
   logic                    s2_to_table;
+  logic                    s2_heard;
   logic                    address_ok_s1;
   logic [APB_DATA_W-1:0]   address_rdata;
 
@@ -146,7 +152,8 @@ module sal_aggr_table
 
   sal_ram_1p #(
     .WORDS(ADDR_WORDS),
-    .WIDTH(APB_DATA_W)
+    .WIDTH(APB_DATA_W),
+    .MACRO(1'b1)
   ) u_address_ram (
     .clk  (clk),
     .req  (address_req),
@@ -210,10 +217,12 @@ module sal_aggr_table
     .q  (s1_event_q)
   );
 
-  // Flags, level and source address are not needed past the address check
+  // Level, source address and the other flags are not needed past the
+  // address check
   logic unused_s2_fields;
 
-  assign unused_s2_fields = ^{s2_event_q.flags, s2_event_q.level, s2_event_q.src_ip};
+  assign unused_s2_fields = ^{s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
+                              s2_event_q.level, s2_event_q.src_ip};
   assign address_ok_s1 = (address_rdata == s1_event_q.src_ip) &&
                          regs_table_grp_ctl[s1_event_q.group].child_mask[s1_event_q.child];
 
@@ -249,6 +258,9 @@ module sal_aggr_table
   assign table_filter_nack.group  = s2_event_q.group;
   assign table_filter_nack.base   = s2_event_q.psn;
   assign table_filter_nack.bitmap = s2_event_q.bitmap;
+
+  // A NACK from the configured address shows the child is there
+  assign s2_heard = s2_take && s2_address_ok_q && !s2_is_ack;
 
   // CHILD TABLE PIPELINE
   child_state_t [GROUPS-1:0] state_q;
@@ -295,19 +307,20 @@ module sal_aggr_table
     issue_event = '0;
     if (table_init_done && !issue_busy_q) begin
       if (s2_to_table) begin
-        issue_valid       = 1'b1;
-        issue_event.opcode = EV_ACK;
-        issue_event.group = s2_event_q.group;
-        issue_event.child = s2_event_q.child;
-        issue_event.psn   = s2_event_q.psn;
+        issue_valid         = 1'b1;
+        issue_event.opcode  = EV_ACK;
+        issue_event.group   = s2_event_q.group;
+        issue_event.child   = s2_event_q.child;
+        issue_event.psn     = s2_event_q.psn;
+        issue_event.partial = s2_event_q.flags.partial;
       end else if (drop_found) begin
-        issue_valid       = 1'b1;
+        issue_valid        = 1'b1;
         issue_event.opcode = EV_DROP;
-        issue_event.group = drop_group;
+        issue_event.group  = drop_group;
       end else if (scan_found) begin
-        issue_valid       = 1'b1;
+        issue_valid        = 1'b1;
         issue_event.opcode = EV_SCAN;
-        issue_event.group = scan_group;
+        issue_event.group  = scan_group;
       end
     end
   end
@@ -336,7 +349,8 @@ module sal_aggr_table
 
   sal_ram_1p #(
     .WORDS(GROUPS),
-    .WIDTH(ROW_W)
+    .WIDTH(ROW_W),
+    .MACRO(1'b1)
   ) u_child_ram (
     .clk  (clk),
     .req  (issue_valid || row_write),
@@ -351,69 +365,82 @@ module sal_aggr_table
   child_state_t          c_state;
   child_state_t          c_update;
   child_state_t          c_next;
+  child_t                c_child;
   psn_t [CHILDREN-1:0]   c_acks;
   psn_t [CHILDREN-1:0]   c_acks_next;
   psn_t                  c_reported;
   psn_t                  c_limit;
-  psn_t                  c_offset;
-  logic                  c_far;
+  psn_t                  c_lag;
+  logic                  c_is_ack;
+  logic                  c_live;
+  logic                  c_first;
+  logic                  c_known;
   logic                  c_before_reported;
-  logic [CHILDREN-1:0]   c_drop_candidates;
-  logic [CHILDREN-1:0]   c_drop_one;
+  logic                  c_beyond;
+  logic                  c_behind_stored;
+  logic                  c_too_far;
   logic                  c_ignored;
   logic                  c_readmit;
   logic                  c_dropped;
-  logic [OFFSET_W-1:0]   c_offsets[CHILDREN];
-  logic [OFFSET_W-1:0]   c_min_offset;
-  logic [CHILDREN-1:0]   c_eligible;
+  logic [CHILDREN-1:0]   c_drop_candidates;
+  logic [CHILDREN-1:0]   c_drop_one;
+  logic [CHILDREN-1:0]   c_counted;
+  psn_t [CHILDREN-1:0]   c_offsets;
+  psn_t                  c_min_offset;
+  child_t                c_min_child;
 
   assign c_state    = state_q[c_event_q.group];
+  assign c_child    = c_event_q.child;
   assign c_acks     = row_rdata;
   assign c_reported = send_table_reported[c_event_q.group];
   assign c_limit    = track_table_highest[c_event_q.group] + 1'b1;
-  assign c_offset   = c_event_q.psn - c_reported;
-  assign c_before_reported = c_offset[PSN_W-1];
-  assign c_far      = !c_before_reported && (c_offset > ACK_REACH);
+  assign c_lag      = c_reported - c_event_q.psn;
+  assign c_is_ack   = c_event_q.opcode == EV_ACK;
+  assign c_live     = c_valid_q && regs_table_grp_ctl[c_event_q.group].enable &&
+                      !regs_table_grp_close[c_event_q.group];
+  assign c_first    = c_state.pending[c_child];
+  assign c_known    = c_state.alive[c_child] && !c_state.pending[c_child];
+
+  // Child ACK acceptance
+  assign c_before_reported = psn_before(c_event_q.psn, c_reported);
+  assign c_beyond          = (c_event_q.psn != c_limit) && !psn_before(c_event_q.psn, c_limit);
+  assign c_behind_stored   = c_known && psn_before(c_event_q.psn, c_acks[c_child]);
+  assign c_too_far         = c_first && c_before_reported && (c_lag > FIRST_REACH);
+  assign c_ignored         = c_is_ack && (c_beyond || c_behind_stored || c_too_far);
 
   always_comb begin
-    c_update      = c_state;
+    c_update    = c_state;
     c_acks_next = c_acks;
-    c_ignored   = 1'b0;
     c_readmit   = 1'b0;
     c_drop_one  = '0;
 
     case (c_event_q.opcode)
       EV_ACK: begin
-        c_update.heard[c_event_q.child] = 1'b1;
-        c_update.miss[c_event_q.child]  = '0;
-        if (c_far) begin
-          c_ignored = 1'b1;
-        end else if (c_state.alive[c_event_q.child] && c_state.known[c_event_q.child]) begin
-          if (psn_before(c_event_q.psn, c_acks[c_event_q.child])) begin
-            c_ignored = 1'b1;
-          end else begin
-            c_acks_next[c_event_q.child] = c_event_q.psn;
+        if (!c_ignored) begin
+          c_update.heard[c_child]   = 1'b1;
+          c_update.miss[c_child]    = '0;
+          c_update.partial[c_child] = c_event_q.partial;
+          c_acks_next[c_child]      = c_event_q.psn;
+          if (!c_state.alive[c_child]) begin
+            c_readmit                 = 1'b1;
+            c_update.alive[c_child]   = 1'b1;
+            c_update.waiting[c_child] = c_before_reported;
+          end else if (c_first) begin
+            c_update.pending[c_child] = 1'b0;
+            c_update.waiting[c_child] = 1'b0;
+          end else if (!c_before_reported) begin
+            c_update.waiting[c_child] = 1'b0;
           end
-        end else begin
-          // First report after a restart, or a dropped child coming back:
-          // anything behind the reported value was released without it.
-          c_readmit = !c_state.alive[c_event_q.child];
-          c_update.alive[c_event_q.child]   = 1'b1;
-          c_update.known[c_event_q.child]   = 1'b1;
-          c_update.pending[c_event_q.child] = 1'b0;
-          c_acks_next[c_event_q.child] = c_before_reported ? c_reported : c_event_q.psn;
         end
       end
       EV_SCAN: begin
         for (int c = 0; c < CHILDREN; c++) begin
-          if (c_state.alive[c]) begin
+          if (c_state.alive[c] && !c_state.pending[c]) begin
             if (c_state.heard[c]) begin
               c_update.heard[c] = 1'b0;
               c_update.miss[c]  = '0;
-            end else if (!c_state.known[c] || psn_before(c_acks[c], c_limit)) begin
-              if (c_state.miss[c] != '1) begin
-                c_update.miss[c] = c_state.miss[c] + 1'b1;
-              end
+            end else if (psn_before(c_acks[c], c_limit) && (c_state.miss[c] != '1)) begin
+              c_update.miss[c] = c_state.miss[c] + 1'b1;
             end
           end
         end
@@ -422,68 +449,87 @@ module sal_aggr_table
       end
     endcase
 
-    // One child leaves per event; the rest follow in drop events.
+    // Drops: one child per scan or drop event, the rest follow in drop
+    // events. An ACK event keeps the candidates waiting.
     for (int c = 0; c < CHILDREN; c++) begin
-      c_drop_candidates[c] = (c_event_q.opcode != EV_ACK) && c_update.alive[c] &&
-                             (regs_table_missed_limit != '0) &&
-                             (c_update.miss[c] >= regs_table_missed_limit);
+      c_drop_candidates[c] = c_update.alive[c] &&
+                             (c_update.pending[c] ? c_update.expired
+                                                  : ((regs_table_missed_limit != '0) &&
+                                                     (c_update.miss[c] >= regs_table_missed_limit)));
     end
-    for (int c = CHILDREN - 1; c >= 0; c--) begin
-      if (c_drop_candidates[c]) begin
-        c_drop_one = CHILDREN'(1) << c;
+    if (!c_is_ack) begin
+      for (int c = CHILDREN - 1; c >= 0; c--) begin
+        if (c_drop_candidates[c]) begin
+          c_drop_one = CHILDREN'(1) << c;
+        end
       end
     end
-    c_update.alive   = c_update.alive & ~c_drop_one;
-    c_update.known   = c_update.known & ~c_drop_one;
-    c_update.pending = c_update.pending & ~c_drop_one;
+    c_update.alive        = c_update.alive & ~c_drop_one;
+    c_update.pending      = c_update.pending & ~c_drop_one;
+    c_update.waiting      = c_update.waiting & ~c_drop_one;
+    c_update.partial      = c_update.partial & ~c_drop_one;
+    c_update.heard        = c_update.heard & ~c_drop_one;
     c_update.drop_pending = (c_drop_candidates & ~c_drop_one) != '0;
   end
 
   assign c_dropped = c_drop_one != '0;
 
-  // Subtree minimum of the children, as offsets from the reported value
+  // Subtree minimum of the counted children. Counted values are at or after
+  // the reported value, except first reports since the enable, which are at
+  // most FIRST_REACH behind it, so offsets from FIRST_REACH before the
+  // reported value order them without wrapping. The minimum is the value of
+  // the child with the least offset.
   always_comb begin
     c_next       = c_update;
-    c_eligible   = c_update.alive & c_update.known;
+    c_counted    = c_update.alive & ~c_update.pending & ~c_update.waiting;
     c_min_offset = '1;
+    c_min_child  = '0;
     for (int c = 0; c < CHILDREN; c++) begin
-      c_offsets[c] = c_eligible[c] ? OFFSET_W'(c_acks_next[c] - c_reported) : '1;
+      c_offsets[c] = c_counted[c] ? c_acks_next[c] - c_reported + FIRST_REACH : '1;
       if (c_offsets[c] < c_min_offset) begin
         c_min_offset = c_offsets[c];
+        c_min_child  = child_t'(c);
       end
     end
-    c_next.child_valid = c_eligible != '0;
-    c_next.child_min   = c_reported + psn_t'(c_min_offset);
+    c_next.child_valid = c_counted != '0;
+    c_next.child_min   = c_acks_next[c_min_child];
   end
 
-  assign row_write = c_valid_q && (c_event_q.opcode == EV_ACK) && !c_ignored;
+  assign row_write = c_valid_q && c_is_ack && !c_ignored;
   assign row_wdata = c_acks_next;
 
   // GROUP STATE
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      state_d[g]  = state_q[g];
-      state_en[g] = 1'b0;
+      state_d[g] = state_q[g];
       scan_pending_d[g] = (scan_pending_q[g] || send_table_scan[g]) &&
                           !(issue_valid && issue_event.opcode == EV_SCAN && issue_event.group == group_t'(g));
+      if (c_valid_q && c_event_q.group == group_t'(g)) begin
+        state_d[g] = c_next;
+      end
+      if (s2_heard && (s2_event_q.group == group_t'(g))) begin
+        state_d[g].heard[s2_event_q.child] = 1'b1;
+      end
+      if (send_table_expire[g]) begin
+        state_d[g].expired      = 1'b1;
+        state_d[g].drop_pending = state_d[g].drop_pending || (state_d[g].pending != '0);
+      end
       if (regs_table_grp_open[g]) begin
         state_d[g]         = '0;
         state_d[g].alive   = regs_table_grp_ctl[g].child_mask;
         state_d[g].pending = regs_table_grp_ctl[g].child_mask;
-        state_en[g]        = 1'b1;
         scan_pending_d[g]  = 1'b0;
       end else if (regs_table_grp_close[g]) begin
         state_d[g]        = '0;
-        state_en[g]       = 1'b1;
         scan_pending_d[g] = 1'b0;
-      end else if (c_valid_q && c_event_q.group == group_t'(g)) begin
-        state_d[g]  = c_next;
-        state_en[g] = 1'b1;
       end
+      state_en[g] = state_d[g] != state_q[g];
     end
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_state
+    logic [CHILDREN-1:0] dropped;
+
     sal_reg #(
       .WIDTH($bits(child_state_t))
     ) u_state (
@@ -494,11 +540,16 @@ module sal_aggr_table
       .q    (state_q[g])
     );
 
+    assign dropped = regs_table_grp_ctl[g].child_mask & ~state_q[g].alive;
+
     assign table_send_child_min[g]    = state_q[g].child_min;
     assign table_send_child_valid[g]  = state_q[g].child_valid;
     assign table_send_gate_pending[g] = state_q[g].pending != '0;
+    assign table_send_busy[g]         = c_valid_q && (c_event_q.group == group_t'(g));
+    assign table_send_partial[g]      = (dropped != '0) || (state_q[g].waiting != '0) ||
+                                        ((state_q[g].partial & state_q[g].alive) != '0);
     assign table_send_need_scan[g]    = regs_table_grp_ctl[g].enable &&
-                                        ((state_q[g].pending != '0) ||
+                                        ((state_q[g].waiting != '0) ||
                                          (state_q[g].child_valid &&
                                           psn_before(state_q[g].child_min, track_table_highest[g] + 1'b1)));
   end
@@ -514,6 +565,7 @@ module sal_aggr_table
   );
 
   // STATISTICS
+  // An event of a group that closed while it was in flight counts nothing
   always_comb begin
     table_regs_stat = '0;
     table_regs_irq  = '0;
@@ -521,10 +573,10 @@ module sal_aggr_table
     table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack &&
                                         (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0);
     table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop) ||
-                                        (c_valid_q && (c_event_q.opcode == EV_ACK) && c_ignored);
-    table_regs_stat[ST_CHILD_READMIT] = c_valid_q && (c_event_q.opcode == EV_ACK) && !c_ignored && c_readmit;
-    table_regs_stat[ST_CHILD_DROP]    = c_valid_q && c_dropped;
-    table_regs_irq[IRQ_CHILD_DROP]    = c_valid_q && c_dropped;
+                                        (c_live && c_ignored);
+    table_regs_stat[ST_CHILD_READMIT] = c_live && c_readmit;
+    table_regs_stat[ST_CHILD_DROP]    = c_live && c_dropped;
+    table_regs_irq[IRQ_CHILD_DROP]    = c_live && c_dropped;
   end
 
 endmodule

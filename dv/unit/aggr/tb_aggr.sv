@@ -1,10 +1,7 @@
 // Unit test of the aggregator against a transaction model of its groups.
-module tb_aggr #(
-    parameter int unsigned TEST = 0  // 0 directed cases, 1 random traffic on three seeds
-);
+module tb_aggr_bench;
   import sal_pkg::*;
 
-  localparam int unsigned TEST_DIRECTED = 0;
   // The microsecond tick comes every 16 cycles instead of 96 to keep the runs short.
   localparam int TICK_CYCLES = 16;
   localparam int TOL_TICKS = 2;  // timer triggers may land this many ticks either side
@@ -22,6 +19,7 @@ module tb_aggr #(
   localparam int PORT_OWN = 0;
   localparam int PORT_CHILD = 1;
   localparam int ERRORS_SHOWN = 60;
+  localparam int PIPE_CYCLES = 8;  // a child report reaches the minimum within this many cycles
   localparam int NEVER = -1_000_000;
 
   typedef bit [PSN_W-1:0] seq_t;
@@ -49,6 +47,7 @@ module tb_aggr #(
     int   cycle;
     int   tick;
     seq_t psn;
+    bit   partial;
   } ack_seen_t;
 
   typedef struct {
@@ -149,6 +148,9 @@ module tb_aggr #(
   snap_t m_hist[GROUPS][$];
   vset_t m_values[GROUPS];
   int m_hist_floor[GROUPS];
+  int m_close_cycle[GROUPS];
+  bit m_flag[GROUPS];  // PARTIAL as the rules give it now
+  int m_flag_cycle[GROUPS];  // last change of m_flag
 
   // MODEL: CHILDREN
   seq_t m_ack[GROUPS][CHILDREN];
@@ -158,6 +160,11 @@ module tb_aggr #(
   bit m_broken[GROUPS][CHILDREN];  // liveness rule lapsed while silent
   bit m_held_rule[GROUPS][CHILDREN];  // liveness rule held while silent
   bit m_last_ack[GROUPS][CHILDREN];  // the last frame taken was an ACK
+  bit m_waiting[GROUPS][CHILDREN];  // readmitted behind the reported value
+  bit m_was_counted[GROUPS][CHILDREN];  // before the last change of the child
+  seq_t m_was_ack[GROUPS][CHILDREN];
+  int m_change_cycle[GROUPS][CHILDREN];
+  bit m_partial[GROUPS][CHILDREN];  // last ACK taken carried PARTIAL
   int m_drop_tick[GROUPS][CHILDREN];
   ip_t m_ip[GROUPS][CHILDREN];
 
@@ -201,6 +208,7 @@ module tb_aggr #(
   int tx_ready_percent;
   int rx_gap_percent;
   bit tx_valid_prev;
+  int tx_load_cycle;  // cycle in which the frame now offered was loaded
   bit tx_ready_prev;
   bit tx_blocked;
   tx_ctl_t tx_ctl_prev;
@@ -380,21 +388,68 @@ module tb_aggr #(
 
   // Subtree minimum over the own value and the alive children, plus the
   // lower values that children with an undecided drop could still give.
+  function automatic bit counted(input int g, input int c);
+    return m_alive[g][c] && m_known[g][c] && !m_waiting[g][c];
+  endfunction
+
+  function automatic bit lagging(input int g, input int c);
+    return cycle - m_change_cycle[g][c] <= PIPE_CYCLES;
+  endfunction
+
+  // Notes the child's state before a change, which the node may still show
+  // for PIPE_CYCLES.
+  function automatic void note_change(input int g, input int c);
+    if (lagging(g, c)) return;
+    m_was_counted[g][c] = counted(g, c);
+    m_was_ack[g][c] = m_ack[g][c];
+    m_change_cycle[g][c] = cycle;
+  endfunction
+
+  function automatic void add_value(inout vset_t values, input seq_t value);
+    for (int k = 0; k < values.count; k++) begin
+      if (values.value[k] == value) return;
+    end
+    if (values.count < VALUES) begin
+      values.value[values.count] = value;
+      values.count++;
+    end
+  endfunction
+
   function automatic vset_t values_of(input int g);
     vset_t values;
     seq_t  minimum;
+    seq_t  mixed;
     bit    listed;
+    int    recent[$];
     values = '0;
     if (!m_open[g] || !m_own_known[g]) return values;
     minimum = m_own[g];
     for (int c = 0; c < child_count; c++) begin
-      if (m_alive[g][c] && m_known[g][c] && !uncertain(g, c))
-        minimum = lesser(minimum, m_ack[g][c]);
+      if (counted(g, c) && !uncertain(g, c)) minimum = lesser(minimum, m_ack[g][c]);
+      if (lagging(g, c) && recent.size() < 3) recent.push_back(c);
     end
     values.count = 1;
     values.value[0] = minimum;
+
+    // Children whose last change may not have reached the minimum yet
+    for (int combo = 1; combo < (1 << recent.size()); combo++) begin
+      mixed = m_own[g];
+      for (int c = 0; c < child_count; c++) begin
+        bit old_state;
+        old_state = 1'b0;
+        for (int k = 0; k < recent.size(); k++) begin
+          if (recent[k] == c && combo[k]) old_state = 1'b1;
+        end
+        if (old_state) begin
+          if (m_was_counted[g][c]) mixed = lesser(mixed, m_was_ack[g][c]);
+        end else if (counted(g, c) && !uncertain(g, c)) begin
+          mixed = lesser(mixed, m_ack[g][c]);
+        end
+      end
+      add_value(values, mixed);
+    end
     for (int c = 0; c < child_count; c++) begin
-      if (!uncertain(g, c) || !earlier(m_ack[g][c], minimum)) continue;
+      if (!uncertain(g, c) || m_waiting[g][c] || !earlier(m_ack[g][c], minimum)) continue;
       listed = 1'b0;
       for (int k = 0; k < values.count; k++) begin
         if (values.value[k] == m_ack[g][c]) listed = 1'b1;
@@ -411,6 +466,17 @@ module tb_aggr #(
     vset_t values;
     values = values_of(g);
     return values.value[0];
+  endfunction
+
+  // PARTIAL while an input is dropped, a readmitted child is behind the
+  // reported value, or a child's last ACK carried PARTIAL.
+  function automatic bit model_partial(input int g);
+    for (int c = 0; c < child_count; c++) begin
+      if (!m_mask[g][c]) continue;
+      if (!m_alive[g][c]) return 1'b1;
+      if (m_known[g][c] && (m_waiting[g][c] || m_partial[g][c])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void drop_child(input int g, input int c);
@@ -472,7 +538,12 @@ module tb_aggr #(
       m_broken[g][c] = 1'b0;
       m_held_rule[g][c] = 1'b0;
       m_last_ack[g][c] = 1'b1;
+      m_waiting[g][c] = 1'b0;
+      m_partial[g][c] = 1'b0;
+      m_change_cycle[g][c] = NEVER;
     end
+    m_flag[g] = 1'b0;
+    m_flag_cycle[g] = cycle;
     m_fwd[g].delete();
     m_pend[g].delete();
     check(m_nack_exp[g].size() == 0, $sformatf("NACKs of group %0d settled before it opens", g));
@@ -483,42 +554,66 @@ module tb_aggr #(
 
   function automatic void model_close(input int g);
     m_open[g] = 1'b0;
+    m_close_cycle[g] = cycle;
     m_nack_exp[g].delete();
   endfunction
 
   // MODEL: CHILD FRAMES
-  function automatic void model_child_ack(input int g, input int c, input seq_t value);
+  // Returns whether the ACK was taken; an ignored ACK does not count as
+  // hearing the child.
+  function automatic bit model_child_ack(input int g, input int c, input seq_t value,
+                                         input bit partial);
     if (m_join[g] && !m_own_known[g]) begin
       m_stat[ST_ACK_IGNORED]++;
-      return;
+      return 1'b0;
     end
-    if (earlier(m_r[g] + seq_t'(WINDOW_PSNS), value)) begin
+    if (value != seq_t'(highest[g]) + 1'b1 && !earlier(value, seq_t'(highest[g]) + 1'b1)) begin
       m_stat[ST_ACK_IGNORED]++;
-      return;
+      return 1'b0;
     end
+    note_change(g, c);
     if (!m_alive[g][c]) begin
-      m_alive[g][c] = 1'b1;
-      m_known[g][c] = 1'b1;
-      m_ack[g][c]   = earlier(value, m_r[g]) ? m_r[g] : value;
+      m_alive[g][c]   = 1'b1;
+      m_known[g][c]   = 1'b1;
+      m_ack[g][c]     = value;
+      m_waiting[g][c] = earlier(value, m_r[g]);
+      m_partial[g][c] = partial;
       m_stat[ST_CHILD_READMIT]++;
       if (trace)
         $display(
-            "trace %0d/%0d: model readmits child %0d of group %0d at %06h",
+            "trace %0d/%0d: model readmits child %0d of group %0d at %06h%s",
             cycle,
             now_tick,
             c,
             g,
-            m_ack[g][c]
+            value,
+            m_waiting[g][c] ? " behind the reported value" : ""
         );
-      return;
+      return 1'b1;
     end
-    if (m_known[g][c] && earlier(value, m_ack[g][c])) begin
+    if (!m_known[g][c]) begin
+      // First report since the enable: up to one window behind.
+      if (earlier(value, m_r[g]) && distance(value, m_r[g]) > WINDOW_PSNS) begin
+        m_stat[ST_ACK_IGNORED]++;
+        return 1'b0;
+      end
+      note_change(g, c);
+      m_ack[g][c]     = value;
+      m_known[g][c]   = 1'b1;
+      m_waiting[g][c] = 1'b0;
+      m_partial[g][c] = partial;
+      open_gate_if_reported(g);
+      return 1'b1;
+    end
+    if (earlier(value, m_ack[g][c])) begin
       m_stat[ST_ACK_IGNORED]++;
-      return;
+      return 1'b0;
     end
-    m_ack[g][c]   = value;
-    m_known[g][c] = 1'b1;
-    open_gate_if_reported(g);
+    note_change(g, c);
+    m_ack[g][c] = value;
+    m_partial[g][c] = partial;
+    if (m_waiting[g][c] && !earlier(value, m_r[g])) m_waiting[g][c] = 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic void model_child_frame(input ctl_evt_t frame);
@@ -542,14 +637,15 @@ module tb_aggr #(
           "stimulus: child %0d of group %0d sent while its drop was undecided", c, g));
     check(!(gate_band(g) && m_alive[g][c] && !m_known[g][c]), $sformatf(
           "stimulus: child %0d of group %0d reported first inside the gate band", c, g));
+    if (frame.opcode == OP_ACK) begin
+      refresh_queued[g][c] = 1'b0;
+      if (!model_child_ack(g, c, seq_t'(frame.psn), frame.flags.partial)) return;
+    end
     m_heard[g][c] = now_tick;
     m_broken[g][c] = 1'b0;
     m_held_rule[g][c] = 1'b0;
     m_last_ack[g][c] = frame.opcode == OP_ACK;
-    if (frame.opcode == OP_ACK) begin
-      refresh_queued[g][c] = 1'b0;
-      model_child_ack(g, c, seq_t'(frame.psn));
-    end else begin
+    if (frame.opcode != OP_ACK) begin
       model_nack(PORT_CHILD, g, seq_t'(frame.psn), frame.bitmap);
     end
   endfunction
@@ -781,9 +877,12 @@ module tb_aggr #(
     seen.cycle = cycle;
     seen.tick  = now_tick;
     seen.psn   = seq_t'(frame.psn);
+    seen.partial = frame.flags.partial;
     ack_log[g].push_back(seen);
     if (!m_open[g]) begin
-      check(1'b0, $sformatf("ACK %06h for closed group %0d", frame.psn, g));
+      // An ACK loaded before the close still leaves, as the handshake rules
+      // keep an offered frame until it is taken.
+      check(tx_load_cycle <= m_close_cycle[g] + 1, $sformatf("ACK %06h for closed group %0d", frame.psn, g));
       return;
     end
     check(m_own_known[g], $sformatf("ACK %06h of group %0d before its own base", frame.psn, g));
@@ -799,7 +898,9 @@ module tb_aggr #(
           m_r[g]
           ));
 
-    since = (cycle - LAT_CYCLES > m_ack_cycle[g]) ? cycle - LAT_CYCLES : m_ack_cycle[g];
+    // The next frame is loaded at the edge that takes the previous one, so
+    // rules that held in the cycle before that edge still count.
+    since = (cycle - LAT_CYCLES > m_ack_cycle[g] - 1) ? cycle - LAT_CYCLES : m_ack_cycle[g] - 1;
     justified = m_justified[g] >= since;
     if (!justified && m_sync_credit[g].size() != 0) begin
       void'(m_sync_credit[g].pop_front());
@@ -813,11 +914,25 @@ module tb_aggr #(
           m_r[g],
           now_tick - m_ack_tick[g]
           ));
+    check(frame.flags.reserved == '0 && !frame.flags.last && !frame.flags.released, $sformatf(
+          "ACK %06h of group %0d carries flags %02h", frame.psn, g, frame.flags));
+    if (cycle - m_flag_cycle[g] > LAT_CYCLES && !group_uncertain(g)) begin
+      check(frame.flags.partial == m_flag[g], $sformatf(
+            "ACK %06h of group %0d with PARTIAL %0d, expected %0d", frame.psn, g,
+            frame.flags.partial, m_flag[g]));
+    end
     if (m_sync_owed[g].size() != 0) begin
       void'(m_sync_owed[g].pop_front());
       m_sync_age[g] = 0;
     end
     m_r[g] = seq_t'(frame.psn);
+    // A child counted against an older reported value that the ACK passed
+    // was still behind when the node decided, so it waits like the node does.
+    for (int c = 0; c < child_count; c++) begin
+      if (m_alive[g][c] && m_known[g][c] && !m_waiting[g][c] && earlier(m_ack[g][c], m_r[g])) begin
+        m_waiting[g][c] = 1'b1;
+      end
+    end
     m_ack_tick[g] = now_tick;
     m_ack_cycle[g] = cycle;
     m_acked[g] = 1'b1;
@@ -909,6 +1024,10 @@ module tb_aggr #(
     bit    any;
     bit    due;
     if (!m_open[g]) return;
+    if (model_partial(g) != m_flag[g]) begin
+      m_flag[g] = model_partial(g);
+      m_flag_cycle[g] = cycle;
+    end
     values = values_of(g);
     if (values != m_values[g]) begin
       snap.cycle  = cycle;
@@ -996,17 +1115,10 @@ module tb_aggr #(
       frames_sent++;
       take_frame(tx_ctl_prev);
     end
+    if (tx_valid && (taken || !tx_valid_prev)) tx_load_cycle = cycle;
     if (!tx_blocked) begin
       nack_quiet[PORT_OWN]++;
       nack_quiet[PORT_CHILD]++;
-    end
-
-    for (int index = 0; index < stat_count; index++) begin
-      if (stat[index]) seen_stat[index]++;
-      if (stat[index] && trace) $display("trace %0d/%0d: statistic %0d", cycle, now_tick, index);
-    end
-    for (int index = 0; index < irq_count; index++) begin
-      if (irq[index]) seen_irq[index]++;
     end
 
     if (rsp_valid) begin
@@ -1169,7 +1281,9 @@ module tb_aggr #(
     tx_ready = chance(tx_ready_percent);
   endfunction
 
-  // Model updates for the rising edge that follows.
+  // Model updates for the rising edge that follows. Counter pulses are read
+  // here too, with the inputs of that edge in place, because several of them
+  // depend on this cycle's inputs.
   function automatic void commit();
     rx_accepted = rx_valid && rx_ready;
     own_nack_accepted = own_nack_valid && own_nack_ready;
@@ -1177,6 +1291,18 @@ module tb_aggr #(
     tx_ready_prev = tx_ready;
     tx_ctl_prev = tx_ctl;
     if (!rst_n) return;
+    for (int index = 0; index < stat_count; index++) begin
+      if (stat[index]) seen_stat[index]++;
+      if (stat[index] && trace) $display("trace %0d/%0d: statistic %0d", cycle, now_tick, index);
+    end
+    if (trace && (stat[ST_CHILD_DROP] || stat[ST_CHILD_READMIT])) begin
+      $display("trace %0d/%0d: node %s group %0d children %02h", cycle, now_tick,
+               stat[ST_CHILD_DROP] ? "drops in" : "readmits in", u_dut.u_table.c_event_q.group,
+               stat[ST_CHILD_DROP] ? u_dut.u_table.c_drop_one : 8'(1 << u_dut.u_table.c_event_q.child));
+    end
+    for (int index = 0; index < irq_count; index++) begin
+      if (irq[index]) seen_irq[index]++;
+    end
     for (int g = 0; g < group_count; g++) begin
       if (grp_open[g]) begin
         model_open(g);
@@ -1264,6 +1390,15 @@ module tb_aggr #(
     push_frame(g, c, OP_ACK, value, '0, m_ip[g][c], 0);
   endfunction
 
+  function automatic void child_ack_partial(input int g, input int c, input seq_t value);
+    rx_item_t item;
+    w_ack[g][c] = value;
+    push_frame(g, c, OP_ACK, value, '0, m_ip[g][c], 0);
+    item = rx_queue.pop_back();
+    item.evt.flags.partial = 1'b1;
+    rx_queue.push_back(item);
+  endfunction
+
   function automatic void child_nack(input int g, input int c, input seq_t base,
                                      input bitmap_t bits);
     push_frame(g, c, OP_NACK, base, bits, m_ip[g][c], 0);
@@ -1347,6 +1482,10 @@ module tb_aggr #(
     end
     rx_queue = kept;
     while (rx_valid && int'(rx_ctl.group) == g) step();
+    // Frames taken still run through the node's pipeline, and a drop the
+    // rules leave open is decided before the group closes.
+    run(8);
+    while (group_uncertain(g)) step();
     close_req[g] = 1'b1;
     while (close_req[g] || disable_next[g]) step();
   endtask
@@ -1632,6 +1771,21 @@ module tb_aggr #(
     return 1'b1;
   endfunction
 
+  // Sends a SYNC and returns the PARTIAL flag of the ACK that answers it,
+  // or -1 when none comes.
+  task automatic sync_flag(input int g, output int flag);
+    int mark;
+    int waited;
+    mark = ack_log[g].size();
+    push_sync(g);
+    waited = 0;
+    while (ack_log[g].size() == mark && waited < DUE_CYCLES) begin
+      step();
+      waited++;
+    end
+    flag = (ack_log[g].size() > mark) ? int'(ack_log[g][mark].partial) : -1;
+  endtask
+
   task automatic case_gate();
     int value;
     int tick;
@@ -1754,6 +1908,7 @@ module tb_aggr #(
   task automatic case_readmit();
     int value;
     int tick;
+    int flag;
     int mark;
     int readmits;
     if (trace) $display("trace %0d/%0d: case_readmit", cycle, now_tick);
@@ -1780,20 +1935,28 @@ module tb_aggr #(
     end
     check(m_r[6] == 24'h0001A0, "readmit: minimum 0001A0 reported");
 
-    // A late ACK behind the reported value counts as the reported value.
+    // A late ACK behind the reported value readmits the child, which counts
+    // only once it reaches that value. PARTIAL is carried until then.
     mark = ack_log[6].size();
     child_ack(6, 1, 24'h000120);
     settle();
     run_ticks(interval() + TOL_TICKS + 2);
     check(seen_stat[ST_CHILD_READMIT] == readmits + 1, "readmit: child 1 admitted again");
+    check(m_waiting[6][1], "readmit: model holds child 1 behind the reported value");
     check(acks_not_past(6, mark, 24'h0001A0) && !earlier(model_min(6), 24'h0001A0),
-          "readmit: clamped to the reported value");
+          "readmit: nothing goes backwards to the late child");
     for (int index = mark; index < ack_log[6].size(); index++) begin
       check(ack_log[6][index].psn == 24'h0001A0, $sformatf(
-            "readmit: ACK %06h after the clamp", ack_log[6][index].psn));
+            "readmit: ACK %06h while child 1 is behind", ack_log[6][index].psn));
     end
+    sync_flag(6, flag);
+    check(flag == 1, $sformatf("readmit: PARTIAL while child 1 is behind, flag %0d", flag));
     child_ack(6, 1, 24'h0001A0);
     chatty[6][1] = 1'b1;
+    settle();
+    check(!m_waiting[6][1], "readmit: child 1 counts again at the reported value");
+    sync_flag(6, flag);
+    check(flag == 0, $sformatf("readmit: PARTIAL clears once child 1 counts, flag %0d", flag));
 
     // A readmission ahead of the reported value is taken as it is.
     chatty[6][0] = 1'b0;
@@ -1811,6 +1974,118 @@ module tb_aggr #(
     next_ack(6, (interval() + 2 * TOL_TICKS + 2) * TICK_CYCLES + DUE_CYCLES, value, tick);
     check(value == 32'h0001F0, $sformatf("readmit: minimum 0001F0 sent, got %06h", value));
     check_rest("readmit");
+  endtask
+
+  // Child ACK acceptance: an ignored ACK is not heard, a dropped child's
+  // stored ACK is unknown, PARTIAL follows the inputs, and a subtree that
+  // returns long after its drop, far beyond the old minimum, counts again.
+  task automatic case_acceptance();
+    int   value;
+    int   tick;
+    int   flag;
+    int   drops;
+    int   readmits;
+    int   ignored;
+    int   sent;
+    int   last_heard;
+    seq_t start;
+    seq_t level;
+    if (trace) $display("trace %0d/%0d: case_acceptance", cycle, now_tick);
+    start = 24'h010000;
+    set_ips(14);
+    open_group(14, start, 8'b0000_0111, 1'b0);
+    push_data(14, start + 24'h3F, 1'b0);
+    push_own_ack(14, start + 24'h20);
+    child_ack(14, 0, start + 24'h30);
+    child_ack(14, 1, start + 24'h30);
+    child_ack(14, 2, start + 24'h10);
+    chatty[14][0] = 1'b1;
+    chatty[14][1] = 1'b1;
+    settle();
+    next_ack(14, (interval() + 2 * TOL_TICKS + 2) * TICK_CYCLES + DUE_CYCLES, value, tick);
+    check(value >= 0 && seq_t'(value) == start + 24'h10, $sformatf("acceptance: first ACK %06h", value));
+    sync_flag(14, flag);
+    check(flag == 0, $sformatf("acceptance: no PARTIAL with every input counted, flag %0d", flag));
+
+    // Child 2 sends only ACKs behind its stored value or beyond h + 1.
+    drops = seen_stat[ST_CHILD_DROP];
+    ignored = seen_stat[ST_ACK_IGNORED];
+    last_heard = m_heard[14][2];
+    sent = 0;
+    while (now_tick + interval() / 3 < last_heard + gate_ticks() - 2 * TOL_TICKS) begin
+      run_ticks(interval() / 3);
+      push_frame(14, 2, OP_ACK, (sent % 2 == 0) ? start + 24'h08 : start + 24'h100, '0, m_ip[14][2], 0);
+      sent++;
+    end
+    settle();
+    check(m_heard[14][2] == last_heard, "acceptance: the model did not hear the ignored ACKs");
+    check(seen_stat[ST_ACK_IGNORED] == ignored + sent, $sformatf(
+          "acceptance: %0d ACKs ignored, %0d sent", seen_stat[ST_ACK_IGNORED] - ignored, sent));
+    run_until_tick(last_heard + (limit() + 1) * interval() + TOL_TICKS + 2);
+    check(seen_stat[ST_CHILD_DROP] == drops + 1, "acceptance: a child heard only through ignored ACKs is dropped");
+    sync_flag(14, flag);
+    check(flag == 1, $sformatf("acceptance: PARTIAL while child 2 is dropped, flag %0d", flag));
+
+    // Its stored value is unknown now, so an ACK behind it readmits it.
+    readmits = seen_stat[ST_CHILD_READMIT];
+    ignored = seen_stat[ST_ACK_IGNORED];
+    child_ack(14, 2, start + 24'h08);
+    settle();
+    check(seen_stat[ST_CHILD_READMIT] == readmits + 1 && seen_stat[ST_ACK_IGNORED] == ignored,
+          "acceptance: an ACK behind the dropped child's old value readmits it");
+    check(m_waiting[14][2], "acceptance: the readmitted child waits behind the reported value");
+    sync_flag(14, flag);
+    check(flag == 1, $sformatf("acceptance: PARTIAL while child 2 waits, flag %0d", flag));
+    child_ack(14, 2, m_r[14]);
+    chatty[14][2] = 1'b1;
+    settle();
+    sync_flag(14, flag);
+    check(flag == 0, $sformatf("acceptance: PARTIAL clears once child 2 counts, flag %0d", flag));
+
+    // PARTIAL carried by a child's ACK
+    child_ack_partial(14, 0, start + 24'h30);
+    settle();
+    sync_flag(14, flag);
+    check(flag == 1, $sformatf("acceptance: a child's PARTIAL goes upstream, flag %0d", flag));
+    child_ack(14, 0, start + 24'h30);
+    settle();
+    sync_flag(14, flag);
+    check(flag == 0, $sformatf("acceptance: and clears with its next ACK, flag %0d", flag));
+
+    // Child 1 and its subtree fall silent for 10 ms while the rest moves on.
+    chatty[14][1] = 1'b0;
+    drops = seen_stat[ST_CHILD_DROP];
+    level = start + 24'h40;
+    for (int step_count = 0; step_count < 48; step_count++) begin
+      push_data(14, level + 24'h3F, 1'b0);
+      push_own_ack(14, level);
+      child_ack(14, 0, level);
+      child_ack(14, 2, level);
+      run_ticks(200);
+      if (step_count < 47) level = level + 24'h40;
+    end
+    settle();
+    check(seen_stat[ST_CHILD_DROP] == drops + 1, "acceptance: the silent subtree was dropped");
+    check(m_r[14] == level, $sformatf("acceptance: reported %06h, expected %06h", m_r[14], level));
+    push_data(14, level + 24'h3FF, 1'b0);
+    readmits = seen_stat[ST_CHILD_READMIT];
+    ignored = seen_stat[ST_ACK_IGNORED];
+    child_ack(14, 1, level + 24'd600);
+    chatty[14][1] = 1'b1;
+    settle();
+    check(seen_stat[ST_CHILD_READMIT] == readmits + 1 && seen_stat[ST_ACK_IGNORED] == ignored,
+          "acceptance: the returning subtree is readmitted, 600 PSNs past the reported value");
+    sync_flag(14, flag);
+    check(flag == 0, $sformatf("acceptance: no PARTIAL once the subtree counts, flag %0d", flag));
+    push_own_ack(14, level + 24'd800);
+    child_ack(14, 0, level + 24'd800);
+    child_ack(14, 2, level + 24'd800);
+    next_ack(14, 6 * TICK_CYCLES + DUE_CYCLES, value, tick);
+    check(value >= 0 && seq_t'(value) == level + 24'd600, $sformatf(
+          "acceptance: the returned subtree holds the minimum at %06h, sent %06h", level + 24'd600, value));
+    check_rest("acceptance");
+    close_group(14);
+    settle();
   endtask
 
   // A child that sends only NACKs, and a silent child that holds every PSN
@@ -2026,7 +2301,10 @@ module tb_aggr #(
     sw_settle();
     check_rest("software");
 
-    // A new address takes effect for the frames after its response.
+    // A new address takes effect for the frames after its response. Child 3
+    // may have fallen silent in the random steps, so its drop is decided
+    // first.
+    while (uncertain(9, 3)) step();
     push_sw(1'b1, 9, 3, 32'hC0A8_0103);
     sw_settle();
     push_frame(9, 3, OP_ACK, w_ack[9][3], '0, child_ip(9, 3), 0);
@@ -2116,6 +2394,7 @@ module tb_aggr #(
     case_triggers();
     case_gate();
     case_readmit();
+    case_acceptance();
     case_liveness();
     case_filter();
     case_source_ip();
@@ -2143,9 +2422,11 @@ module tb_aggr #(
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
+  // A child reports at most the driven highest PSN + 1, which only grows,
+  // so the acceptance bound holds whenever the node decides.
   function automatic seq_t ack_cap(input int g);
     seq_t cap;
-    cap = w_src[g];
+    cap = seq_t'(highest[g]) + 1'b1;
     if (earlier(m_r[g] + seq_t'(400), cap)) cap = m_r[g] + seq_t'(400);
     return cap;
   endfunction
@@ -2285,7 +2566,7 @@ module tb_aggr #(
         value = model_min(g);
         if (earlier(value, m_ack[g][c])) value = m_ack[g][c];
         value = value + seq_t'(pick(0, 4));
-        if (!earlier(w_src[g], value) && distance(m_r[g], value) < 400) begin
+        if (!earlier(seq_t'(highest[g]) + 1'b1, value) && distance(m_r[g], value) < 400) begin
           child_ack(g, c, value);
           chatty[g][c] = 1'b1;
         end
@@ -2410,13 +2691,24 @@ module tb_aggr #(
     $display("seed %0d: %0d checks failed", seed, failed - failed_before);
   endtask
 
+  // +SEED=<n> runs one of the three seeds alone.
   task automatic test_random();
-    for (int seed = 1; seed <= 3; seed++) test_seed(seed);
+    int only;
+    if (!$value$plusargs("SEED=%d", only)) only = 0;
+    for (int seed = 1; seed <= 3; seed++) begin
+      if (only == 0 || only == seed) test_seed(seed);
+    end
   endtask
 
   // MAIN
   initial begin
-    void'($urandom(7919 + TEST));
+    string test_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (test_name != "directed" && test_name != "random") begin
+      $display("ERROR no test named '%s': give +TEST=directed or +TEST=random", test_name);
+      $fatal(1, "TEST FAILED");
+    end
+    void'($urandom(7919 + ((test_name == "random") ? 1 : 0)));
     group_count = GROUPS;
     child_count = CHILDREN;
     bit_count = BLOCK_PSNS;
@@ -2486,11 +2778,14 @@ module tb_aggr #(
     #2;
     rst_n = 1'b1;
 
-    if (TEST == TEST_DIRECTED) begin
-      test_directed();
-    end else begin
-      test_random();
-    end
+    case (test_name)
+      "directed": test_directed();
+      "random": test_random();
+      default: begin
+        $display("ERROR no test named '%s': give +TEST=directed or +TEST=random", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
 
     $display("%0d frames upstream (%0d ACK, %0d NACK), %0d SYNC answers, %0d software accesses",
              frames_sent, acks_seen, nacks_seen, sync_answers, sw_done);

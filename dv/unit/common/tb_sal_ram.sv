@@ -3,7 +3,7 @@ module tb_sal_ram;
 
   localparam int unsigned SEED = 41;
   localparam int unsigned CYCLES = 12000;
-  localparam int unsigned LANES_1P = 6;
+  localparam int unsigned LANES_1P = 8;
   localparam int unsigned LANES_2P = 4;
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
@@ -12,7 +12,8 @@ module tb_sal_ram;
   int unsigned passed;
   int unsigned failed;
 
-  // Shapes reach the flop array and every macro depth once mapped
+  // Shapes reach the flop array and every macro depth once mapped. The last
+  // two lanes are small arrays forced onto macros, as the aggregator's tables.
   function automatic int unsigned words_1p(input int unsigned lane);
     case (lane)
       0: return 16;
@@ -20,7 +21,9 @@ module tb_sal_ram;
       2: return 128;
       3: return 300;
       4: return 1000;
-      default: return 1500;
+      5: return 1500;
+      6: return 16;
+      default: return 128;
     endcase
   endfunction
 
@@ -31,8 +34,14 @@ module tb_sal_ram;
       2: return 155;
       3: return 20;
       4: return 8;
-      default: return 70;
+      5: return 70;
+      6: return 192;
+      default: return 32;
     endcase
+  endfunction
+
+  function automatic bit macro_1p(input int unsigned lane);
+    return lane >= 6;
   endfunction
 
   function automatic int unsigned words_2p(input int unsigned lane);
@@ -96,7 +105,8 @@ module tb_sal_ram;
 
     sal_ram_1p #(
         .WORDS(WORDS),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .MACRO(macro_1p(lane))
     ) u_ram (
         .clk  (clk),
         .req  (req),
