@@ -132,6 +132,16 @@ module sal_cancel_formal
       watch_group          = '0;
       watch_block          = '0;
     end
+
+    // Groups without events keep the reset settings, so their ring limits
+    // stay constant.
+    for (int g = 0; g < GROUPS; g++) begin
+      if (((ACTIVE_MASK >> g) & 1) == 0) begin
+        grp_cfg[g]           = '0;
+        grp_cfg[g].ring_log2 = RING_LOG2_W'(RING_LOG2_MIN);
+        grp_ctl[g]           = '0;
+      end
+    end
   end
 
   // TRACKER

@@ -1,12 +1,15 @@
-// PSN window arithmetic of the shared package, checked over the whole 24-bit space.
+// PSN window and ring limit arithmetic of the packages, checked over the whole 24-bit space.
 module sal_window_formal
   import sal_pkg::*;
+  import sal_tracker_pkg::*;
 (
-    input logic clk,
-    input psn_t base,
-    input psn_t cumack,
-    input psn_t psn,
-    input psn_t other
+    input logic                   clk,
+    input psn_t                   base,
+    input psn_t                   cumack,
+    input psn_t                   psn,
+    input psn_t                   other,
+    input psn_t                   consumer,
+    input logic [RING_LOG2_W-1:0] ring_log2
 );
 
   localparam logic [PSN_W:0] SPACE = 1 << PSN_W;
@@ -26,7 +29,10 @@ module sal_window_formal
     return distance(b, a) < HALF;
   endfunction
 
-  logic psn_sendable;
+  logic [PSN_W+1:0] entries;
+  psn_t             limit;
+  logic [PSN_W:0]   ahead;
+  logic             psn_sendable;
   logic other_sendable;
   logic base_at_or_after;
   logic psn_not_before_base;
@@ -35,6 +41,9 @@ module sal_window_formal
   assign other_sendable      = distance(floor64(cumack), other) < WINDOW_PSNS;
   assign base_at_or_after    = distance(cumack, base) < WINDOW_PSNS;
   assign psn_not_before_base = not_before(psn, base);
+  assign entries             = (PSN_W + 2)'(1) << ring_log2;
+  assign limit               = consumer + psn_t'(entries);
+  assign ahead               = distance(consumer, base);
 
   always_comb begin
     // BLOCK HELPERS
@@ -80,6 +89,21 @@ module sal_window_formal
     if (psn_sendable && other_sendable && (block_idx(psn) == block_idx(other))) begin
       assert (block_base(psn) == block_base(other));
     end
+
+    // RING LIMIT
+    // The registered limit gives the same answers as offsets from the
+    // consumer PSN.
+    assume ((ring_log2 >= RING_LOG2_W'(RING_LOG2_MIN)) && (ring_log2 <= RING_LOG2_W'(RING_LOG2_MAX)));
+    assert (at_limit(
+        psn, limit, ring_log2
+    ) == ((distance(
+        consumer, psn
+    ) >= entries) && (distance(
+        consumer, psn
+    ) < HALF)));
+    assert (ack_limited(
+        base, limit, ring_log2
+    ) == ((ahead < HALF) && ((PSN_W + 2)'(ahead) + (PSN_W + 2)'(WINDOW_PSNS) > entries)));
 
     // Released PSN of a segment beyond the window
     if (psn_sendable) begin

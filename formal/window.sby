@@ -9,9 +9,10 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top sal_window_formal sal_pkg.sv sal_window_formal.sv
+read_slang --top sal_window_formal sal_pkg.sv sal_tracker_pkg.sv sal_window_formal.sv
 prep -top sal_window_formal
 
 [files]
 ../rtl/common/sal_pkg.sv
+../rtl/receiver/sal_tracker_pkg.sv
 sal_window_formal.sv

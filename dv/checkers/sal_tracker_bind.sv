@@ -32,5 +32,13 @@ bind sal_tracker sal_tracker_checker u_checker (
     .groups_sweep_active  (groups_sweep_active),
     .groups_sweep_group   (groups_sweep_group),
     .range_pipe_timer_set (range_pipe_timer_set),
-    .range_pipe_state     (range_pipe_state)
+    .range_pipe_state     (range_pipe_state),
+    .pipe_nack_push       (pipe_nack_push),
+    .pipe_nack            (pipe_nack),
+    .pipe_range_update    (pipe_range_update),
+    .wheel_track_exp      (wheel_track_exp),
+    .regs_track_grp_cfg   (regs_track_grp_cfg),
+    .regs_track_grp_ctl   (regs_track_grp_ctl),
+    .ack_pipe_ring_limit  (ack_pipe_ring_limit),
+    .ack_pipe_ring_log2   (ack_pipe_ring_log2)
 );

@@ -34,7 +34,15 @@ module sal_tracker_checker
     input logic                        groups_sweep_active,
     input group_t                      groups_sweep_group,
     input logic          [ RANGES-1:0] range_pipe_timer_set,
-    input range_state_e  [ RANGES-1:0] range_pipe_state
+    input range_state_e  [ RANGES-1:0] range_pipe_state,
+    input logic                        pipe_nack_push,
+    input nack_t                       pipe_nack,
+    input range_update_t               pipe_range_update,
+    input expiry_t                     wheel_track_exp,
+    input grp_cfg_t      [ GROUPS-1:0] regs_track_grp_cfg,
+    input grp_ctl_t      [ GROUPS-1:0] regs_track_grp_ctl,
+    input psn_t          [ GROUPS-1:0] ack_pipe_ring_limit,
+    input logic          [ GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2
 );
 
   // Starts off: a reset that is already low at time zero from a random start
@@ -125,6 +133,14 @@ module sal_tracker_checker
         groups_base[g]
     )) < psn_t'(WINDOW_PSNS) || groups_high[g] == groups_base[g] - 1'b1);
 
+    // The registered ring limit is the consumer PSN plus the ring entries of
+    // the cycle before.
+    a_limit_follows_consumer :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        1'b1 |=> (ack_pipe_ring_log2[g] == $past(regs_track_grp_cfg[g].ring_log2))
+        && (ack_pipe_ring_limit[g] == $past(regs_track_grp_ctl[g].doorbell_psn
+                                            + (psn_t'(1) << regs_track_grp_cfg[g].ring_log2))));
+
     for (genvar k = 0; k < WINDOW_BLOCKS; k++) begin : g_range
       a_closed_group_idle :
       assert property (@(posedge clk) disable iff (!checks_on)
@@ -135,5 +151,63 @@ module sal_tracker_checker
   a_sweep_group_active :
   assert property (@(posedge clk) disable iff (!checks_on)
       groups_sweep_active |-> groups_mode[groups_sweep_group] == MODE_ACTIVE);
+
+  // TIMER LIVENESS
+  // A range's timer lives from the arm the wheel takes until a cancel is
+  // taken, the range is written IDLE, or its expiry is taken.
+  logic         [RANGES-1:0]              timer_live_q;
+  logic         [RANGES-1:0][WHEEL_W-1:0] timer_slot_q;
+  logic         [RANGES-1:0]              range_killed;
+  range_index_t                           cmd_index;
+  range_index_t                           exp_index;
+  logic                                   cmd_taken;
+  logic                                   exp_live;
+  logic         [2:0]                     exp_ok_q;
+  range_index_t [2:0]                     exp_index_q;
+
+  assign cmd_index = {track_wheel_cmd.group, track_wheel_cmd.block};
+  assign exp_index = {wheel_track_exp.group, wheel_track_exp.block};
+  assign cmd_taken = track_wheel_cmd_valid && wheel_track_cmd_ready;
+
+  always_comb begin
+    for (int r = 0; r < RANGES; r++) begin
+      range_killed[r] = (cmd_taken && (track_wheel_cmd.op == WHEEL_CANCEL) && (cmd_index == range_index_t'(r)))
+          || (pipe_range_update.valid && (pipe_range_update.group == group_t'(r / WINDOW_BLOCKS))
+              && pipe_range_update.state_en[r%WINDOW_BLOCKS]
+              && (pipe_range_update.state[r%WINDOW_BLOCKS] == RANGE_IDLE));
+    end
+  end
+
+  assign exp_live = wheel_track_exp_valid && track_wheel_exp_ready && timer_live_q[exp_index]
+      && !range_killed[exp_index] && (wheel_track_exp.slot == timer_slot_q[exp_index]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_live_q <= '0;
+      exp_ok_q     <= '0;
+    end else begin
+      for (int r = 0; r < RANGES; r++) begin
+        if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM) && (cmd_index == range_index_t'(r))) begin
+          timer_live_q[r] <= 1'b1;
+        end else if (range_killed[r] || (exp_live && (exp_index == range_index_t'(r)))) begin
+          timer_live_q[r] <= 1'b0;
+        end
+      end
+      exp_ok_q <= {exp_ok_q[1] && !range_killed[exp_index_q[1]],
+                   exp_ok_q[0] && !range_killed[exp_index_q[0]], exp_live};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
+      timer_slot_q[cmd_index] <= track_wheel_cmd.slot;
+    end
+    exp_index_q <= {exp_index_q[1:0], exp_index};
+  end
+
+  // CANCELLATION
+  a_nack_from_live_timer :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_nack_push |-> exp_ok_q[2] && (exp_index_q[2] == {pipe_nack.group, block_idx(pipe_nack.base)}));
 
 endmodule

@@ -14,5 +14,6 @@ bind sal_wheel sal_wheel_checker u_checker (
     .lag                  (lag_q),
     .advance              (advance),
     .read_pending         (read_pending_q),
-    .occupied             (occupied_q)
+    .occupied             (occupied_q),
+    .drain                (drain_q)
 );

@@ -15,8 +15,11 @@ module sal_wheel_checker
     input logic       [      WHEEL_W:0] lag,
     input logic                         advance,
     input logic                         read_pending,
-    input logic       [WHEEL_SLOTS-1:0] occupied
+    input logic       [WHEEL_SLOTS-1:0] occupied,
+    input logic       [GROUPS*WINDOW_BLOCKS-1:0] drain
 );
+
+  localparam int unsigned RANGE_W = GROUP_W + BLOCK_IDX_W;
 
   // Starts off: a reset that is already low at time zero from a random start
   // reaches the flops only at the first clock edge.
@@ -75,5 +78,46 @@ module sal_wheel_checker
   a_exp_current_slot :
   assert property (@(posedge clk) disable iff (!checks_on)
       wheel_track_exp_valid |-> wheel_track_exp.slot == wheel_track_slot_now);
+
+  // ARMED TIMERS
+  // Every arm taken is kept by range and slot until its expiry is taken. A
+  // cancel removes it, unless it names the slot being drained and the range's
+  // bit was already read, in which case the expiry still comes.
+  logic                     armed_q      [logic [RANGE_W+WHEEL_W-1:0]];
+  logic [RANGE_W-1:0]       cmd_range;
+  logic [RANGE_W-1:0]       exp_range;
+  logic                     cmd_taken;
+  logic                     exp_taken;
+  logic                     exp_armed;
+
+  assign cmd_range = {track_wheel_cmd.group, track_wheel_cmd.block};
+  assign exp_range = {wheel_track_exp.group, wheel_track_exp.block};
+  assign cmd_taken = track_wheel_cmd_valid && wheel_track_cmd_ready;
+  assign exp_taken = wheel_track_exp_valid && track_wheel_exp_ready;
+
+  always_comb begin
+    exp_armed = armed_q.exists({exp_range, wheel_track_exp.slot});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q.delete();
+    end else begin
+      if (exp_taken) begin
+        armed_q.delete({exp_range, wheel_track_exp.slot});
+      end
+      if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
+        armed_q[{cmd_range, track_wheel_cmd.slot}] = 1'b1;
+      end else if (cmd_taken && !((track_wheel_cmd.slot == wheel_track_slot_now)
+                                  && (read_pending || drain[cmd_range]))) begin
+        armed_q.delete({cmd_range, track_wheel_cmd.slot});
+      end
+    end
+  end
+
+  // The wheel never shows an expiry that was not armed, or that was
+  // canceled before its slot was read.
+  a_exp_armed :
+  assert property (@(posedge clk) disable iff (!checks_on) exp_taken |-> exp_armed);
 
 endmodule

@@ -86,6 +86,10 @@ module sal_tracker
   logic [GROUPS-1:0] place_groups_idle;
   logic place_stat_lost;
 
+  // RING LIMIT
+  psn_t [GROUPS-1:0] ack_pipe_ring_limit;
+  logic [GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2;
+
   // PIPELINE
   logic issue_valid;
   event_t issue_event;
@@ -216,8 +220,9 @@ module sal_tracker
   sal_tracker_pipe u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .regs_track_grp_cfg   (regs_track_grp_cfg),
       .regs_track_grp_ctl   (regs_track_grp_ctl),
+      .ack_pipe_ring_limit  (ack_pipe_ring_limit),
+      .ack_pipe_ring_log2   (ack_pipe_ring_log2),
       .issue_valid          (issue_valid),
       .issue_event          (issue_event),
       .ram_pipe_rdata       (ram_rdata),
@@ -335,7 +340,9 @@ module sal_tracker
       .groups_mode         (groups_mode),
       .groups_base         (groups_base),
       .track_aggr_ack_valid(track_aggr_ack_valid),
-      .track_aggr_ack      (track_aggr_ack)
+      .track_aggr_ack      (track_aggr_ack),
+      .ack_pipe_ring_limit (ack_pipe_ring_limit),
+      .ack_pipe_ring_log2  (ack_pipe_ring_log2)
   );
 
   // NACKS

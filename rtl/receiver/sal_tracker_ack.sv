@@ -1,4 +1,4 @@
-// Own ACK value of every group, sent to the aggregator whenever it changes.
+// Ring limits and own ACK values of every group, with each change of an ACK sent to the aggregator.
 module sal_tracker_ack
   import sal_pkg::*;
   import sal_tracker_pkg::*;
@@ -10,10 +10,12 @@ module sal_tracker_ack
     input  mode_e      [GROUPS-1:0] groups_mode,
     input  psn_t       [GROUPS-1:0] groups_base,
     output logic                    track_aggr_ack_valid,
-    output group_psn_t              track_aggr_ack
+    output group_psn_t              track_aggr_ack,
+    output psn_t       [GROUPS-1:0] ack_pipe_ring_limit,
+    output logic       [GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2
 );
 
-  localparam int unsigned LIMIT_W = PSN_W + 1;
+  localparam psn_t LIMIT_RESET = psn_t'(1) << RING_LOG2_MIN;
 
   psn_t   [GROUPS-1:0] own_value;
   logic   [GROUPS-1:0] own_pending;
@@ -21,27 +23,90 @@ module sal_tracker_ack
   group_t              send_group;
   logic                send_any;
 
-  // OWN VALUE
-  // The ring limit is taken as an offset from the consumer PSN, so a ring of
-  // 2^24 entries never limits the ACK.
-  for (genvar g = 0; g < GROUPS; g++) begin : g_own
-    psn_t               consumer;
-    psn_t               ahead;
-    logic [LIMIT_W-1:0] ring_entries;
-    logic               limited;
-    logic               sent_valid_q;
-    psn_t               sent_q;
+  // RING LIMIT
+  // The limit is registered whenever the consumer PSN or the ring size
+  // changes, which keeps the shift and the addition off the paths from the
+  // base to the own ACK and from the pipeline's classify stage.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_limit
+    psn_t                   limit_d;
+    logic [RING_LOG2_W-1:0] log2_d;
 
-    assign consumer = regs_ack_grp_ctl[g].doorbell_psn;
-    assign ahead = groups_base[g] - consumer;
-    assign ring_entries = (regs_ack_grp_cfg[g].ring_log2 >= RING_LOG2_W'(RING_LOG2_MAX))
-                          ? LIMIT_W'(1) << RING_LOG2_MAX
-                          : LIMIT_W'(1) << regs_ack_grp_cfg[g].ring_log2;
-    // A consumer ahead of the base, which software reaches when it reads a
-    // record before the tracker sees its B response, never limits.
-    assign limited = !ahead[PSN_W-1] && ((LIMIT_W'(ahead) + LIMIT_W'(WINDOW_PSNS)) > ring_entries);
-    assign own_value[g] = limited ? consumer + psn_t'(ring_entries - LIMIT_W'(WINDOW_PSNS)) : groups_base[g];
-    assign own_pending[g] = (groups_mode[g] == MODE_ACTIVE) && (!sent_valid_q || (sent_q != own_value[g]));
+    assign log2_d  = regs_ack_grp_cfg[g].ring_log2;
+    assign limit_d = regs_ack_grp_ctl[g].doorbell_psn + (psn_t'(1) << log2_d);
+
+    sal_reg #(
+        .WIDTH      (PSN_W + RING_LOG2_W),
+        .RESET_VALUE({LIMIT_RESET, RING_LOG2_W'(RING_LOG2_MIN)})
+    ) u_limit (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   ({limit_d, log2_d} != {ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]}),
+        .d    ({limit_d, log2_d}),
+        .q    ({ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]})
+    );
+  end
+
+  // OWN VALUE
+  // The own ACK is formed from registered copies of the base, of the ring
+  // limit less a window and of whether the base is held at that limit, all
+  // taken in the same cycle, so the path into the ACK output holds no adder
+  // and the ACK follows the base one cycle later. A consumer PSN ahead of the
+  // base, which software reaches when it reads a record before the tracker
+  // sees its B response, never limits.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_own
+    logic held_valid_d;
+    psn_t held_d;
+    logic held_valid_q;
+    psn_t held_q;
+    psn_t base_q;
+    logic active_q;
+    logic sent_valid_q;
+    psn_t sent_q;
+
+    assign held_valid_d = ack_limited(groups_base[g], ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]);
+    assign held_d = ack_pipe_ring_limit[g] - psn_t'(WINDOW_PSNS);
+
+    sal_reg u_held_valid (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (held_valid_d != held_valid_q),
+        .d    (held_valid_d),
+        .q    (held_valid_q)
+    );
+
+    sal_reg #(
+        .WIDTH(PSN_W)
+    ) u_held (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (held_d != held_q),
+        .d    (held_d),
+        .q    (held_q)
+    );
+
+    sal_reg #(
+        .WIDTH(PSN_W)
+    ) u_base (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (groups_base[g] != base_q),
+        .d    (groups_base[g]),
+        .q    (base_q)
+    );
+
+    // A group that has just become active waits a cycle, until the copies
+    // hold its new base.
+    sal_reg u_active (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   ((groups_mode[g] == MODE_ACTIVE) != active_q),
+        .d    (groups_mode[g] == MODE_ACTIVE),
+        .q    (active_q)
+    );
+
+    assign own_value[g] = held_valid_q ? held_q : base_q;
+    assign own_pending[g] = (groups_mode[g] == MODE_ACTIVE) && active_q
+                            && (!sent_valid_q || (sent_q != own_value[g]));
 
     sal_reg u_sent_valid (
         .clk  (clk),

@@ -90,6 +90,7 @@ module sal_tracker_issue
   logic                                   seg_inflight_q;
   logic                                   ctl_inflight_q;
   logic                                   seg_wait_q;
+  logic                                   seg_resumed_q;
   logic                                   ctl_wait_q;
 
   logic                                   ok_command;
@@ -336,6 +337,7 @@ module sal_tracker_issue
       issue_event.flags    = rx_track_seg.flags;
       issue_event.len      = rx_track_seg.len;
       issue_event.buf_slot = rx_track_seg.slot;
+      issue_event.resumed  = seg_resumed_q;
     end
   end
 
@@ -368,6 +370,15 @@ module sal_tracker_issue
       .en   (pipe_seg_wait || (seg_wait_q && !groups_sweep_active)),
       .d    (pipe_seg_wait),
       .q    (seg_wait_q)
+  );
+
+  // A segment issued again after its sweep was already counted beyond the window.
+  sal_reg u_seg_resumed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pipe_seg_retire),
+      .d    (pipe_seg_wait),
+      .q    (seg_resumed_q)
   );
 
   sal_reg u_ctl_wait (

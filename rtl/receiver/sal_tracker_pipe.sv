@@ -5,8 +5,9 @@ module sal_tracker_pipe
 (
     input logic                  clk,
     input logic                  rst_n,
-    input grp_cfg_t [GROUPS-1:0] regs_track_grp_cfg,
     input grp_ctl_t [GROUPS-1:0] regs_track_grp_ctl,
+    input psn_t     [GROUPS-1:0] ack_pipe_ring_limit,
+    input logic     [GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2,
 
     // ISSUE
     input  logic                 issue_valid,
@@ -83,8 +84,13 @@ module sal_tracker_pipe
     logic       before_base;
     logic       in_window;
     logic       after_high;
-    logic       ring_full;
+    logic       ring_full;     // target at or beyond the ring limit
     prefix_t    ring_cut;
+    logic       sweep_wanted;  // base before the sweep bound
+    psn_t       sweep_bound;   // floor64(target) - 448, or the ring limit if that is before
+    logic       sync_raise;    // highest PSN before the SYNC bound
+    psn_t       sync_high;     // SYNC bound: target, window end or ring limit - 1
+    rel_t       sync_rel;
     mode_e      mode;
     logic       epoch_ok;
     logic       timer_match;
@@ -108,6 +114,7 @@ module sal_tracker_pipe
     nack_t              nack;
     logic               stat_duplicate;
     logic               stat_ring_full;
+    logic               stat_out_of_window;
     logic               stat_unaligned;
     logic               want_sweep;
     logic               data_pulse;
@@ -144,33 +151,47 @@ module sal_tracker_pipe
 
   // CLASSIFY
   always_comb begin
-    group_t       s1_group;
-    psn_t         base;
-    psn_t         high;
-    psn_t         window_start;
-    psn_t         target;
-    psn_t         rel;
-    psn_t         consumer;
-    psn_t         ring_offset;
-    psn_t         ring_limit;
-    psn_t         block_start;
-    psn_t         limit_rel;
-    logic         unlimited;
-    logic         is_sync;
-    range_index_t index;
-    range_state_e state;
+    group_t                 s1_group;
+    psn_t                   base;
+    psn_t                   high;
+    psn_t                   window_start;
+    psn_t                   window_end;
+    psn_t                   target;
+    psn_t                   rel;
+    psn_t                   ring_limit;
+    logic [RING_LOG2_W-1:0] ring_log2;
+    psn_t                   limit_last;
+    psn_t                   limit_ahead;
+    psn_t                   released;
+    psn_t                   block_start;
+    psn_t                   limit_rel;
+    logic                   unlimited;
+    logic                   end_full;
+    logic                   released_full;
+    logic                   is_sync;
+    range_index_t           index;
+    range_state_e           state;
 
     s1_group = s1_q.group;
     base = groups_base[s1_group];
     high = groups_high[s1_group];
     window_start = block_base(base);
+    window_end = window_start + psn_t'(WINDOW_PSNS - 1);
     is_sync = (s1_q.kind == EV_CTL) && (s1_q.opcode == OP_SYNC);
     target = is_sync ? s1_q.psn - 1'b1 : s1_q.psn;
     rel = target - window_start;
-    consumer = regs_track_grp_ctl[s1_group].doorbell_psn;
-    unlimited = regs_track_grp_cfg[s1_group].ring_log2 >= RING_LOG2_W'(RING_LOG2_MAX);
-    ring_offset = target - consumer;
-    ring_limit = consumer + (psn_t'(1) << regs_track_grp_cfg[s1_group].ring_log2);
+    ring_limit = ack_pipe_ring_limit[s1_group];
+    ring_log2 = ack_pipe_ring_log2[s1_group];
+    unlimited = ring_log2 >= RING_LOG2_W'(RING_LOG2_MAX);
+    limit_last = ring_limit - 1'b1;
+    // floor64(target) - 448, taken from the frame's PSN so that it does not
+    // wait for the SYNC's PSN - 1
+    released = {
+      s1_q.psn[PSN_W-1:BLOCK_SHIFT] - BLOCK_NUM_W'(SWEEP_LEAD_BLOCKS)
+                                    - BLOCK_NUM_W'(is_sync && (s1_q.psn[BLOCK_SHIFT-1:0] == '0)),
+      {BLOCK_SHIFT{1'b0}}
+    };
+    limit_ahead = ring_limit - high;
 
     s2_d.ev = s1_q;
     s2_d.block = s1_q.block;
@@ -184,12 +205,33 @@ module sal_tracker_pipe
     s2_d.before_base = psn_before(target, base);
     s2_d.in_window = rel < psn_t'(WINDOW_PSNS);
     s2_d.after_high = psn_before(high, target);
-    // Software may see a record, and move its consumer PSN, before the B
-    // response reaches the tracker, so a consumer ahead of the PSN never limits.
-    s2_d.ring_full = !unlimited && !ring_offset[PSN_W-1] &&
-                     ((ring_offset >> regs_track_grp_cfg[s1_group].ring_log2) != '0);
     s2_d.mode = groups_mode[s1_group];
     s2_d.epoch_ok = s1_q.epoch == groups_epoch[s1_group];
+
+    // RING LIMIT
+    s2_d.ring_full = at_limit(target, ring_limit, ring_log2);
+    end_full = at_limit(window_end, ring_limit, ring_log2);
+    released_full = at_limit(released, ring_limit, ring_log2);
+
+    // SWEEP BOUND
+    s2_d.sweep_bound = released_full ? ring_limit : released;
+    s2_d.sweep_wanted = released_full ? psn_before(base, ring_limit) : psn_before(base, released);
+
+    // SYNC BOUND
+    if (s2_d.in_window && !s2_d.ring_full) begin
+      s2_d.sync_high  = target;
+      s2_d.sync_raise = s2_d.after_high;
+      s2_d.sync_rel   = rel_t'(rel);
+    end else if (s2_d.in_window || end_full) begin
+      s2_d.sync_high  = limit_last;
+      // high before limit - 1, from one subtraction
+      s2_d.sync_raise = s2_d.after_high && (limit_ahead >= psn_t'(2)) && (limit_ahead <= (psn_t'(1) << (PSN_W - 1)));
+      s2_d.sync_rel   = rel_t'(limit_last - window_start);
+    end else begin
+      s2_d.sync_high  = window_end;
+      s2_d.sync_raise = s2_d.after_high && psn_before(high, window_end);
+      s2_d.sync_rel   = rel_t'(WINDOW_PSNS - 1);
+    end
 
     // State bits of a block that is not in the window yet read as zero.
     if (groups_live[s1_group][s1_q.block]) begin
@@ -199,7 +241,7 @@ module sal_tracker_pipe
       s2_d.seen = '0;
     end
 
-    // Ring limit inside the block, for NACKs
+    // Ring limit inside the block, for NACKs and RELEASED CONFIRMs
     block_start = window_start + psn_t'({s2_d.position, {BLOCK_SHIFT{1'b0}}});
     limit_rel   = ring_limit - block_start;
     if (unlimited) begin
@@ -258,7 +300,8 @@ module sal_tracker_pipe
   logic                            write_block;
   logic                            join_write;
   logic                            advance;
-  logic                            force_full;
+  logic                            sweeping;
+  prefix_t                         sweep_cut;
   logic                            gap;
   // Only the block bits of the gap ends are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,7 +347,8 @@ module sal_tracker_pipe
     write_block          = 1'b0;
     join_write           = 1'b0;
     advance              = 1'b0;
-    force_full           = 1'b0;
+    sweeping             = 1'b0;
+    sweep_cut            = FULL_BLOCK;
     gap                  = 1'b0;
     gap_first            = s2_q.high_rel;
     gap_last             = s2_q.target_rel;
@@ -366,18 +410,21 @@ module sal_tracker_pipe
         end else if (s2_q.mode != MODE_ACTIVE) begin
           s3_d.free           = 1'b1;
           s3_d.stat_duplicate = s2_q.mode == MODE_JOIN;
-        end else if (s2_q.before_base) begin
+        end else if (s2_q.before_base || (s2_q.in_window && s2_q.seen[s2_q.target[BLOCK_SHIFT-1:0]])) begin
           s3_d.free           = 1'b1;
           s3_d.stat_duplicate = 1'b1;
-        end else if (s2_q.ring_full) begin
-          s3_d.free           = 1'b1;
-          s3_d.stat_ring_full = 1'b1;
-        end else if (!s2_q.in_window) begin
-          s3_d.want_sweep = 1'b1;
-          s3_d.retire     = 1'b0;
-        end else if (s2_q.seen[s2_q.target[BLOCK_SHIFT-1:0]]) begin
-          s3_d.free           = 1'b1;
-          s3_d.stat_duplicate = 1'b1;
+        end else if (!s2_q.in_window && s2_q.sweep_wanted) begin
+          // Beyond the window: sweep first, then classify again
+          s3_d.want_sweep              = 1'b1;
+          s3_d.retire                  = 1'b0;
+          s3_d.update.sweep_target     = s2_q.sweep_bound;
+          s3_d.stat_out_of_window      = !s2_q.ev.resumed;
+        end else if (s2_q.ring_full || !s2_q.in_window) begin
+          // A segment still beyond the window after its sweep is at or
+          // beyond the ring limit.
+          s3_d.free               = 1'b1;
+          s3_d.stat_ring_full     = 1'b1;
+          s3_d.stat_out_of_window = !s2_q.in_window && !s2_q.ev.resumed;
         end else begin
           // ACCEPT
           seen_new        = s2_q.seen | target_bit;
@@ -406,7 +453,7 @@ module sal_tracker_pipe
           end else if ((s2_q.mode == MODE_ACTIVE) && s2_q.in_window) begin
             if (s2_q.ev.flags.released) begin
               // RELEASED: the listed missing PSNs complete as LOST
-              lost           = missing & s2_q.ev.bitmap;
+              lost           = missing & s2_q.ev.bitmap & below_mask(s2_q.ring_cut);
               seen_new       = s2_q.seen | lost;
               done_new       = s2_q.done | lost;
               write_block    = lost != '0;
@@ -430,16 +477,18 @@ module sal_tracker_pipe
             s3_d.update.high    = s2_q.target;
             s3_d.sync_pulse     = 1'b1;
           end else if (s2_q.mode == MODE_ACTIVE) begin
-            if (s2_q.after_high && !s2_q.ring_full && !s2_q.in_window) begin
-              s3_d.want_sweep = 1'b1;
-              s3_d.retire     = 1'b0;
+            if (s2_q.after_high && !s2_q.in_window && s2_q.sweep_wanted) begin
+              s3_d.want_sweep          = 1'b1;
+              s3_d.retire              = 1'b0;
+              s3_d.update.sweep_target = s2_q.sweep_bound;
             end else begin
               s3_d.sync_pulse = 1'b1;
-              if (s2_q.after_high && !s2_q.ring_full) begin
-                // Every PSN up to the SYNC PSN - 1 counts as seen
+              if (s2_q.sync_raise) begin
+                // PSNs up to the bound count as seen
                 s3_d.update.high_en = 1'b1;
-                s3_d.update.high    = s2_q.target;
+                s3_d.update.high    = s2_q.sync_high;
                 gap                 = 1'b1;
+                gap_last            = s2_q.sync_rel;
               end
             end
           end
@@ -477,12 +526,20 @@ module sal_tracker_pipe
 
       EV_SWEEP: begin
         if ((s2_q.mode == MODE_ACTIVE) && groups_sweep_active && (groups_sweep_group == group)) begin
-          // Every PSN of the base block not yet received is released
-          lost           = ~s2_q.seen & ~below_base;
+          // Every PSN of the base block before the sweep bound is released.
+          // Received PSNs still being placed count as complete, so the base
+          // reaches the bound in this pass.
+          sweep_cut      = (s2_q.window_block == groups_sweep_target[PSN_W-1:BLOCK_SHIFT])
+                           ? prefix_t'(groups_sweep_target[BLOCK_SHIFT-1:0]) : FULL_BLOCK;
+          lost           = ~s2_q.seen & ~below_base & below_mask(sweep_cut);
+          seen_new       = s2_q.seen | lost;
+          done_new       = s2_q.done | below_mask(sweep_cut);
+          write_block    = sweep_cut != FULL_BLOCK;
           s3_d.lost_push = lost != '0;
           advance        = 1'b1;
-          force_full     = 1'b1;
-          idle_block     = non_idle[s2_q.block];
+          sweeping       = 1'b1;
+          missing_new    = missing & ~below_mask(sweep_cut);
+          idle_block     = non_idle[s2_q.block] && ((sweep_cut == FULL_BLOCK) || (missing_new == '0));
           idle_cancel    = idle_block;
         end
       end
@@ -536,7 +593,7 @@ module sal_tracker_pipe
     // BASE ADVANCE
     // Only the base block decides. Once it is complete, the summary of the
     // other blocks finds the first one that is not, with no RAM read.
-    lead_ones      = force_full ? FULL_BLOCK : trailing_ones(done_new | below_base);
+    lead_ones      = trailing_ones(done_new | below_base);
     land_position  = '0;
     land_found     = 1'b0;
     for (int j = WINDOW_BLOCKS - 1; j >= 1; j--) begin
@@ -564,7 +621,7 @@ module sal_tracker_pipe
       s3_d.update.base_en     = 1'b1;
       s3_d.update.base        = new_base;
       s3_d.update.block_clear = position_to_slot(passed_positions, base_slot);
-      s3_d.update.sweep_stop  = force_full && !psn_before(new_base, groups_sweep_target);
+      s3_d.update.sweep_stop  = sweeping && !psn_before(new_base, groups_sweep_target);
     end
 
     // PENDING RANGES
@@ -628,12 +685,10 @@ module sal_tracker_pipe
 
   // APPLY
   logic sweep_start;
-  logic oow_segment;
 
   // The sweep is started here rather than when decided, because an event
   // ahead of this one may have just taken it.
   assign sweep_start = s3_valid_q && s3_q.want_sweep && !groups_sweep_active;
-  assign oow_segment = sweep_start && (s3_q.ev.kind == EV_SEG);
 
   always_comb begin
     psn_t high_floor;
@@ -641,11 +696,6 @@ module sal_tracker_pipe
     pipe_groups_update = s3_q.update;
     pipe_groups_update.valid = s3_valid_q;
     pipe_groups_update.sweep_start = sweep_start;
-    pipe_groups_update.sweep_target = {
-      s3_q.ev.psn[PSN_W-1:BLOCK_SHIFT] - BLOCK_NUM_W'(SWEEP_LEAD_BLOCKS)
-                                       - BLOCK_NUM_W'((s3_q.ev.kind == EV_CTL) && (s3_q.ev.psn[BLOCK_SHIFT-1:0] == '0)),
-      {BLOCK_SHIFT{1'b0}}
-    };
 
     // The highest PSN seen never falls behind the base.
     high_floor = s3_q.update.base - 1'b1;
@@ -692,7 +742,7 @@ module sal_tracker_pipe
     pipe_stat[ST_DUPLICATE]     = s3_valid_q && s3_q.stat_duplicate;
     pipe_stat[ST_RING_FULL]     = s3_valid_q && s3_q.stat_ring_full;
     pipe_stat[ST_UNALIGNED]     = s3_valid_q && s3_q.stat_unaligned;
-    pipe_stat[ST_OUT_OF_WINDOW] = oow_segment;
+    pipe_stat[ST_OUT_OF_WINDOW] = s3_valid_q && s3_q.stat_out_of_window;
   end
 
   // STAGES IN FLIGHT

@@ -17,6 +17,7 @@ package sal_tracker_pkg;
   localparam int unsigned LOST_DEPTH = 2;
   localparam int unsigned SWEEP_LEAD_BLOCKS = WINDOW_BLOCKS - 1;
   localparam logic [WHEEL_W-1:0] DELAY_MAX = 8'd254;
+  localparam int unsigned HALF_W = PSN_W / 2;  // split of the ring limit offsets
 
   typedef logic [PREFIX_W-1:0] prefix_t;
   typedef logic [WINDOW_BLOCKS-1:0] block_mask_t;
@@ -60,6 +61,7 @@ package sal_tracker_pkg;
     logic [WHEEL_W-1:0] slot;
     epoch_t             epoch;
     logic               error;
+    logic               resumed;  // segment issued again after a sweep
   } event_t;
 
   // Flop state changes of one group at write back
@@ -152,6 +154,63 @@ package sal_tracker_pkg;
       end
     end
     return index;
+  endfunction
+
+  // RING LIMIT
+  // Offsets below the ring entries, as a mask of bits 22 to 0
+  function automatic logic [PSN_W-2:0] entries_low(input logic [RING_LOG2_W-1:0] ring_log2);
+    logic [PSN_W-2:0] mask;
+    for (int i = 0; i < PSN_W - 1; i++) begin
+      mask[i] = RING_LOG2_W'(i) < ring_log2;
+    end
+    return mask;
+  endfunction
+
+  // The offset from the limit is taken in two halves. The upper half is
+  // formed for both borrows from the lower half and checked before the
+  // borrow picks one, so no check waits for the whole carry chain.
+
+  // PSN at or beyond the ring limit: its offset from the consumer PSN lies in
+  // [ring entries, 2^23), so its offset from the limit lies in [0, 2^23 -
+  // ring entries).
+  function automatic logic at_limit(input psn_t psn, input psn_t limit,
+                                    input logic [RING_LOG2_W-1:0] ring_log2);
+    logic [PSN_W-2:0]              mask;
+    logic [HALF_W:0]               lower;
+    logic [1:0][PSN_W-HALF_W-1:0]  upper;
+    logic [1:0]                    result;
+    mask     = entries_low(ring_log2);
+    lower    = {1'b0, psn[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
+    upper[0] = psn[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
+    upper[1] = psn[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    for (int i = 0; i < 2; i++) begin
+      result[i] = !upper[i][PSN_W-HALF_W-1]
+          && !((&(upper[i][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W])) && (&(lower[HALF_W-1:0] | mask[HALF_W-1:0])));
+    end
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[lower[HALF_W]];
+  endfunction
+
+  // Own ACK held at the limit less a window: the base lies less than a window
+  // before the limit or at most 2^23 - ring entries past it.
+  function automatic logic ack_limited(input psn_t base, input psn_t limit,
+                                       input logic [RING_LOG2_W-1:0] ring_log2);
+    logic [PSN_W-2:0]              mask;
+    logic [HALF_W:0]               lower;
+    logic [1:0][PSN_W-HALF_W-1:0]  upper;
+    logic [1:0]                    result;
+    mask     = entries_low(ring_log2);
+    lower    = {1'b0, base[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
+    upper[0] = base[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
+    upper[1] = base[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    for (int i = 0; i < 2; i++) begin
+      if (upper[i][PSN_W-HALF_W-1]) begin
+        result[i] = (&upper[i]) && (&lower[HALF_W-1:WINDOW_W]) && (lower[WINDOW_W-1:0] != '0);
+      end else begin
+        result[i] = !((&(upper[i][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W]))
+                      && (&(lower[HALF_W-1:0] | mask[HALF_W-1:0])));
+      end
+    end
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[lower[HALF_W]];
   endfunction
 
   // Rotates a mask of window positions onto block slots

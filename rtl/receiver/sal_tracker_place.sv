@@ -153,7 +153,7 @@ module sal_tracker_place
   sal_reg u_out_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (out_take),
+      .en   (load_fifo || load_lost || (out_valid_q && dma_track_place_ready)),
       .d    (load_fifo || load_lost),
       .q    (out_valid_q)
   );

@@ -33,6 +33,7 @@ module sal_wheel
   slot_word_t                   drain_d;
   logic                         drain_busy;
   logic                         counted_tick;
+  logic                         empty;
   logic                         advance;
   logic                         advance_blocked;
   logic                         starved_q;
@@ -83,8 +84,12 @@ module sal_wheel
   // SLOT POINTER
   // The pointer follows the ticks one slot at a time. It waits while a slot
   // is drained, so a drain longer than a tick delays the later slots and
-  // never skips one.
-  assign counted_tick          = tick_us && wheel_init_done;
+  // never skips one. An empty wheel drops its ticks and keeps still, which
+  // changes no delay because every arm is taken relative to the pointer. A
+  // tick that meets the first arm still counts.
+  assign empty                 = (occupied_q == '0) && !drain_busy && (lag_q == '0);
+  assign counted_tick          = tick_us && wheel_init_done
+                                 && (!empty || (command && (track_wheel_cmd.op == WHEEL_ARM)));
   assign drain_busy            = read_pending_q || (drain_q != '0);
   assign advance               = (lag_q != '0) && !drain_busy && !command;
   assign advance_blocked       = (lag_q != '0) && !drain_busy && command;
@@ -126,7 +131,7 @@ module sal_wheel
     logic clear;
 
     assign set   = command && (track_wheel_cmd.op == WHEEL_ARM) && (track_wheel_cmd.slot == slot_t'(s));
-    assign clear = advance && (slot_next == slot_t'(s));
+    assign clear = advance && (slot_next == slot_t'(s)) && occupied_q[s];
 
     sal_reg u_occupied (
         .clk  (clk),

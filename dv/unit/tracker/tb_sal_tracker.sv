@@ -129,6 +129,8 @@ module tb_sal_tracker;
 
   int unsigned passed;
   int unsigned failed;
+  string       test_name;
+  int unsigned seed;
 
   function automatic void check(input bit condition, input string what);
     if (condition) begin
@@ -170,6 +172,9 @@ module tb_sal_tracker;
   int                  m_slot          [   GROUPS] [WINDOW_BLOCKS];
   bit                  m_received      [longint];
   bit                  m_complete      [longint];
+  bit                  recorded        [longint];
+  bit                  seg_counted_beyond;  // the head segment already counted OUT_OF_WINDOW
+  nack_t               nack_log        [        $];
   logic         [15:0] m_lfsr;
 
   // EXPECTED OUTPUTS
@@ -183,6 +188,7 @@ module tb_sal_tracker;
   int                  free_optional;
   int                  stat_expected   [    STATS];
   int                  stat_seen       [    STATS];
+  int                  stat_start      [    STATS];
   int                  data_expected   [   GROUPS];
   int                  data_seen       [   GROUPS];
   int                  sync_expected   [   GROUPS];
@@ -207,8 +213,16 @@ module tb_sal_tracker;
     return (grp_cfg[g].ring_log2 >= 24) ? longint'(PSN_SPACE) : (longint'(1) << grp_cfg[g].ring_log2);
   endfunction
 
+  // At or beyond the ring limit: the offset from the consumer PSN lies in
+  // [ring entries, 2^23), so a consumer ahead of the PSN never limits it.
   function automatic bit ring_full(input int g, input int psn);
-    return longint'(wrap(longint'(psn) - grp_ctl[g].doorbell_psn)) >= ring_entries(g);
+    longint offset;
+    offset = longint'(wrap(longint'(psn) - grp_ctl[g].doorbell_psn));
+    return (offset >= ring_entries(g)) && (offset < (longint'(1) << (PSN_W - 1)));
+  endfunction
+
+  function automatic int ring_limit(input int g);
+    return wrap(longint'(grp_ctl[g].doorbell_psn) + ring_entries(g));
   endfunction
 
   function automatic bit is_missing(input int g, input int psn);
@@ -226,7 +240,7 @@ module tb_sal_tracker;
   function automatic int own_ack(input int g);
     int ahead;
     ahead = wrap(longint'(m_base[g]) - grp_ctl[g].doorbell_psn);
-    if (longint'(ahead) + WINDOW_PSNS > ring_entries(g)) begin
+    if ((ahead < (1 << (PSN_W - 1))) && (longint'(ahead) + WINDOW_PSNS > ring_entries(g))) begin
       return wrap(grp_ctl[g].doorbell_psn + ring_entries(g) - WINDOW_PSNS);
     end
     return m_base[g];
@@ -322,30 +336,43 @@ module tb_sal_tracker;
     stat_expected[ST_LOST]++;
   endfunction
 
-  // Sweep to the base that a PSN beyond the window proves released
+  // Sweep to the base that a PSN beyond the window proves released, held
+  // at the ring limit
   function automatic void sweep(input int g, input int target_psn);
-    int target;
+    int released;
+    int bound;
     int old_start;
-    target = wrap((target_psn & ~(BLOCK_PSNS - 1)) - (WINDOW_PSNS - BLOCK_PSNS));
+    released = wrap((target_psn & ~(BLOCK_PSNS - 1)) - (WINDOW_PSNS - BLOCK_PSNS));
+    bound = ring_full(g, released) ? ring_limit(g) : released;
     for (
-        int start = window_start(g); earlier(start, target); start = wrap(start + BLOCK_PSNS)
+        int start = window_start(g); earlier(start, bound); start = wrap(start + BLOCK_PSNS)
     ) begin
       int k;
+      bit partial;
       k = (start >> BLOCK_SHIFT) % WINDOW_BLOCKS;
+      partial = earlier(bound, wrap(start + BLOCK_PSNS));
       for (int i = 0; i < BLOCK_PSNS; i++) begin
         int psn;
         psn = wrap(start + i);
-        if (!earlier(psn, m_base[g]) && !m_received.exists(key(g, psn))) begin
-          complete_lost(g, psn);
+        if (!earlier(psn, m_base[g]) && earlier(psn, bound)) begin
+          if (!m_received.exists(key(g, psn))) begin
+            complete_lost(g, psn);
+          end
+          m_complete[key(g, psn)] = 1'b1;
         end
       end
-      if (m_range[g][k] != R_IDLE) begin
-        m_range[g][k] = R_IDLE;
-        clear_actions();
-        pending_action[k].cancel = 1'b1;
-        flush_actions(g);
+      clear_actions();
+      if (partial) begin
+        m_base[g] = bound;
+        idle_if_complete(g, start, 1'b1);
+      end else begin
+        if (m_range[g][k] != R_IDLE) begin
+          m_range[g][k] = R_IDLE;
+          pending_action[k].cancel = 1'b1;
+        end
+        m_base[g] = wrap(start + BLOCK_PSNS);
       end
-      m_base[g] = wrap(start + BLOCK_PSNS);
+      flush_actions(g);
     end
     old_start = window_start(g);
     advance_base(g);
@@ -384,20 +411,19 @@ module tb_sal_tracker;
         stat_expected[ST_DUPLICATE]++;
       end
       return;
-    end else if (earlier(p, m_base[g])) begin
+    end else if (earlier(p, m_base[g]) || (in_window(g, p) && m_received.exists(key(g, p)))) begin
       free_expected[s.slot]++;
       stat_expected[ST_DUPLICATE]++;
       return;
-    end else if (ring_full(g, p)) begin
+    end else if (ring_full(g, p) || !in_window(g, p)) begin
+      // Any sweep this segment called for has been applied at its start.
+      check(ring_full(g, p), $sformatf("segment %0d of group %0d beyond the window below the ring limit",
+                                       p, g));
+      if (!in_window(g, p) && !seg_counted_beyond) begin
+        stat_expected[ST_OUT_OF_WINDOW]++;
+      end
       free_expected[s.slot]++;
       stat_expected[ST_RING_FULL]++;
-      return;
-    end else if (!in_window(g, p)) begin
-      check(1'b0, $sformatf("segment %0d of group %0d accepted beyond the window", p, g));
-    end
-    if (m_received.exists(key(g, p))) begin
-      free_expected[s.slot]++;
-      stat_expected[ST_DUPLICATE]++;
       return;
     end
 
@@ -442,7 +468,7 @@ module tb_sal_tracker;
         missing = block_missing(g, c.psn);
         if (c.flags.released) begin
           for (int i = 0; i < BLOCK_PSNS; i++) begin
-            if (missing[i] && c.bitmap[i]) begin
+            if (missing[i] && c.bitmap[i] && !ring_full(g, wrap(c.psn + i))) begin
               complete_lost(g, wrap(c.psn + i));
             end
           end
@@ -471,11 +497,17 @@ module tb_sal_tracker;
         sync_expected[g]++;
       end else if (m_mode[g] == M_ACTIVE) begin
         sync_expected[g]++;
-        if (earlier(m_high[g], t) && !ring_full(g, t)) begin
-          check(in_window(g, t), "SYNC applied inside the window");
-          open_gap(g, t);
-          m_high[g] = t;
-          flush_actions(g);
+        if (earlier(m_high[g], t)) begin
+          int bound;
+          bound = in_window(g, t) ? t : wrap(window_start(g) + WINDOW_PSNS - 1);
+          if (ring_full(g, bound)) begin
+            bound = wrap(ring_limit(g) - 1);
+          end
+          if (earlier(m_high[g], bound)) begin
+            open_gap(g, bound);
+            m_high[g] = bound;
+            flush_actions(g);
+          end
         end
       end
     end
@@ -636,7 +668,10 @@ module tb_sal_tracker;
       // A segment or SYNC beyond the window starts the sweep before it is taken.
       if (u_dut.u_pipe.sweep_start) begin
         if (u_dut.u_pipe.s3_q.ev.kind == sal_tracker_pkg::EV_SEG) begin
-          stat_expected[ST_OUT_OF_WINDOW]++;
+          if (!seg_counted_beyond) begin
+            stat_expected[ST_OUT_OF_WINDOW]++;
+          end
+          seg_counted_beyond = 1'b1;
           sweep(u_dut.u_pipe.s3_q.ev.group, u_dut.u_pipe.s3_q.ev.psn);
         end else begin
           sweep(u_dut.u_pipe.s3_q.ev.group, wrap(u_dut.u_pipe.s3_q.ev.psn - 1));
@@ -645,6 +680,7 @@ module tb_sal_tracker;
 
       if (seg_valid && seg_ready) begin
         model_segment(seg);
+        seg_counted_beyond = 1'b0;
       end
       if (ctl_valid && ctl_ready) begin
         model_control(ctl);
@@ -689,6 +725,9 @@ module tb_sal_tracker;
       if (place_valid && place_ready) begin
         longint id;
         id = key(place.group, place.psn);
+        check(!ring_full(place.group, place.psn), $sformatf(
+              "record of group %0d PSN %0d at or beyond the ring limit", place.group, place.psn));
+        recorded[id] = 1'b1;
         if (place.status == CPL_OK) begin
           if (ok_expected.exists(id)) begin
             check(place == ok_expected[id], $sformatf(
@@ -718,6 +757,7 @@ module tb_sal_tracker;
       // OTHER OUTPUTS
       if (nack_valid && nack_ready) begin
         nacks_seen++;
+        nack_log.push_back(nack);
         if (nack_expected.size() == 0) begin
           check(1'b0, $sformatf("unexpected NACK group %0d base %0d", nack.group, nack.base));
         end else begin
@@ -750,7 +790,11 @@ module tb_sal_tracker;
       if (sync_valid) begin
         sync_seen[sync_group]++;
       end
+      // An ACK of value a states that every PSN before a is complete, so it
+      // never passes the base.
       if (ack_valid) begin
+        check((m_mode[ack.group] != M_ACTIVE) || !earlier(m_base[ack.group], ack.psn), $sformatf(
+              "own ACK %0d of group %0d beyond the base %0d", ack.psn, ack.group, m_base[ack.group]));
         ack_seen[ack.group] = ack.psn;
         ack_seen_valid[ack.group] = 1'b1;
       end
@@ -879,8 +923,8 @@ module tb_sal_tracker;
   endtask
 
   // Compares the lasting state of every open group with the model
-  task automatic compare_state(input string phase);
-    settle();
+  // The checks are a function, so the simulator keeps one copy of them.
+  function automatic void compare_now(input string phase);
     for (int g = 0; g < GROUPS; g++) begin
       if (m_mode[g] == M_ACTIVE) begin
         check(int'(regs_base[g]) == m_base[g], $sformatf(
@@ -909,6 +953,11 @@ module tb_sal_tracker;
     for (int s = 0; s < BUF_SLOTS; s++) begin
       check(free_expected[s] == 0, $sformatf("%s: buffer slot %0d freed too few times", phase, s));
     end
+  endfunction
+
+  task automatic compare_state(input string phase);
+    settle();
+    compare_now(phase);
   endtask
 
   task automatic reset_all();
@@ -936,6 +985,10 @@ module tb_sal_tracker;
     end
     m_received.delete();
     m_complete.delete();
+    recorded.delete();
+    nack_log.delete();
+    stat_start = stat_seen;
+    seg_counted_beyond = 1'b0;
     ok_expected.delete();
     ok_optional.delete();
     lost_expected.delete();
@@ -1265,23 +1318,220 @@ module tb_sal_tracker;
     compare_state("access in the first cycles after init");
   endtask
 
-  task automatic run_tests();
-    test_duplicates();
-    test_window();
-    test_wrap();
-    test_join();
-    test_ring();
-    test_confirm();
-    test_expiry_repair();
-    test_close();
-    test_random(3000, 0);
-    test_random(3000, 60);
-    test_reset();
-    test_first_cycle();
+  // Counts since the last reset
+  function automatic int counted(input int index);
+    return stat_seen[index] - stat_start[index];
+  endfunction
+
+  // CONSUMER AND SOURCE
+  // Software moves the consumer PSN past every record written so far.
+  task automatic consume(input int g);
+    int consumer;
+    consumer = grp_ctl[g].doorbell_psn;
+    while (recorded.exists(key(g, consumer))) begin
+      consumer = wrap(consumer + 1);
+    end
+    grp_ctl[g].doorbell_psn = psn_t'(consumer);
+    step(2);
+  endtask
+
+  // DATA in bursts of one block, with software catching up after each
+  task automatic stream(input int g, input int first, input int count);
+    for (int i = 0; i < count; i++) begin
+      send_seg(g, wrap(first + i));
+      if ((i % BLOCK_PSNS) == BLOCK_PSNS - 1) begin
+        settle();
+        consume(g);
+      end
+    end
+    settle();
+    consume(g);
+  endtask
+
+  // Answers every NACK with a repair of each PSN or a RELEASED CONFIRM until
+  // the group has nothing missing.
+  task automatic resolve(input int g, input bit repair, input string phase);
+    for (int round = 0; (round < 20) && (m_base[g] != wrap(m_high[g] + 1)); round++) begin
+      nack_log.delete();
+      fire_all(g);
+      settle();
+      foreach (nack_log[i]) begin
+        if (repair) begin
+          for (int b = 0; b < BLOCK_PSNS; b++) begin
+            if (nack_log[i].bitmap[b]) begin
+              send_seg(g, wrap(nack_log[i].base + b), OP_REPAIR);
+            end
+          end
+        end else begin
+          send_ctl(g, OP_CONFIRM, nack_log[i].base, nack_log[i].bitmap, 1'b1);
+        end
+      end
+      settle();
+      consume(g);
+    end
+    compare_state(phase);
+    check(m_base[g] == wrap(m_high[g] + 1), $sformatf("%s: nothing left missing", phase));
+  endtask
+
+  // LINK OUTAGE WITH A 512-ENTRY RING
+  // The source sent 1000 to 1894 while the link was out, 3 ms at line rate.
+  task automatic test_outage();
+    reset_all();
+    open_group(0, 0, 1'b0, 9);
+    stream(0, 0, 1000);
+    compare_state("outage: before");
+    send_seg(0, 1895);
+    compare_state("outage: DATA 1895 after the outage");
+    check(int'(regs_base[0]) == 1408, "outage: base at floor64(1895) - 448");
+    check(counted(ST_LOST) == 408, "outage: 1000 to 1407 completed LOST");
+    check(counted(ST_OUT_OF_WINDOW) == 1, "outage: one OUT_OF_WINDOW count");
+    check(counted(ST_RING_FULL) == 1, "outage: DATA 1895 at the ring limit");
+    consume(0);
+    for (int psn = 1896; psn < 1920; psn++) begin
+      send_seg(0, psn);
+    end
+    compare_state("outage: reception resumes");
+    check(int'(highest[0]) == 1919, "outage: segments accepted after software consumed");
+    resolve(0, 1'b0, "outage: released gap");
+    check(int'(regs_base[0]) == 1920, "outage: complete to 1919");
+  endtask
+
+  // PAUSED CONSUMER
+  task automatic test_paused();
+    reset_all();
+    open_group(1, 1000, 1'b0, 9);
+    for (int psn = 1000; psn < 1512; psn++) begin
+      send_seg(1, psn);
+    end
+    compare_state("paused: ring full");
+    send_seg(1, 1600);
+    send_ctl(1, OP_SYNC, 1600);
+    compare_state("paused: DATA and SYNC 1600");
+    check(int'(highest[1]) == 1511, "paused: SYNC held at the ring limit");
+    check(counted(ST_RING_FULL) == 1 && counted(ST_LOST) == 0, "paused: DATA 1600 refused");
+    send_seg(1, 2100);
+    send_ctl(1, OP_SYNC, 2200);
+    compare_state("paused: DATA and SYNC beyond the window");
+    check(counted(ST_OUT_OF_WINDOW) == 1 && counted(ST_LOST) == 0,
+          "paused: nothing released below the ring limit is left");
+    consume(1);
+    send_seg(1, 2101);
+    compare_state("paused: sweep after software consumed");
+    check(int'(regs_base[1]) == 1600 && counted(ST_LOST) == 88, "paused: 1512 to 1599 LOST");
+    consume(1);
+    send_ctl(1, OP_SYNC, 2150);
+    compare_state("paused: SYNC sweeps and opens a gap up to the ring limit");
+    check(int'(highest[1]) == 2111, "paused: SYNC bound at the ring limit");
+    resolve(1, 1'b0, "paused: released gap");
+  endtask
+
+  // SYNC AFTER AN OUTAGE LONGER THAN THE WINDOW
+  task automatic test_sync_outage();
+    reset_all();
+    open_group(2, 0, 1'b0, 12);
+    stream(2, 0, 100);
+    send_ctl(2, OP_SYNC, 1000);
+    compare_state("sync outage: SYNC 1000");
+    check(int'(regs_base[2]) == 512 && int'(highest[2]) == 999, "sync outage: swept to 512, seen to 999");
+    consume(2);
+    resolve(2, 1'b1, "sync outage: repaired");
+    check(int'(regs_base[2]) == 1000, "sync outage: complete to 999");
+    // The next outage outruns the ring, so the first SYNC stops at the ring
+    // limit and a later one finishes the sweep.
+    send_ctl(2, OP_SYNC, 6000);
+    compare_state("sync outage: SYNC 6000");
+    check(int'(regs_base[2]) == 1000 + 4096, "sync outage: swept to the ring limit");
+    check(int'(highest[2]) == 1000 + 4095, "sync outage: nothing seen beyond the ring limit");
+    consume(2);
+    send_ctl(2, OP_SYNC, 6000);
+    compare_state("sync outage: repeated SYNC 6000");
+    check(int'(highest[2]) == 5999, "sync outage: seen to 5999");
+    resolve(2, 1'b1, "sync outage: repaired after the second SYNC");
+    check(int'(regs_base[2]) == 6000, "sync outage: complete to 5999");
+  endtask
+
+  // RELEASED CONFIRM AT THE RING LIMIT
+  task automatic test_released_limit();
+    reset_all();
+    open_group(3, 0, 1'b0, 9);
+    for (int psn = 0; psn < 10; psn++) begin
+      send_seg(3, psn);
+    end
+    for (int psn = 500; psn < 512; psn++) begin
+      send_seg(3, psn);
+    end
+    compare_state("released limit: gap");
+    // A consumer PSN moved back puts 448 to 499 beyond the ring limit.
+    grp_ctl[3].doorbell_psn = psn_t'(wrap(-64));
+    send_ctl(3, OP_CONFIRM, 448, '1, 1'b1);
+    send_ctl(3, OP_CONFIRM, 384, '1, 1'b1);
+    compare_state("released limit: listed PSNs beyond the limit stay missing");
+    check(counted(ST_LOST) == 64, "released limit: only 384 to 447 LOST");
+    fire_all(3);
+    compare_state("released limit: NACKs stop at the limit");
+    grp_ctl[3].doorbell_psn = 0;
+    send_ctl(3, OP_CONFIRM, 448, '1, 1'b1);
+    compare_state("released limit: consumer back");
+    check(counted(ST_LOST) == 64 + 52, "released limit: 448 to 499 LOST");
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "duplicates": test_duplicates();
+      "window": test_window();
+      "wrap": test_wrap();
+      "join": test_join();
+      "ring": test_ring();
+      "confirm": test_confirm();
+      "expiry_repair": test_expiry_repair();
+      "close": test_close();
+      "random": begin
+        test_random(3000, 0);
+        test_random(3000, 60);
+      end
+      "reset": test_reset();
+      "first_cycle": test_first_cycle();
+      "outage": test_outage();
+      "paused": test_paused();
+      "sync_outage": test_sync_outage();
+      default: test_released_limit();
+    endcase
+  endtask
+
+  task automatic run_tests(input string name);
+    string names[$] = '{
+        "duplicates",
+        "window",
+        "wrap",
+        "join",
+        "ring",
+        "confirm",
+        "expiry_repair",
+        "close",
+        "random",
+        "reset",
+        "first_cycle",
+        "outage",
+        "paused",
+        "sync_outage",
+        "released_limit"
+    };
+    bit known;
+    known = name == "all";
+    foreach (names[i]) begin
+      if ((name == "all") || (name == names[i])) begin
+        known = 1'b1;
+        run_test(names[i]);
+      end
+    end
+    check(known, $sformatf("test %s exists", name));
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = SEED;
+    end
+    void'($urandom(seed));
     // A falling reset before the first edge clears every checker's enable.
     rst_n = 1'b1;
     #1;
@@ -1325,7 +1575,10 @@ module tb_sal_tracker;
       sync_seen[g]     = 0;
     end
 
-    run_tests();
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "all";
+    end
+    run_tests(test_name);
 
     $display("NACKs %0d, LOST records %0d, duplicates %0d, beyond the window %0d, ring full %0d",
              nacks_seen, stat_seen[ST_LOST], stat_seen[ST_DUPLICATE], stat_seen[ST_OUT_OF_WINDOW],
