@@ -53,22 +53,29 @@ module sal_release_formal
   endfunction
 
   always_comb begin
-    tick_us      = tick_us_in;
-    gcfg         = gcfg_in;
-    grp_ctl      = grp_ctl_in;
-    enable_write = enable_write_in;
-    enable_value = enable_value_in & GROUPS'((1 << ACTIVE) - 1);
-    root_valid   = root_valid_in;
-    root         = root_in;
-    root.group   = active_group(root_in.group);
-    data_step    = data_step_in & GROUPS'((1 << ACTIVE) - 1);
-    blocked      = blocked_in & GROUPS'((1 << ACTIVE) - 1);
-    pop_valid    = pop_valid_in;
-    pop_group    = active_group(pop_group_in);
-    offer_take   = offer_take_in;
-    slot_free    = slot_free_in;
-    tx_ready     = tx_ready_in;
-    record_ready = record_ready_in;
+    tick_us               = tick_us_in;
+    gcfg                  = gcfg_in;
+    // PARTIAL and the LAST spacing change only when probes leave, never a
+    // released PSN, so both are held at zero to keep the model small. With a
+    // tail interval of 1 us the free blocked and DATA inputs still start or
+    // withhold a probe at nearly any tick, and the output is free to stall.
+    gcfg.ack_interval_us  = '0;
+    gcfg.tail_interval_us = long_timer_t'(1);
+    grp_ctl               = grp_ctl_in;
+    enable_write          = enable_write_in;
+    enable_value          = enable_value_in & GROUPS'((1 << ACTIVE) - 1);
+    root_valid            = root_valid_in;
+    root                  = root_in;
+    root.group            = active_group(root_in.group);
+    root.flags            = '0;
+    data_step             = data_step_in & GROUPS'((1 << ACTIVE) - 1);
+    blocked               = blocked_in & GROUPS'((1 << ACTIVE) - 1);
+    pop_valid             = pop_valid_in;
+    pop_group             = active_group(pop_group_in);
+    offer_take            = offer_take_in;
+    slot_free             = slot_free_in;
+    tx_ready              = tx_ready_in;
+    record_ready          = record_ready_in;
     for (int g = ACTIVE; g < GROUPS; g++) begin
       grp_ctl[g] = '0;
     end
@@ -144,6 +151,10 @@ module sal_release_formal
   logic       [IRQ_CAUSES-1:0] irq;
   logic                        data_valid_q;
   group_t                      data_group_q;
+  // LAST spacing touches no released PSN, so the transmitter's notices are tied off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [    GROUPS-1:0] last_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sal_repair u_repair (
       .clk                     (clk),
@@ -161,6 +172,10 @@ module sal_release_formal
       .sched_repair_blocked    (blocked),
       .sched_repair_data_valid (data_valid_q),
       .sched_repair_data_group (data_group_q),
+      .tx_repair_data_valid    (1'b0),
+      .tx_repair_data_group    ('0),
+      .tx_repair_data_last     (1'b0),
+      .repair_tx_last_ok       (last_ok),
       .sched_repair_req_valid  (pop_valid),
       .sched_repair_req_group  (pop_group),
       .repair_sched_rsp_valid  (pop_rsp_valid),

@@ -96,5 +96,15 @@ bind sal_dma_place sal_dma_place_checker #(
     .wdata_free_valid(wdata_free_valid),
     .zero_free       (zero_free),
     .desc_valid      (aw_push),
-    .desc_ready      (desc_ready)
+    .desc_ready      (desc_ready),
+    .grp_open        (regs_dma_grp_open),
+    .grp_close       (regs_dma_grp_close),
+    .job_valid       (track_dma_place_valid),
+    .job_group       (track_dma_place.group),
+    .job_accept      (job_accept),
+    .setup_valid     (setup_valid_q),
+    .setup_group     (setup_job_q.group),
+    .drop_retire     (drop_retire),
+    .done_valid      (dma_track_done_valid),
+    .done_error      (dma_track_done.error)
 );

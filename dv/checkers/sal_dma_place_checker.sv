@@ -27,7 +27,18 @@ module sal_dma_place_checker
     input logic               wdata_free_valid,
     input logic               zero_free,
     input logic               desc_valid,
-    input logic               desc_ready
+    input logic               desc_ready,
+
+    input logic   [GROUPS-1:0] grp_open,
+    input logic   [GROUPS-1:0] grp_close,
+    input logic                job_valid,
+    input group_t              job_group,
+    input logic                job_accept,
+    input logic                setup_valid,
+    input group_t              setup_group,
+    input logic                drop_retire,
+    input logic                done_valid,
+    input logic                done_error
 );
 
   // Starts off: a reset that is already low at time zero from a random start
@@ -89,5 +100,65 @@ module sal_dma_place_checker
   // BUFFER SLOTS
   a_one_free_per_cycle :
   assert property (@(posedge clk) disable iff (!checks_on) !(wdata_free_valid && zero_free));
+
+  // CLOSED GROUPS
+  // A job is old when its group is closed or opened after the job was
+  // taken, when it is taken while the group is closed, or when it is the job
+  // the tracker still offered at the open. An old job never gets its record,
+  // so no PSN of a closed run is completed once software has closed it.
+  logic   [ GROUPS-1:0] closed_q;
+  logic   [ GROUPS-1:0] old_next_q;
+  logic                 intake_old_q;
+  logic   [ENTRIES-1:0] entry_old_q;
+  group_t [ENTRIES-1:0] entry_group_q;
+  logic   [ GROUPS-1:0] group_event;
+
+  assign group_event = grp_open | grp_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q     <= '0;
+      old_next_q   <= '0;
+      intake_old_q <= 1'b0;
+      entry_old_q  <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (grp_close[g]) begin
+          closed_q[g] <= 1'b1;
+        end else if (grp_open[g]) begin
+          closed_q[g] <= 1'b0;
+        end
+        if (grp_open[g] && job_valid && (job_group == group_t'(g)) && !job_accept) begin
+          old_next_q[g] <= 1'b1;
+        end else if (job_accept && (job_group == group_t'(g))) begin
+          old_next_q[g] <= 1'b0;
+        end
+      end
+      if (job_accept) begin
+        intake_old_q <= closed_q[job_group] || old_next_q[job_group] || group_event[job_group];
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (setup_valid && (ENTRY_W'(tail) == ENTRY_W'(entry))) begin
+          entry_old_q[entry] <= intake_old_q || group_event[setup_group];
+        end else if (group_event[entry_group_q[entry]]) begin
+          entry_old_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_valid) begin
+      entry_group_q[ENTRY_W'(tail)] <= setup_group;
+    end
+  end
+
+  a_no_record_of_old_job :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      record_push |-> !entry_old_q[ENTRY_W'(record)] && !closed_q[entry_group_q[ENTRY_W'(record)]]);
+
+  // An old job retires without an error, so it never stops the reopened group.
+  a_old_job_quiet :
+  assert property (@(posedge clk) disable iff (!checks_on) drop_retire |=> done_valid && !done_error);
 
 endmodule

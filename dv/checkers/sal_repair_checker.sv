@@ -31,7 +31,17 @@ module sal_repair_checker
     input logic                       valid_s5,
     input logic                       push_valid,
     input logic       [          2:0] confirm_free,
-    input logic       [          3:0] merge_hit
+    input logic       [          3:0] merge_hit,
+    input psn_t       [   GROUPS-1:0] next,
+    input psn_hold_t                  pop_hold,
+    input logic                       live_s2,
+    input group_t                     group_s2,
+    input psn_t                       cumack_s2,
+    input psn_t                       next_s2,
+    input logic       [          2:0] eval_valid,
+    input group_t     [          2:0] eval_group,
+    input logic       [         10:0] eval_offset_s2,
+    input logic       [         10:0] eval_min_s3
 );
 
   logic                 pop_outstanding_q;
@@ -137,6 +147,32 @@ module sal_repair_checker
         sched_hold.psn, released[g]
     ));
 
+    a_released_behind_pop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_hold.valid && (pop_hold.group == g) |-> !psn_before(
+        pop_hold.psn, released[g]
+    ));
+
+    // Facts that make the formal proof of a_released_behind_cumack inductive
+    a_next_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !grp_open[g] |-> (psn_t'(next[g] - block_base(
+        cumack[g]
+    )) <= psn_t'(WINDOW_PSNS)) && (psn_t'(next[g] - cumack[g]) <= psn_t'(WINDOW_PSNS)));
+
+    a_stage2_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_s2 && live_s2 && (group_s2 == g)
+        |-> (cumack_s2 == cumack[g]) && (psn_t'(next_s2 - cumack[g]) <= psn_t'(next[g] - cumack[g])));
+
+    a_release_offset_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eval_valid[1] && (eval_group[1] == g) |-> psn_t'(eval_offset_s2) <= psn_t'(cumack[g] - released[g]));
+
+    a_release_minimum_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eval_valid[2] && (eval_group[2] == g) |-> psn_t'(eval_min_s3) <= psn_t'(cumack[g] - released[g]));
+
     for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
       a_released_behind_fetch :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +182,12 @@ module sal_repair_checker
       ));
     end
   end
+
+  a_release_groups_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(eval_valid[0] && eval_valid[1] && (eval_group[0] == eval_group[1]))
+      && !(eval_valid[0] && eval_valid[2] && (eval_group[0] == eval_group[2]))
+      && !(eval_valid[1] && eval_valid[2] && (eval_group[1] == eval_group[2])));
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

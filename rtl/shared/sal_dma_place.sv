@@ -6,6 +6,8 @@ module sal_dma_place
     input logic                  rst_n,
     input logic                  running,
     input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
+    input logic     [GROUPS-1:0] regs_dma_grp_open,
+    input logic     [GROUPS-1:0] regs_dma_grp_close,
 
     // PLACEMENT JOBS
     input  logic        track_dma_place_valid,
@@ -14,6 +16,7 @@ module sal_dma_place
     output logic        dma_track_done_valid,
     output place_done_t dma_track_done,
     output logic        place_error_valid,
+    output logic        place_error_count,
 
     // RECEIVE BUFFER
     output logic                       dma_buf_rd_en,
@@ -49,7 +52,7 @@ module sal_dma_place
   localparam int unsigned RECORD_ADDR_W = ADDR_W - RECORD_SHIFT;
   localparam int unsigned RECORD_W = 64;
   localparam int unsigned AW_W = ADDR_W + AXI_LEN_W;
-  localparam int unsigned TRACK_W = 1 + ENTRY_W;
+  localparam int unsigned TRACK_W = 2 + ENTRY_W;
   localparam int unsigned TRACK_COUNT_W = $clog2(WRITES_MAX + 1);
   localparam len_t SEG_LEN_LIMIT = len_t'(SEG_BYTES_MAX);
 
@@ -71,6 +74,7 @@ module sal_dma_place
   beat_t        [ENTRIES-1:0] entry_tail_arlen_q;
   count_t       [ENTRIES-1:0] entry_acked_q;
   logic         [ENTRIES-1:0] entry_error_q;
+  logic         [ENTRIES-1:0] entry_stale_q;
 
   ptr_t                       tail_q;
   ptr_t                       pay_q;
@@ -101,6 +105,49 @@ module sal_dma_place
       && ((PTR_W + 1)'(entry_count) + (PTR_W + 1)'(setup_valid_q) < (PTR_W + 1)'(ENTRIES));
   assign job_accept = track_dma_place_valid && dma_track_place_ready;
 
+  // GROUP CLOSURE
+  // Work of a group that is closed or reopened after its job was taken is
+  // stale: payload not yet issued and the record are skipped, and the entry
+  // retires with a completion of its old epoch. The tracker tags jobs with an
+  // epoch that steps only when it handles the close, so jobs taken while the
+  // group is closed are stale as well, and so is the one job the tracker
+  // still offers when the group is opened again.
+  logic [GROUPS-1:0] group_event;
+  logic [GROUPS-1:0] closed_q;
+  logic [GROUPS-1:0] drop_next_q;
+  logic              intake_stale;
+  logic              setup_stale_q;
+  logic              setup_stale;
+
+  assign group_event = regs_dma_grp_open | regs_dma_grp_close;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_closure
+    logic offered;
+    logic taken;
+
+    assign offered = track_dma_place_valid && (track_dma_place.group == group_t'(g));
+    assign taken   = job_accept && (track_dma_place.group == group_t'(g));
+
+    sal_reg u_closed (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_event[g]),
+        .d    (regs_dma_grp_close[g]),
+        .q    (closed_q[g])
+    );
+
+    sal_reg u_drop_next (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (regs_dma_grp_open[g] || taken),
+        .d    (regs_dma_grp_open[g] && offered && !taken),
+        .q    (drop_next_q[g])
+    );
+  end
+
+  assign intake_stale = closed_q[track_dma_place.group] || drop_next_q[track_dma_place.group]
+      || group_event[track_dma_place.group];
+
   sal_reg u_setup_valid (
       .clk  (clk),
       .rst_n(rst_n),
@@ -110,13 +157,15 @@ module sal_dma_place
   );
 
   sal_reg_nr #(
-      .WIDTH($bits(place_job_t))
+      .WIDTH($bits(place_job_t) + 1)
   ) u_setup_job (
       .clk(clk),
       .en (job_accept),
-      .d  (track_dma_place),
-      .q  (setup_job_q)
+      .d  ({track_dma_place, intake_stale}),
+      .q  ({setup_job_q, setup_stale_q})
   );
+
+  assign setup_stale = setup_stale_q || group_event[setup_job_q.group];
 
   // Ring and record addresses are latched one cycle after the job is taken.
   assign setup_cfg = regs_dma_grp_cfg[setup_job_q.group];
@@ -161,6 +210,9 @@ module sal_dma_place
   logic       pay_final;
   logic       pay_push;
   logic       pay_skip;
+  logic       pay_drop;
+  logic       pay_cut;
+  logic       cut_push;
   logic       pay_advance;
   logic       zero_free;
   logic       wdata_free_valid;
@@ -173,8 +225,12 @@ module sal_dma_place
   assign pay_final = count_t'(pay_burst_q) + 1'b1 == pay_bursts;
 
   // An OK job without payload still owns its buffer slot. Its release waits
-  // for a cycle in which the data engine frees no slot.
-  assign pay_skip = pay_pending && (pay_bursts == '0)
+  // for a cycle in which the data engine frees no slot. A stale job drops its
+  // payload the same way. When some of its bursts are already out, its slot
+  // is freed by the data engine behind them instead.
+  assign pay_drop = entry_stale_q[pay_entry] && (pay_burst_q == '0);
+  assign pay_cut = pay_pending && entry_stale_q[pay_entry] && (pay_burst_q != '0);
+  assign pay_skip = pay_pending && ((pay_bursts == '0) || pay_drop)
       && !((pay_job.status == CPL_OK) && wdata_free_valid);
   assign zero_free = pay_skip && (pay_job.status == CPL_OK);
 
@@ -186,13 +242,19 @@ module sal_dma_place
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      record_ready;
   logic                      record_push;
+  logic                      record_drop;
+  logic                      drop_push;
   logic       [RECORD_W-1:0] record_data;
 
   assign record_pending = record_q != pay_q;
   assign record_entry = entry_t'(record_q);
   assign record_job = entry_job_q[record_entry];
-  assign record_ready = record_pending
+  assign record_ready = record_pending && !entry_stale_q[record_entry]
       && (entry_acked_q[record_entry] == entry_bursts_q[record_entry]);
+
+  // A stale entry leaves a marker in the response queue instead of its record,
+  // so it retires in order behind its payload writes.
+  assign record_drop = record_pending && entry_stale_q[record_entry];
 
   always_comb begin
     record_data = '0;
@@ -222,8 +284,11 @@ module sal_dma_place
 
   assign aw_room = aw_in_ready && desc_ready && track_in_ready;
   assign record_push = record_ready && aw_room;
-  assign pay_push = pay_pending && (pay_bursts != '0) && aw_room && !record_ready;
-  assign pay_advance = pay_skip || (pay_push && pay_final);
+  assign drop_push = record_drop && track_in_ready;
+  assign pay_push = pay_pending && (pay_bursts != '0) && !entry_stale_q[pay_entry] && aw_room
+      && !record_ready && !record_drop;
+  assign cut_push = pay_cut && desc_ready && !record_ready && !record_drop;
+  assign pay_advance = pay_skip || cut_push || (pay_push && pay_final);
   assign aw_push = record_push || pay_push;
 
   assign pay_addr = {entry_page_q[pay_entry], pay_burst_q, 8'h00};
@@ -253,8 +318,8 @@ module sal_dma_place
   ) u_pay_burst (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (pay_push),
-      .d    (pay_final ? '0 : pay_burst_q + 1'b1),
+      .en   (pay_push || cut_push),
+      .d    ((pay_final || cut_push) ? '0 : pay_burst_q + 1'b1),
       .q    (pay_burst_q)
   );
 
@@ -264,9 +329,10 @@ module sal_dma_place
   ) u_wdata (
       .clk             (clk),
       .rst_n           (rst_n),
-      .desc_valid      (aw_push),
+      .desc_valid      (aw_push || cut_push),
       .desc_ready      (desc_ready),
       .desc_record     (record_push),
+      .desc_free       (cut_push),
       .desc_record_data(record_data),
       .desc_slot       (pay_job.slot),
       .desc_burst      (pay_burst_q),
@@ -311,15 +377,22 @@ module sal_dma_place
   // B responses return in AW order on the single ID, so a FIFO of entry
   // numbers tells which entry each response belongs to.
   logic                       track_valid;
+  logic                       track_retires;
+  logic   [      TRACK_W-1:0] track_in_data;
   logic   [      TRACK_W-1:0] track_out;
   logic   [TRACK_COUNT_W-1:0] track_count;
   logic                       track_record;
+  logic                       track_drop;
   entry_t                     track_entry;
+  logic                       drop_retire;
   logic                       b_take;
   logic                       b_valid_q;
   logic                       b_error_q;
   logic                       b_payload;
   logic                       b_record;
+
+  assign track_retires = record_push || drop_push;
+  assign track_in_data = {track_retires, drop_push, track_retires ? record_entry : pay_entry};
 
   sal_fifo #(
       .WIDTH(TRACK_W),
@@ -327,19 +400,22 @@ module sal_dma_place
   ) u_track (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_push),
+      .in_valid (aw_push || drop_push),
       .in_ready (track_in_ready),
-      .in_data  ({record_push, record_push ? record_entry : pay_entry}),
+      .in_data  (track_in_data),
       .out_valid(track_valid),
-      .out_ready(b_valid_q),
+      .out_ready(b_valid_q || drop_retire),
       .out_data (track_out),
       .count    (track_count)
   );
 
-  assign {track_record, track_entry} = track_out;
+  assign {track_record, track_drop, track_entry} = track_out;
 
-  assign dma_mem_bready = running && track_valid;
+  // A response is taken only while the queue head is settled, at most every
+  // second cycle, so a marker at the head is never mistaken for a write.
+  assign dma_mem_bready = running && track_valid && !track_drop && !b_valid_q;
   assign b_take = mem_dma_bvalid && dma_mem_bready;
+  assign drop_retire = track_valid && track_drop && !b_valid_q;
 
   sal_reg u_b_valid (
       .clk  (clk),
@@ -363,34 +439,42 @@ module sal_dma_place
   /* verilator lint_off UNUSEDSIGNAL */
   place_job_t head_job;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       retire;
   logic       done_error;
+  logic       done_stop;
   logic       done_valid_q;
-  logic       done_error_q;
+  logic       done_stop_q;
+  logic       done_count_q;
 
+  // An error of a stale entry is counted but stops nothing, because the
+  // group has been closed or reopened since.
   assign head_job   = entry_job_q[track_entry];
-  assign done_error = entry_error_q[track_entry] || b_error_q;
+  assign retire     = b_record || drop_retire;
+  assign done_error = entry_error_q[track_entry] || (b_record && b_error_q);
+  assign done_stop  = b_record && done_error && !entry_stale_q[track_entry];
 
   sal_reg #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_done_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (b_record || done_valid_q),
-      .d    ({b_record, b_record && done_error}),
-      .q    ({done_valid_q, done_error_q})
+      .en   (retire || done_valid_q),
+      .d    ({retire, retire && done_stop, retire && done_error}),
+      .q    ({done_valid_q, done_stop_q, done_count_q})
   );
 
   sal_reg_nr #(
       .WIDTH(GROUP_W + PSN_W + EPOCH_W + 1)
   ) u_done (
       .clk(clk),
-      .en (b_record),
-      .d  ({head_job.group, head_job.psn, head_job.epoch, done_error}),
+      .en (retire),
+      .d  ({head_job.group, head_job.psn, head_job.epoch, done_stop}),
       .q  (dma_track_done)
   );
 
   assign dma_track_done_valid = done_valid_q;
-  assign place_error_valid = done_error_q;
+  assign place_error_valid = done_stop_q;
+  assign place_error_count = done_count_q;
 
   // POINTERS
   sal_reg #(
@@ -418,7 +502,7 @@ module sal_dma_place
   ) u_record (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (record_push),
+      .en   (record_push || drop_push),
       .d    (record_q + 1'b1),
       .q    (record_q)
   );
@@ -428,7 +512,7 @@ module sal_dma_place
   ) u_head (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (b_record),
+      .en   (retire),
       .d    (head_q + 1'b1),
       .q    (head_q)
   );
@@ -437,9 +521,11 @@ module sal_dma_place
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic entry_alloc;
     logic entry_ack;
+    logic entry_closed;
 
     assign entry_alloc = setup_valid_q && (entry_t'(tail_q) == entry_t'(entry));
-    assign entry_ack   = b_payload && (track_entry == entry_t'(entry));
+    assign entry_ack = b_payload && (track_entry == entry_t'(entry));
+    assign entry_closed = group_event[entry_job_q[entry].group];
 
     sal_reg_nr #(
         .WIDTH($bits(place_job_t) + PAGE_W + RECORD_ADDR_W + COUNT_W + BEAT_W)
@@ -472,6 +558,14 @@ module sal_dma_place
         .en   (entry_alloc || (entry_ack && b_error_q)),
         .d    (!entry_alloc),
         .q    (entry_error_q[entry])
+    );
+
+    sal_reg u_stale (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (entry_alloc || entry_closed),
+        .d    (entry_alloc ? setup_stale : 1'b1),
+        .q    (entry_stale_q[entry])
     );
   end
 

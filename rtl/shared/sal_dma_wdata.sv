@@ -14,6 +14,7 @@ module sal_dma_wdata
     input  logic                     desc_valid,
     output logic                     desc_ready,
     input  logic                     desc_record,
+    input  logic                     desc_free,
     input  logic      [RECORD_W-1:0] desc_record_data,
     input  buf_slot_t                desc_slot,
     input  logic      [ BURST_W-1:0] desc_burst,
@@ -39,18 +40,21 @@ module sal_dma_wdata
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned PAYLOAD_INFO_W = BUF_SLOT_W + BURST_W + BEAT_W + 1 + TAIL_W;
-  localparam int unsigned DESC_W = 1 + RECORD_W;
+  localparam int unsigned DESC_W = 2 + RECORD_W;
   localparam int unsigned W_DEPTH = 4;
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned W_ENTRY_W = DATA_W + KEEP_W + 1;
 
   // DESCRIPTORS
   // A payload descriptor packs its fields into the low bits of the record field.
+  // A free descriptor only returns the slot of a segment cut short, once the
+  // bursts ahead of it have been read.
   logic                         head_valid;
   logic      [      DESC_W-1:0] head_desc;
   logic                         head_pop;
   logic      [DESC_COUNT_W-1:0] desc_count;
   logic                         head_record;
+  logic                         head_free;
   logic      [    RECORD_W-1:0] head_record_data;
   buf_slot_t                    head_slot;
   logic      [     BURST_W-1:0] head_burst;
@@ -70,14 +74,14 @@ module sal_dma_wdata
       .rst_n    (rst_n),
       .in_valid (desc_valid),
       .in_ready (desc_ready),
-      .in_data  ({desc_record, desc_info}),
+      .in_data  ({desc_record, desc_free, desc_info}),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head_desc),
       .count    (desc_count)
   );
 
-  assign {head_record, head_record_data} = head_desc;
+  assign {head_record, head_free, head_record_data} = head_desc;
   assign {head_slot, head_burst, head_arlen, head_seg_last, head_tail} =
       head_record_data[PAYLOAD_INFO_W-1:0];
 
@@ -96,10 +100,10 @@ module sal_dma_wdata
   logic                 beat_final;
   logic [   KEEP_W-1:0] beat_strb;
 
-  assign beat_step = head_valid && ((W_COUNT_W + 1)'(w_count) + (W_COUNT_W + 1)'(w1_valid_q)
-      < (W_COUNT_W + 1)'(W_DEPTH));
+  assign beat_step = head_valid && !head_free
+      && ((W_COUNT_W + 1)'(w_count) + (W_COUNT_W + 1)'(w1_valid_q) < (W_COUNT_W + 1)'(W_DEPTH));
   assign beat_final = head_record || (beat_q == head_arlen);
-  assign head_pop = beat_step && beat_final;
+  assign head_pop = (beat_step && beat_final) || (head_valid && head_free);
 
   always_comb begin
     beat_strb = '1;
@@ -120,7 +124,7 @@ module sal_dma_wdata
 
   assign dma_buf_rd_en = beat_step && !head_record;
   assign dma_buf_rd_addr = {head_slot, head_burst, beat_q};
-  assign wdata_free_valid = dma_buf_rd_en && beat_final && head_seg_last;
+  assign wdata_free_valid = (dma_buf_rd_en && beat_final && head_seg_last) || (head_valid && head_free);
   assign wdata_free_slot = head_slot;
 
   // READ STAGE

@@ -11,6 +11,8 @@ module sal_frame_tx
     input  logic                       unit_tx_ctl_valid,
     input  tx_ctl_t                    unit_tx_ctl,
     output logic                       tx_unit_ctl_ready,
+    input  logic      [    GROUPS-1:0] unit_tx_last_ok = '1,
+    input  logic      [    GROUPS-1:0] unit_tx_grp_stop = '0,
     input  logic                       dma_tx_seg_valid,
     input  tx_seg_t                    dma_tx_seg,
     output logic                       tx_dma_seg_ready,
@@ -107,6 +109,10 @@ module sal_frame_tx
   logic        [           15:0] prep_fold;
   logic        [           15:0] prep_checksum_q;
   logic                          prep_release;
+  logic                          prep_waiting;
+  logic                          prep_cancel_q;
+  logic                          prep_cancel;
+  logic                          prep_drop;
 
   logic                          pace_ok;
   logic                          gen_start;
@@ -204,12 +210,14 @@ module sal_frame_tx
     if (pick_ctl) begin
       pick_desc.psn = unit_tx_ctl.psn;
       pick_desc.flags.released = (pick_opcode == OP_CONFIRM) && unit_tx_ctl.flags.released;
+      pick_desc.flags.partial = (pick_opcode == OP_ACK) && unit_tx_ctl.flags.partial;
       if ((pick_opcode == OP_NACK) || (pick_opcode == OP_CONFIRM)) begin
         pick_desc.bitmap = unit_tx_ctl.bitmap;
       end
     end else begin
       pick_desc.psn = dma_tx_seg.psn;
-      pick_desc.flags.last = !dma_tx_seg.repair && dma_tx_seg.last;
+      pick_desc.flags.last = !dma_tx_seg.repair && dma_tx_seg.last
+          && unit_tx_last_ok[dma_tx_seg.group];
       pick_desc.len = dma_tx_seg.len;
       pick_desc.slot = dma_tx_seg.slot;
       pick_desc.segment = 1'b1;
@@ -223,7 +231,13 @@ module sal_frame_tx
       PREP_EMPTY: prep_state_d = pick ? PREP_SUM : PREP_EMPTY;
       PREP_SUM: prep_state_d = PREP_FOLD;
       PREP_FOLD: prep_state_d = PREP_READY;
-      PREP_READY: prep_state_d = gen_start ? PREP_SENDING : PREP_READY;
+      PREP_READY: begin
+        if (gen_start) begin
+          prep_state_d = PREP_SENDING;
+        end else if (prep_drop) begin
+          prep_state_d = PREP_EMPTY;
+        end
+      end
       PREP_SENDING: begin
         if (pick) begin
           prep_state_d = PREP_SUM;
@@ -236,6 +250,24 @@ module sal_frame_tx
   end
 
   assign prep_state_en = (prep_state_q != prep_state_d);
+
+  // WITHDRAWAL
+  // A frame whose group is closed or stopped between its pick and its first
+  // beat is dropped, and a segment's slot goes back to the host DMA. The drop
+  // waits for a cycle in which the generator returns no slot.
+  assign prep_waiting = (prep_state_q == PREP_SUM) || (prep_state_q == PREP_FOLD)
+      || (prep_state_q == PREP_READY);
+  assign prep_cancel = prep_waiting && (prep_cancel_q || unit_tx_grp_stop[prep_desc_q.group]);
+  assign prep_drop = (prep_state_q == PREP_READY) && prep_cancel && !gen_active_q
+      && !(ret_valid_q && ret_free_q);
+
+  sal_reg u_prep_cancel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pick || prep_cancel),
+      .d    (pick ? unit_tx_grp_stop[pick_group] : !prep_drop),
+      .q    (prep_cancel_q)
+  );
 
   sal_reg #(
       .WIDTH      ($bits(prep_state_e)),
@@ -339,7 +371,8 @@ module sal_frame_tx
       < (OUT_COUNT_W + 1)'(OUT_DEPTH);
   assign gen_issue = gen_active_q && credit_ok;
   assign gen_final = gen_issue && (gen_beat_q == gen_last_q);
-  assign gen_start = (prep_state_q == PREP_READY) && (!gen_active_q || gen_final) && pace_ok;
+  assign gen_start = (prep_state_q == PREP_READY) && !prep_cancel && (!gen_active_q || gen_final)
+      && pace_ok;
   assign gen_last_d = LAST_HDR_BEAT + BEAT_W'((prep_desc_q.len + len_t'(KEEP_W - 1)) >> 4);
   assign gen_header_beat = gen_beat_q <= LAST_HDR_BEAT;
   assign gen_payload_beat = gen_beat_q - BEAT_W'(HDR_BEATS);
@@ -416,8 +449,8 @@ module sal_frame_tx
   );
 
   // The slot is free once its last word has left the RAM.
-  assign tx_dma_free_valid = ret_valid_q && ret_free_q;
-  assign tx_dma_free_slot = ret_slot_q;
+  assign tx_dma_free_valid = (ret_valid_q && ret_free_q) || (prep_drop && prep_desc_q.segment);
+  assign tx_dma_free_slot = prep_drop ? prep_desc_q.slot : ret_slot_q;
 
   // OUTPUT FIFO
   assign out_push_beat.stat_code = ret_stat_code_q;

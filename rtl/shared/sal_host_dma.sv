@@ -7,6 +7,8 @@ module sal_host_dma
     input logic                  clk,
     input logic                  rst_n,
     input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
+    input logic     [GROUPS-1:0] regs_dma_grp_open,
+    input logic     [GROUPS-1:0] regs_dma_grp_close,
 
     // SOURCE JOBS
     input  logic                      sched_dma_job_valid,
@@ -205,25 +207,36 @@ module sal_host_dma
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_inputs;
-    assign unused_inputs = ^{track_dma_place_valid, track_dma_place, buf_dma_rd_data, mem_dma_bid};
+    assign unused_inputs = ^{
+      track_dma_place_valid,
+      track_dma_place,
+      buf_dma_rd_data,
+      mem_dma_bid,
+      regs_dma_grp_open,
+      regs_dma_grp_close
+    };
     /* verilator lint_on UNUSEDSIGNAL */
 
   end else begin : g_receiver
 
     // PLACEMENT
     logic place_error_valid;
+    logic place_error_count;
 
     sal_dma_place u_place (
         .clk                  (clk),
         .rst_n                (rst_n),
         .running              (running_q),
         .regs_dma_grp_cfg     (regs_dma_grp_cfg),
+        .regs_dma_grp_open    (regs_dma_grp_open),
+        .regs_dma_grp_close   (regs_dma_grp_close),
         .track_dma_place_valid(track_dma_place_valid),
         .track_dma_place      (track_dma_place),
         .dma_track_place_ready(dma_track_place_ready),
         .dma_track_done_valid (dma_track_done_valid),
         .dma_track_done       (dma_track_done),
         .place_error_valid    (place_error_valid),
+        .place_error_count    (place_error_count),
         .dma_buf_rd_en        (dma_buf_rd_en),
         .dma_buf_rd_addr      (dma_buf_rd_addr),
         .buf_dma_rd_data      (buf_dma_rd_data),
@@ -246,7 +259,7 @@ module sal_host_dma
 
     assign unit_error_valid = place_error_valid;
     assign unit_error_group = dma_track_done.group;
-    assign axi_error_count = place_error_valid;
+    assign axi_error_count = place_error_count;
     assign completion = dma_track_done_valid;
 
     // SOURCE OUTPUTS

@@ -23,6 +23,10 @@ module sal_repair
     input  logic       [    GROUPS-1:0] sched_repair_blocked,
     input  logic                        sched_repair_data_valid,
     input  group_t                      sched_repair_data_group,
+    input  logic                        tx_repair_data_valid,
+    input  group_t                      tx_repair_data_group,
+    input  logic                        tx_repair_data_last,
+    output logic       [    GROUPS-1:0] repair_tx_last_ok,
     input  logic                        sched_repair_req_valid,
     input  group_t                      sched_repair_req_group,
     output logic                        repair_sched_rsp_valid,
@@ -60,7 +64,8 @@ module sal_repair
   typedef struct packed {
     evt_kind_e kind;
     group_t    group;
-    psn_t      psn;     // ACK value or NACK base
+    psn_t      psn;      // ACK value or NACK base
+    logic      partial;  // ACK
     bitmap_t   bitmap;
   } evt_t;
 
@@ -100,6 +105,7 @@ module sal_repair
   // CONTROL STATE
   logic       [     GROUPS-1:0] group_reset;
   psn_t       [     GROUPS-1:0] cumack_q;
+  logic       [     GROUPS-1:0] partial_q;
   summary_t   [     GROUPS-1:0] summary_q;
   logic                         pop_pending_q;
   group_t                       pop_group_q;
@@ -140,6 +146,7 @@ module sal_repair
   logic                         ack_advance;
   logic                         ack_beyond;
   logic                         ack_commit;
+  logic                         ack_partial;
   block_num_t                   blocks_passed;
   summary_t                     passed_mask;
   logic                         nack_aligned;
@@ -295,15 +302,17 @@ module sal_repair
       && ((rx_repair_ctl.opcode == OP_ACK) || (rx_repair_ctl.opcode == OP_NACK));
 
   always_comb begin
-    evt_load.kind   = EVT_POP;
-    evt_load.group  = pop_group_q;
-    evt_load.psn    = '0;
-    evt_load.bitmap = '0;
+    evt_load.kind    = EVT_POP;
+    evt_load.group   = pop_group_q;
+    evt_load.psn     = '0;
+    evt_load.partial = 1'b0;
+    evt_load.bitmap  = '0;
     if (!load_pop) begin
-      evt_load.kind   = (rx_repair_ctl.opcode == OP_ACK) ? EVT_ACK : EVT_NACK;
-      evt_load.group  = rx_repair_ctl.group;
-      evt_load.psn    = rx_repair_ctl.psn;
-      evt_load.bitmap = rx_repair_ctl.bitmap;
+      evt_load.kind    = (rx_repair_ctl.opcode == OP_ACK) ? EVT_ACK : EVT_NACK;
+      evt_load.group   = rx_repair_ctl.group;
+      evt_load.psn     = rx_repair_ctl.psn;
+      evt_load.partial = rx_repair_ctl.flags.partial;
+      evt_load.bitmap  = rx_repair_ctl.bitmap;
     end
   end
 
@@ -369,6 +378,10 @@ module sal_repair
   assign ack_advance = (ack_offset != '0) && (ack_offset <= next_offset);
   assign ack_beyond = !ack_advance && psn_before(next_s2_q, evt_s2_q.psn);
   assign ack_commit = ack_s2 && live_s2 && ack_advance;
+
+  // An ACK anywhere in [c, n] carries the PARTIAL flag, so an ACK equal to the
+  // cumulative ACK can still clear it.
+  assign ack_partial = ack_s2 && live_s2 && (ack_offset <= next_offset);
 
   // Blocks that the window base passes lose their pending bits here. Their
   // RAM words are left as they are and are overwritten whole by the next
@@ -590,12 +603,14 @@ module sal_repair
   // PER-GROUP STATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic     ack_group;
+    logic     partial_group;
     logic     pop_group;
     logic     nack_group;
     summary_t summary_d;
 
-    assign ack_group  = ack_commit && (evt_s2_q.group == group_t'(g));
-    assign pop_group  = pop_clear_s4 && (s4_q.group == group_t'(g));
+    assign ack_group = ack_commit && (evt_s2_q.group == group_t'(g));
+    assign partial_group = ack_partial && (evt_s2_q.group == group_t'(g));
+    assign pop_group = pop_clear_s4 && (s4_q.group == group_t'(g));
     assign nack_group = ram_write_s5 && (s5_q.group == group_t'(g));
 
     always_comb begin
@@ -632,6 +647,14 @@ module sal_repair
         .en   (regs_repair_grp_open[g] || ack_group),
         .d    (regs_repair_grp_open[g] ? regs_repair_grp_ctl[g].start_psn : evt_s2_q.psn),
         .q    (cumack_q[g])
+    );
+
+    sal_reg u_partial (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_reset[g] || partial_group),
+        .d    (!group_reset[g] && evt_s2_q.partial),
+        .q    (partial_q[g])
     );
 
     assign repair_sched_pending[g] = summary_q[g] != '0;
@@ -680,21 +703,27 @@ module sal_repair
 
   // TAIL PROBES
   sal_repair_tail u_tail (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .tick_us              (tick_us),
-      .regs_tail_interval_us(regs_repair_gcfg.tail_interval_us),
-      .regs_tail_grp_ctl    (regs_repair_grp_ctl),
-      .regs_tail_grp_open   (regs_repair_grp_open),
-      .regs_tail_grp_close  (regs_repair_grp_close),
-      .ack_tail_cumack      (cumack_q),
-      .sched_tail_next      (sched_repair_next),
-      .sched_tail_blocked   (sched_repair_blocked),
-      .sched_tail_data_valid(sched_repair_data_valid),
-      .sched_tail_data_group(sched_repair_data_group),
-      .tail_ctl_sync        (tail_sync),
-      .ctl_tail_sync_taken  (sync_taken),
-      .ctl_tail_sync_group  (sync_group)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tick_us                  (tick_us),
+      .regs_tail_interval_us    (regs_repair_gcfg.tail_interval_us),
+      .regs_tail_ack_interval_us(regs_repair_gcfg.ack_interval_us),
+      .regs_tail_grp_ctl        (regs_repair_grp_ctl),
+      .regs_tail_grp_open       (regs_repair_grp_open),
+      .regs_tail_grp_close      (regs_repair_grp_close),
+      .ack_tail_cumack          (cumack_q),
+      .ack_tail_partial         (partial_q),
+      .sched_tail_next          (sched_repair_next),
+      .sched_tail_blocked       (sched_repair_blocked),
+      .sched_tail_data_valid    (sched_repair_data_valid),
+      .sched_tail_data_group    (sched_repair_data_group),
+      .tx_tail_data_valid       (tx_repair_data_valid),
+      .tx_tail_data_group       (tx_repair_data_group),
+      .tx_tail_data_last        (tx_repair_data_last),
+      .tail_tx_last_ok          (repair_tx_last_ok),
+      .tail_ctl_sync            (tail_sync),
+      .ctl_tail_sync_taken      (sync_taken),
+      .ctl_tail_sync_group      (sync_group)
   );
 
   // RELEASE

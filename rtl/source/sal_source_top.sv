@@ -109,6 +109,10 @@ module sal_source_top
   logic                  sched_repair_data_valid;
   group_t                sched_repair_data_group;
   psn_hold_t             sched_repair_hold;
+  logic                  tx_repair_data_valid;
+  logic                  tx_repair_data_last;
+  logic     [GROUPS-1:0] repair_tx_last_ok;
+  logic     [GROUPS-1:0] unit_tx_grp_stop;
   epoch_t   [GROUPS-1:0] sched_dma_epoch;
   logic     [GROUPS-1:0] sched_regs_disable_done;
   logic     [GROUPS-1:0] sched_regs_error;
@@ -301,6 +305,10 @@ module sal_source_top
     .sched_repair_blocked     (sched_repair_blocked),
     .sched_repair_data_valid  (sched_repair_data_valid),
     .sched_repair_data_group  (sched_repair_data_group),
+    .tx_repair_data_valid     (tx_repair_data_valid),
+    .tx_repair_data_group     (dma_tx_seg.group),
+    .tx_repair_data_last      (tx_repair_data_last),
+    .repair_tx_last_ok        (repair_tx_last_ok),
     .sched_repair_req_valid   (sched_repair_req_valid),
     .sched_repair_req_group   (sched_repair_req_group),
     .repair_sched_rsp_valid   (repair_sched_rsp_valid),
@@ -328,6 +336,8 @@ module sal_source_top
     .clk                      (clk),
     .rst_n                    (core_rst_n),
     .regs_dma_grp_cfg         (regs_grp_cfg),
+    .regs_dma_grp_open        (regs_grp_open),
+    .regs_dma_grp_close       (regs_grp_close),
     .sched_dma_job_valid      (sched_dma_job_valid),
     .sched_dma_job            (sched_dma_job),
     .dma_sched_job_ready      (dma_sched_job_ready),
@@ -407,6 +417,19 @@ module sal_source_top
   );
 
   // FRAME TRANSMITTER
+  // The transmitter takes a segment in the cycle it picks it, and sets LAST
+  // from the same spacing flag the repair engine sees here.
+  assign tx_repair_data_valid = dma_tx_seg_valid && tx_dma_seg_ready && !dma_tx_seg.repair;
+  assign tx_repair_data_last = dma_tx_seg.last && repair_tx_last_ok[dma_tx_seg.group];
+
+  // Frames not yet started are dropped when their group is closed or stopped.
+  always_comb begin
+    unit_tx_grp_stop = regs_grp_close;
+    if (dma_sched_error_valid) begin
+      unit_tx_grp_stop[dma_sched_error_group] = 1'b1;
+    end
+  end
+
   sal_frame_tx #(
     .BUILD(BUILD_SOURCE)
   ) u_frame_tx (
@@ -417,6 +440,8 @@ module sal_source_top
     .unit_tx_ctl_valid (repair_tx_ctl_valid),
     .unit_tx_ctl       (repair_tx_ctl),
     .tx_unit_ctl_ready (tx_repair_ctl_ready),
+    .unit_tx_last_ok   (repair_tx_last_ok),
+    .unit_tx_grp_stop  (unit_tx_grp_stop),
     .dma_tx_seg_valid  (dma_tx_seg_valid),
     .dma_tx_seg        (dma_tx_seg),
     .tx_dma_seg_ready  (tx_dma_seg_ready),

@@ -2,7 +2,6 @@ rtl/common/sal_pkg.sv
 rtl/common/sal_reg.sv
 rtl/common/sal_reg_nr.sv
 rtl/common/sal_reset_sync.sv
-rtl/common/sal_clock_gate.sv
 rtl/common/sal_ram_1p.sv
 rtl/common/sal_ram_2p.sv
 rtl/common/sal_fifo.sv
@@ -29,3 +28,4 @@ dv/checkers/sal_dma_bind.sv
 dv/unit/dma/tb_dma_axi_mem.sv
 dv/unit/dma/tb_sal_dma_source.sv
 dv/unit/dma/tb_sal_dma_receiver.sv
+dv/unit/dma/tb_dma.sv

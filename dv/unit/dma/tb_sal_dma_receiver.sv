@@ -6,6 +6,9 @@ module tb_sal_dma_receiver;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam logic [ADDR_W-1:0] RECORD_REGION = 48'hE00_0000_0000;
+  // A write pushed in the cycle a close is driven reaches the AXI port two
+  // cycles later when AWREADY stays high.
+  localparam longint unsigned CLOSE_GRACE = 2;
 
   // Payload lengths around beat and burst edges
   localparam int unsigned EDGE_LENS[18] = '{
@@ -30,25 +33,30 @@ module tb_sal_dma_receiver;
   };
 
   class place_job;
-    int unsigned              id;
-    group_t                   group;
-    psn_t                     psn;
-    int unsigned              len;
-    buf_slot_t                slot;
-    bit                       ok;
-    opcode_e                  opcode;
-    epoch_t                   epoch;
-    logic        [ADDR_W-1:0] page;
-    logic        [ADDR_W-1:0] record_addr;
-    logic        [DATA_W-1:0] words        [];
-    logic        [DATA_W-1:0] snapshot     [];
-    int unsigned              bursts;
-    int unsigned              bursts_seen;
-    int unsigned              acked;
-    int unsigned              words_read;
-    bit                       error;
-    bit                       record_error;
-    bit                       accepted;
+    int unsigned                  id;
+    group_t                       group;
+    psn_t                         psn;
+    int unsigned                  len;
+    buf_slot_t                    slot;
+    bit                           ok;
+    opcode_e                      opcode;
+    epoch_t                       epoch;
+    logic            [ADDR_W-1:0] page;
+    logic            [ADDR_W-1:0] record_addr;
+    logic            [DATA_W-1:0] words                                                         [];
+    logic            [DATA_W-1:0] snapshot                                                      [];
+    int unsigned                  bursts;
+    int unsigned                  bursts_seen;
+    int unsigned                  beats_seen;
+    int unsigned                  acked;
+    int unsigned                  words_read;
+    bit                           error;
+    bit                           record_error;
+    bit                           accepted;
+    bit                           stale;  // taken after its group was closed
+    bit                           no_record;  // closed before its record was issued
+    bit                           no_payload;  // closed before its remaining bursts were issued
+    longint unsigned              closed_at;
   endclass
 
   typedef struct {
@@ -77,6 +85,8 @@ module tb_sal_dma_receiver;
 
   // DUT PORTS
   grp_cfg_t    [    GROUPS-1:0] regs_cfg;
+  logic        [    GROUPS-1:0] grp_open = '0;
+  logic        [    GROUPS-1:0] grp_close = '0;
   logic                         job_ready;
   inflight_t   [    GROUPS-1:0] inflight;
   logic                         done_valid;
@@ -140,6 +150,8 @@ module tb_sal_dma_receiver;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .regs_dma_grp_cfg        (regs_cfg),
+      .regs_dma_grp_open       (grp_open),
+      .regs_dma_grp_close      (grp_close),
       .sched_dma_job_valid     (1'b0),
       .sched_dma_job           ('0),
       .dma_sched_job_ready     (job_ready),
@@ -239,41 +251,48 @@ module tb_sal_dma_receiver;
   );
 
   // Drive values, applied at the end of the testbench process
-  logic                     place_valid_next;
-  place_job_t               place_next;
-  logic        [DATA_W-1:0] buf_rd_data_next;
+  logic                         place_valid_next;
+  place_job_t                   place_next;
+  logic            [DATA_W-1:0] buf_rd_data_next;
 
   // SCOREBOARD STATE
-  int unsigned              passed = 0;
-  int unsigned              failed = 0;
+  int unsigned                  passed = 0;
+  int unsigned                  failed = 0;
 
-  place_job                 open_jobs            [        $];
-  place_job                 payload_order        [        $];
-  place_job                 record_order         [        $];
-  place_job                 free_order           [        $];
-  write_t                   write_order          [        $];
-  write_t                   response_order       [        $];
-  done_t                    done_expected        [        $];
-  place_job                 presented;
-  place_job                 slot_owner           [BUF_SLOTS];
-  logic        [DATA_W-1:0] rx_buffer            [BUF_WORDS];
-  psn_t                     next_psn             [   GROUPS];
-  int unsigned              write_beat = 0;
-  int unsigned              jobs_made = 0;
-  int unsigned              accepted_jobs = 0;
-  int unsigned              done_jobs = 0;
-  int unsigned              error_jobs = 0;
-  int unsigned              lost_jobs = 0;
-  int unsigned              w_beats = 0;
-  bit                       first_access = 1'b0;
+  place_job                     open_jobs            [        $];
+  place_job                     payload_order        [        $];
+  place_job                     record_order         [        $];
+  place_job                     free_order           [        $];
+  write_t                       write_order          [        $];
+  write_t                       response_order       [        $];
+  done_t                        done_expected        [        $];
+  place_job                     retire_order         [        $];
+  bit                           group_closed         [   GROUPS];
+  longint unsigned              reopened_at          [   GROUPS];
+  logic            [GROUPS-1:0] close_next = '0;
+  logic            [GROUPS-1:0] open_next = '0;
+  int unsigned                  dropped_jobs = 0;
+  place_job                     presented;
+  place_job                     slot_owner           [BUF_SLOTS];
+  logic            [DATA_W-1:0] rx_buffer            [BUF_WORDS];
+  psn_t                         next_psn             [   GROUPS];
+  int unsigned                  write_beat = 0;
+  int unsigned                  jobs_made = 0;
+  int unsigned                  accepted_jobs = 0;
+  int unsigned                  done_jobs = 0;
+  int unsigned                  error_jobs = 0;
+  int unsigned                  lost_jobs = 0;
+  int unsigned                  w_beats = 0;
+  bit                           first_access = 1'b0;
 
   // KNOBS
-  bit                       tracker_on = 1'b0;
-  int unsigned              job_pct = 50;
-  int unsigned              lost_pct = 20;
-  bit                       edge_lengths = 1'b0;
-  int unsigned              fixed_len = 0;
-  bit                       use_fixed_len = 1'b0;
+  bit                           tracker_on = 1'b0;
+  int unsigned                  job_pct = 50;
+  int unsigned                  lost_pct = 20;
+  bit                           edge_lengths = 1'b0;
+  int unsigned                  fixed_len = 0;
+  int unsigned                  groups_used = GROUPS;
+  bit                           use_fixed_len = 1'b0;
 
   function automatic void check(bit condition, string message);
     if (condition) begin
@@ -339,7 +358,10 @@ module tb_sal_dma_receiver;
     group_t   group;
     int       free_slot;
 
-    group = group_t'($urandom_range(GROUPS - 1));
+    group = group_t'($urandom_range(groups_used - 1));
+    if (group_closed[group] || cycle < reopened_at[group] + 4) begin
+      return null;
+    end
     made = new();
     made.group = group;
     made.psn = next_psn[group];
@@ -418,10 +440,19 @@ module tb_sal_dma_receiver;
     if (place_valid && place_ready) begin
       presented.accepted = 1'b1;
       accepted_jobs++;
-      record_order.push_back(presented);
+      retire_order.push_back(presented);
+      if (group_closed[presented.group] || grp_open[presented.group]) begin
+        presented.stale = 1'b1;
+      end
+      if (presented.stale) begin
+        presented.no_record  = 1'b1;
+        presented.no_payload = 1'b1;
+      end else begin
+        record_order.push_back(presented);
+      end
       if (presented.ok) begin
         free_order.push_back(presented);
-        if (presented.bursts != 0) begin
+        if (presented.bursts != 0 && !presented.stale) begin
           payload_order.push_back(presented);
         end
       end
@@ -459,8 +490,10 @@ module tb_sal_dma_receiver;
       check(owner != null && owner.accepted, $sformatf("slot %0d returned with no job", rx_free_slot
             ));
       if (owner != null) begin
-        check(owner.words_read == (owner.len + KEEP_W - 1) / KEEP_W, $sformatf(
-              "job %0d slot returned after %0d words were read", owner.id, owner.words_read));
+        check(
+            owner.words_read == (owner.no_payload ? owner.beats_seen : (owner.len + KEEP_W - 1) / KEEP_W),
+            $sformatf("job %0d slot returned after %0d words were read", owner.id, owner.words_read
+            ));
         foreach (free_order[index]) begin
           if (free_order[index] == owner) begin
             free_order.delete(index);
@@ -482,7 +515,19 @@ module tb_sal_dma_receiver;
       check(awid == '0, $sformatf("write ID %0d", awid));
       if (awaddr >= RECORD_REGION) begin
         place_job owner;
+        while (record_order.size() != 0 && record_order[0].no_record
+               && !(awaddr == record_order[0].record_addr && cycle <= record_order[0].closed_at + CLOSE_GRACE)) begin
+          check(awaddr != record_order[0].record_addr, $sformatf(
+                "job %0d record written %0d cycles after its group was closed",
+                record_order[0].id,
+                cycle - record_order[0].closed_at
+                ));
+          void'(record_order.pop_front());
+        end
         owner = record_order.size() != 0 ? record_order[0] : null;
+        if (owner != null) begin
+          owner.no_record = 1'b0;
+        end
         check(owner != null, $sformatf("record write at %h with no job", awaddr));
         if (owner != null) begin
           void'(record_order.pop_front());
@@ -507,6 +552,16 @@ module tb_sal_dma_receiver;
         end
       end else begin
         place_job owner;
+        while (payload_order.size() != 0 && payload_order[0].no_payload && !(awaddr == next_burst(
+            payload_order[0]
+        ) && cycle <= payload_order[0].closed_at + CLOSE_GRACE)) begin
+          check(awaddr != next_burst(payload_order[0]), $sformatf(
+                "job %0d payload written %0d cycles after its group was closed",
+                payload_order[0].id,
+                cycle - payload_order[0].closed_at
+                ));
+          void'(payload_order.pop_front());
+        end
         owner = payload_order.size() != 0 ? payload_order[0] : null;
         check(owner != null, $sformatf("payload write at %h with no job", awaddr));
         if (owner != null) begin
@@ -530,7 +585,9 @@ module tb_sal_dma_receiver;
           entry.beats = int'(awlen) + 1;
           write_order.push_back(entry);
           owner.bursts_seen++;
+          owner.beats_seen += int'(awlen) + 1;
           if (owner.bursts_seen == owner.bursts) begin
+            owner.no_payload = 1'b0;
             void'(payload_order.pop_front());
           end
         end
@@ -598,7 +655,7 @@ module tb_sal_dma_receiver;
     int unsigned bad;
     logic [DATA_W-1:0] record;
     bad = 0;
-    if (!owner.error) begin
+    if (!owner.error && !owner.no_payload) begin
       for (int unsigned word = 0; word < SEG_BEATS_MAX; word++) begin
         logic [DATA_W-1:0] expected;
         logic [DATA_W-1:0] actual;
@@ -622,16 +679,43 @@ module tb_sal_dma_receiver;
             bad
             ));
     end
-    if (!owner.record_error) begin
+    if (!owner.record_error && !owner.no_record) begin
       record = u_mem.read_word(owner.record_addr[ADDR_W-1:4]);
       check(record == record_word(owner), $sformatf("job %0d record %h", owner.id, record));
     end
   endfunction
 
   function automatic void monitor_done();
-    if (track_done_valid) begin
+    if (track_done_valid && retire_order.size() != 0 && retire_order[0].no_record) begin
+      place_job owner;
+      owner = retire_order.pop_front();
+      check(
+          track_done.group == owner.group && track_done.psn == owner.psn && track_done.epoch == owner.epoch
+            && !track_done.error && !error_valid,
+          $sformatf(
+          "completion %p error %0d for job %0d of a closed group", track_done, error_valid, owner.id
+          ));
+      check(owner.accepted && owner.acked == owner.bursts_seen, $sformatf(
+            "job %0d of a closed group retired with %0d of %0d payload responses",
+            owner.id,
+            owner.acked,
+            owner.bursts
+            ));
+      check_memory(owner);
+      done_jobs++;
+      dropped_jobs++;
+      foreach (open_jobs[index]) begin
+        if (open_jobs[index] == owner) begin
+          open_jobs.delete(index);
+          break;
+        end
+      end
+    end else if (track_done_valid) begin
       done_t expected;
       check(done_expected.size() != 0, "completion with no record response");
+      if (retire_order.size() != 0) begin
+        void'(retire_order.pop_front());
+      end
       if (done_expected.size() != 0) begin
         bit failed_job;
         expected   = done_expected.pop_front();
@@ -674,6 +758,48 @@ module tb_sal_dma_receiver;
         "source port active in the receiver build");
   endfunction
 
+  function automatic logic [ADDR_W-1:0] next_burst(place_job made);
+    return made.page + ADDR_W'(made.bursts_seen * BURST_BYTES);
+  endfunction
+
+  // GROUP CLOSE AND REOPEN
+  // Jobs of a closed group whose record or first burst is not out yet are
+  // discarded, as a disable drops queued work.
+  function automatic void mark_closed(group_t group);
+    foreach (record_order[index]) begin
+      if (record_order[index].group == group) begin
+        record_order[index].no_record = 1'b1;
+        record_order[index].closed_at = cycle;
+      end
+    end
+    foreach (payload_order[index]) begin
+      if (payload_order[index].group == group) begin
+        payload_order[index].no_payload = 1'b1;
+        payload_order[index].closed_at  = cycle;
+      end
+    end
+  endfunction
+
+  function automatic void drive_groups();
+    for (int group = 0; group < GROUPS; group++) begin
+      if (close_next[group]) begin
+        group_closed[group] = 1'b1;
+        mark_closed(group_t'(group));
+      end
+      if (open_next[group]) begin
+        group_closed[group] = 1'b0;
+        reopened_at[group]  = cycle;
+        if (presented != null && presented.group == group_t'(group)) begin
+          presented.stale = 1'b1;
+        end
+      end
+    end
+    grp_close <= close_next;
+    grp_open  <= open_next;
+    close_next = '0;
+    open_next  = '0;
+  endfunction
+
   // TESTBENCH PROCESS
   always @(posedge clk) begin
     place_valid_next = place_valid;
@@ -699,6 +825,7 @@ module tb_sal_dma_receiver;
       monitor_writes();
       serve_buffer();
       drive_jobs();
+      drive_groups();
     end
 
     place_valid <= place_valid_next;
@@ -714,6 +841,13 @@ module tb_sal_dma_receiver;
     write_order.delete();
     response_order.delete();
     done_expected.delete();
+    retire_order.delete();
+    for (int group = 0; group < GROUPS; group++) begin
+      group_closed[group] = 1'b0;
+      reopened_at[group]  = 0;
+    end
+    close_next = '0;
+    open_next  = '0;
     presented  = null;
     write_beat = 0;
     for (int slot = 0; slot < BUF_SLOTS; slot++) begin
@@ -733,6 +867,18 @@ module tb_sal_dma_receiver;
       quiet = presented == null && open_jobs.size() == 0 && u_mem.writes_open == 0;
     end while (!quiet && waited < DRAIN_LIMIT);
     repeat (20) @(posedge clk);
+    foreach (record_order[index]) begin
+      if (record_order[index].no_record) begin
+        record_order.delete(index);
+      end
+    end
+    foreach (payload_order[index]) begin
+      if (payload_order[index].no_payload) begin
+        payload_order.delete(index);
+      end
+    end
+    check(retire_order.size() == 0, $sformatf(
+          "%s: %0d jobs never retired", phase, retire_order.size()));
     check(quiet, $sformatf(
           "%s: no drain after %0d cycles, %0d jobs open", phase, waited, open_jobs.size()));
     check(done_jobs == accepted_jobs, $sformatf(
@@ -772,15 +918,22 @@ module tb_sal_dma_receiver;
   endtask
 
   // TEST SEQUENCE
+  // The test runs under +TEST=receiver and otherwise holds its DUT in reset.
   initial begin
     longint unsigned start_cycle;
     int unsigned     start_beats;
     real             beat_rate;
+    string           test_name;
 
+    test_name = "";
+    void'($value$plusargs("TEST=%s", test_name));
     void'($urandom(SEED));
     configure();
     clear_scoreboard();
     #1 rst_n = 1'b0;
+    if (test_name != "receiver") begin
+      wait (1'b0);
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -842,6 +995,37 @@ module tb_sal_dma_receiver;
     drain("streaming");
     use_fixed_len = 1'b0;
     lost_pct = 20;
+    job_pct = 50;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    u_mem.b_gap_pct = 20;
+
+    // A group closed and reopened while placements of the old epoch wait for
+    // their write responses, then closed again at random points of traffic
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 300;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.b_gap_pct = 0;
+    job_pct = 100;
+    groups_used = 3;
+    for (int round = 0; round < 12; round++) begin
+      group_t victim;
+      victim = group_t'(round % 3);
+      tracker_on = 1'b1;
+      repeat (200 + $urandom_range(400)) @(posedge clk);
+      @(negedge clk);
+      close_next[victim] = 1'b1;
+      repeat (20 + $urandom_range(200)) @(negedge clk);
+      open_next[victim] = 1'b1;
+      repeat (100) @(posedge clk);
+    end
+    drain("reopen");
+    groups_used = GROUPS;
+    check(dropped_jobs >= 12, $sformatf("reopen: %0d jobs dropped in 12 closes", dropped_jobs));
+    $display("reopen: %0d jobs of closed groups retired without a record", dropped_jobs);
     job_pct = 50;
     u_mem.latency_min = 2;
     u_mem.latency_max = 40;

@@ -139,6 +139,8 @@ module tb_sal_dma_source;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .regs_dma_grp_cfg        (regs_cfg),
+      .regs_dma_grp_open       ('0),
+      .regs_dma_grp_close      ('0),
       .sched_dma_job_valid     (job_valid),
       .sched_dma_job           (job),
       .dma_sched_job_ready     (job_ready),
@@ -272,6 +274,7 @@ module tb_sal_dma_source;
   int unsigned              jobs_made = 0;
   int unsigned              delivered_count = 0;
   int unsigned              dropped_count = 0;
+  int unsigned              dropped_repairs = 0;
   int unsigned              releases_written = 0;
   int unsigned              r_beats = 0;
 
@@ -863,6 +866,9 @@ module tb_sal_dma_source;
               ));
         if (left.accepted) begin
           dropped_count++;
+          if (left.repair) begin
+            dropped_repairs++;
+          end
         end
       end
       open_jobs[group].delete();
@@ -909,7 +915,11 @@ module tb_sal_dma_source;
   endtask
 
   // TEST SEQUENCE
+  // The test runs under +TEST=source and otherwise holds its DUT in reset.
   initial begin
+    string test_name;
+    test_name = "";
+    void'($value$plusargs("TEST=%s", test_name));
     void'($urandom(SEED));
     for (int slot = 0; slot < BUF_SLOTS; slot++) begin
       slot_held[slot] = 1'b0;
@@ -917,6 +927,9 @@ module tb_sal_dma_source;
     configure();
     clear_scoreboard();
     #1 rst_n = 1'b0;
+    if (test_name != "source") begin
+      wait (1'b0);
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -978,6 +991,28 @@ module tb_sal_dma_source;
     drain("error responses");
     u_mem.r_error_pct = 0;
     u_mem.b_error_pct = 0;
+
+    // A group stopped by a read error while most of its jobs are REPAIRs,
+    // beside a group without errors
+    u_mem.r_error_pct = 4;
+    u_mem.r_error_ids = 16'h0020;
+    active_groups = 16'h0220;
+    repair_pct = 70;
+    release_pct = 0;
+    begin
+      int unsigned repairs_before;
+      repairs_before = dropped_repairs;
+      run_jobs(300);
+      drain("error with repairs in flight");
+      check(
+          dropped_repairs > repairs_before, $sformatf(
+          "error with repairs in flight: %0d REPAIR jobs dropped", dropped_repairs - repairs_before
+          ));
+      $display("error with repairs in flight: %0d REPAIR jobs dropped",
+               dropped_repairs - repairs_before);
+    end
+    u_mem.r_error_pct = 0;
+    repair_pct = 15;
 
     // Streaming full segments against long read latency
     begin

@@ -2,7 +2,6 @@ rtl/common/sal_pkg.sv
 rtl/common/sal_reg.sv
 rtl/common/sal_reg_nr.sv
 rtl/common/sal_reset_sync.sv
-rtl/common/sal_clock_gate.sv
 rtl/common/sal_ram_1p.sv
 rtl/common/sal_ram_2p.sv
 rtl/common/sal_fifo.sv
@@ -24,4 +23,3 @@ dv/checkers/sal_common_bind.sv
 dv/checkers/sal_repair_checker.sv
 dv/checkers/sal_repair_bind.sv
 dv/unit/repair/tb_repair.sv
-dv/unit/repair/tb_repair_tops.sv

@@ -1,11 +1,9 @@
 // Unit test of the repair engine against a transaction model of the source.
 module tb_repair #(
-    parameter int unsigned TEST = 0,  // 0 directed cases, 1 random traffic
     parameter int unsigned SEED = 1
 );
   import sal_pkg::*;
 
-  localparam int unsigned TEST_DIRECTED = 0;
   localparam int TICK_CYCLES = 16;
   localparam int QUIET_CYCLES = 60;
   localparam int FAR = 32;  // margin kept from the moving next PSN
@@ -16,6 +14,7 @@ module tb_repair #(
     bit      ack;
     int      group;
     seq_t    psn;
+    bit      partial;
     bitmap_t bitmap;
   } rx_item_t;
 
@@ -35,6 +34,10 @@ module tb_repair #(
   logic [GROUPS-1:0] blocked;
   logic data_valid;
   group_t data_group;
+  logic tx_data_valid;
+  group_t tx_data_group;
+  logic tx_data_last;
+  logic [GROUPS-1:0] last_ok;
   logic req_valid;
   group_t req_group;
   logic rsp_valid;
@@ -76,6 +79,11 @@ module tb_repair #(
   int m_sync_merged[GROUPS];
   bit m_sync_waiting[GROUPS];
   bit m_sync_expired_edge[GROUPS];
+  bit m_partial[GROUPS];
+  int m_spacing[GROUPS];  // ticks left in which no LAST may be sent
+  bit m_last_data[GROUPS];  // the group's last DATA carried LAST
+  int sync_ticks[GROUPS][$];  // tick count at every SYNC sent
+  int last_ticks[GROUPS][$];  // tick count at every DATA sent with LAST
 
   // OBSERVED
   int seen_stat[STATS];
@@ -113,6 +121,9 @@ module tb_repair #(
   bit close_pulse[GROUPS];
   bit data_pulse;
   int data_pulse_group;
+  bit frame_pulse;
+  int frame_pulse_group;
+  bit frame_pulse_last;
   int unsigned passed;
   int unsigned failed;
   int unsigned pops_found;
@@ -151,6 +162,10 @@ module tb_repair #(
       .sched_repair_blocked    (blocked),
       .sched_repair_data_valid (data_valid),
       .sched_repair_data_group (data_group),
+      .tx_repair_data_valid    (tx_data_valid),
+      .tx_repair_data_group    (tx_data_group),
+      .tx_repair_data_last     (tx_data_last),
+      .repair_tx_last_ok       (last_ok),
       .sched_repair_req_valid  (req_valid),
       .sched_repair_req_group  (req_group),
       .repair_sched_rsp_valid  (rsp_valid),
@@ -222,13 +237,15 @@ module tb_repair #(
   endfunction
 
   // MODEL: ACK
-  function automatic void model_ack(input int g, input seq_t value);
+  function automatic void model_ack(input int g, input seq_t value, input bit partial);
     seq_t offset;
     seq_t span;
     seq_t passed_base;
     bit   pending_copy[seq_t];
     offset = value - m_cumack[g];
     span   = seq_t'(next[g]) - m_cumack[g];
+    // Any ACK in [c, n] carries the PARTIAL flag.
+    if (offset <= span) m_partial[g] = partial;
     if (offset != 0 && offset <= span) begin
       passed_base  = floor64(value);
       pending_copy = m_pending[g];
@@ -342,30 +359,65 @@ module tb_repair #(
   endfunction
 
   // MODEL: TAIL TIMERS
-  // A timer counts the ticks that pass while it runs. It fires after the
-  // interval times 1, 2, 4 or 8, and starts again from zero.
+  // A timer counts the ticks that pass while it runs: while no DATA can be
+  // sent and either c differs from n or PARTIAL is set. It fires after the
+  // interval times a power of two, up to 8 while c differs from n and up to
+  // 256 while only PARTIAL keeps it running, and starts again from zero.
+  // Unless the last DATA carried LAST, a due timer waits until no LAST DATA
+  // or SYNC was sent within the last ACK_INTERVAL.
   function automatic void model_tail_step();
     int interval;
+    int limit;
     bit running;
     bit acked;
+    bit partial;
+    bit spaced;
+    bit framed;
     interval = (gcfg.tail_interval_us == 0) ? 1 : int'(gcfg.tail_interval_us);
     for (int g = 0; g < GROUPS; g++) begin
       acked   = cumack[g] == next[g];
-      running = grp_ctl[g].enable && blocked[g] && !acked;
-      if (open_pulse[g] || close_pulse[g] || (data_pulse && data_pulse_group == g)) begin
+      // The flag is taken when the engine applies the ACK, a few cycles after
+      // it is accepted. Its value is compared with the model at rest.
+      partial = u_dut.partial_q[g];
+      running = grp_ctl[g].enable && blocked[g] && (!acked || partial);
+      spaced  = m_spacing[g] == 0;
+      framed  = frame_pulse && frame_pulse_group == g;
+      limit   = acked ? 8 : 3;
+      if (open_pulse[g] || close_pulse[g] || (data_pulse && data_pulse_group == g) || framed) begin
         m_tail_elapsed[g] = 0;
         m_tail_scale[g]   = 0;
       end else if (!running) begin
         m_tail_elapsed[g] = 0;
-        if (acked) m_tail_scale[g] = 0;
+        if (acked && !partial) m_tail_scale[g] = 0;
       end else if (tick_us) begin
         m_tail_elapsed[g]++;
         if (m_tail_elapsed[g] >= (interval << m_tail_scale[g])) begin
-          m_tail_expired[g]++;
-          m_sync_expired_edge[g] = 1'b1;
-          m_tail_elapsed[g] = 0;
-          if (m_tail_scale[g] < 3) m_tail_scale[g]++;
+          if (spaced || m_last_data[g]) begin
+            m_tail_expired[g]++;
+            m_sync_expired_edge[g] = 1'b1;
+            m_tail_elapsed[g] = 0;
+            if (m_tail_scale[g] < limit) m_tail_scale[g]++;
+          end else begin
+            m_tail_elapsed[g] = (interval << m_tail_scale[g]) - 1;
+          end
         end
+      end
+
+      // LAST and SYNC spacing
+      if (open_pulse[g] || close_pulse[g]) begin
+        m_spacing[g]   = 0;
+        m_last_data[g] = 1'b0;
+        m_partial[g]   = 1'b0;
+      end else if (framed) begin
+        m_last_data[g] = tx_data_last;
+        if (tx_data_last) begin
+          m_spacing[g] = int'(gcfg.ack_interval_us) + 1;
+          last_ticks[g].push_back(m_ticks);
+        end else if (tick_us && m_spacing[g] > 0) begin
+          m_spacing[g]--;
+        end
+      end else if (tick_us && m_spacing[g] > 0) begin
+        m_spacing[g]--;
       end
     end
   endfunction
@@ -384,6 +436,11 @@ module tb_repair #(
       m_sync_merged[g] = 0;
       m_sync_waiting[g] = 1'b0;
       m_sync_expired_edge[g] = 1'b0;
+      m_partial[g] = 1'b0;
+      m_spacing[g] = 0;
+      m_last_data[g] = 1'b0;
+      sync_ticks[g].delete();
+      last_ticks[g].delete();
       cumack_prev[g] = '0;
       released_prev[g] = '0;
       record_seen[g] = 1'b0;
@@ -456,6 +513,20 @@ module tb_repair #(
     if (release_valid_prev && release_ready_prev) take_record(release_record_prev);
     if (tx_valid && (!tx_valid_prev || tx_ready_prev) && tx_ctl.opcode == OP_SYNC) begin
       sync_next[tx_ctl.group] = next_sampled[tx_ctl.group];
+      m_spacing[tx_ctl.group] = int'(gcfg.ack_interval_us) + 1;
+      sync_ticks[tx_ctl.group].push_back(m_ticks);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      `CHECK(
+          last_ok[g] == (m_spacing[g] == 0), $sformatf(
+          "LAST allowed %0d for group %0d with %0d us of spacing left", last_ok[g], g, m_spacing[g]
+          ))
+    end
+    if (rx_queue.size() == 0 && !rx_valid && !u_dut.valid_s1_q && !u_dut.valid_s2_q) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        `CHECK(u_dut.partial_q[g] == m_partial[g], $sformatf(
+               "PARTIAL %0d of group %0d expected %0d", u_dut.partial_q[g], g, m_partial[g]))
+      end
     end
 
     // A probe that expires while the last one still waits for the output
@@ -609,7 +680,11 @@ module tb_repair #(
     end
     data_valid = data_pulse;
     data_group = group_t'(data_pulse_group);
-    req_valid  = 1'b0;
+    // The frame transmitter sets LAST only while the engine allows it.
+    tx_data_valid = frame_pulse;
+    tx_data_group = group_t'(frame_pulse_group);
+    tx_data_last = frame_pulse && frame_pulse_last && last_ok[frame_pulse_group];
+    req_valid = 1'b0;
 
     // Time base. A tick waits while a NACK may sit between its acceptance
     // and its holdoff lookup, so that the model sees the same epoch, and no
@@ -628,6 +703,7 @@ module tb_repair #(
       rx_ctl.opcode = rx_queue[0].ack ? OP_ACK : OP_NACK;
       rx_ctl.group = group_t'(rx_queue[0].group);
       rx_ctl.psn = psn_t'(rx_queue[0].psn);
+      rx_ctl.flags.partial = rx_queue[0].ack && rx_queue[0].partial;
       rx_ctl.bitmap = rx_queue[0].bitmap;
       rx_ctl.child = child_t'($urandom);
       rx_ctl.src_ip = ip_t'($urandom);
@@ -679,7 +755,7 @@ module tb_repair #(
       if (rx_ctl.opcode == OP_NACK) nack_hold = 5;
       if (!grp_ctl[rx_ctl.group].enable) begin
       end else if (rx_ctl.opcode == OP_ACK) begin
-        model_ack(int'(rx_ctl.group), seq_t'(rx_ctl.psn));
+        model_ack(int'(rx_ctl.group), seq_t'(rx_ctl.psn), rx_ctl.flags.partial);
       end else begin
         model_nack(int'(rx_ctl.group), seq_t'(rx_ctl.psn), rx_ctl.bitmap);
       end
@@ -703,7 +779,8 @@ module tb_repair #(
       open_pulse[g]  = 1'b0;
       close_pulse[g] = 1'b0;
     end
-    data_pulse = 1'b0;
+    data_pulse  = 1'b0;
+    frame_pulse = 1'b0;
     if (tick_us) begin
       m_ticks++;
       if (m_quiet_epochs != 2) begin
@@ -754,11 +831,20 @@ module tb_repair #(
     end
   endtask
 
-  task automatic send_ack(input int g, input seq_t value);
+  // The frame transmitter takes a DATA of the group, asking for LAST.
+  task automatic send_frame(input int g, input bit want_last);
+    frame_pulse = 1'b1;
+    frame_pulse_group = g;
+    frame_pulse_last = want_last;
+    step();
+  endtask
+
+  task automatic send_ack(input int g, input seq_t value, input bit partial = 1'b0);
     rx_item_t item;
     item.ack = 1'b1;
     item.group = g;
     item.psn = value;
+    item.partial = partial;
     item.bitmap = '0;
     rx_queue.push_back(item);
   endtask
@@ -768,6 +854,7 @@ module tb_repair #(
     item.ack = 1'b0;
     item.group = g;
     item.psn = base;
+    item.partial = 1'b0;
     item.bitmap = bitmap;
     rx_queue.push_back(item);
   endtask
@@ -1130,6 +1217,144 @@ module tb_repair #(
     tx_ready_percent = 100;
     drain();
     check_rest("close");
+
+    test_partial();
+    test_spacing();
+  endtask
+
+  // Tick gaps between the SYNC probes of a group
+  function automatic void sync_gaps(input int g, output int gaps[$]);
+    gaps.delete();
+    for (int index = 1; index < sync_ticks[g].size(); index++) begin
+      gaps.push_back(sync_ticks[g][index] - sync_ticks[g][index-1]);
+    end
+  endfunction
+
+  // PARTIAL: the flag comes from every ACK in [c, n], keeps the timer
+  // running once c equals n, and backs the probes off to 256 intervals.
+  task automatic test_partial();
+    int gaps[$];
+    gcfg.tail_interval_us = 12'd2;
+    gcfg.ack_interval_us  = 12'd0;
+    open_group(6, 6000);
+    send_data(6, 5);
+    blocked[6] = 1'b1;
+    send_ack(6, 6005, 1'b1);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(8);
+    `CHECK(u_dut.partial_q[6] && cumack[6] == 6005,
+           "the ACK that completes the group carries PARTIAL")
+    sync_ticks[6].delete();
+    run((2 + 4 + 8 + 16 + 32 + 64 + 128 + 256 + 512 * 3) * TICK_CYCLES + 4 * TICK_CYCLES);
+    sync_gaps(6, gaps);
+    `CHECK(gaps.size() >= 10, $sformatf("PARTIAL alone keeps probing: %0d SYNC",
+                                        sync_ticks[6].size()))
+    for (int index = 1; index < gaps.size(); index++) begin
+      `CHECK(gaps[index] == 2 * gaps[index-1] || (gaps[index] == 512 && gaps[index-1] == 512),
+             $sformatf("probe gap %0d us after %0d us", gaps[index], gaps[index-1]))
+    end
+    if (gaps.size() != 0) begin
+      `CHECK(gaps[gaps.size()-1] == 512,
+             $sformatf("probes back off to 256 intervals, last gap %0d us", gaps[gaps.size()-1]))
+    end
+
+    // An ACK equal to c clears the flag and stops the probes.
+    send_ack(6, 6005, 1'b0);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(8);
+    `CHECK(!u_dut.partial_q[6], "an ACK equal to the cumulative ACK clears PARTIAL")
+    sync_ticks[6].delete();
+    run(600 * TICK_CYCLES);
+    `CHECK(sync_ticks[6].size() == 0, $sformatf("%0d SYNC once PARTIAL is clear",
+                                                sync_ticks[6].size()))
+
+    // No probe while DATA can be sent, then probes at one interval.
+    blocked[6] = 1'b0;
+    send_data(6, 3);
+    send_ack(6, 6005, 1'b1);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(100 * TICK_CYCLES);
+    `CHECK(sync_ticks[6].size() == 0, $sformatf("%0d SYNC while DATA can be sent",
+                                                sync_ticks[6].size()))
+    blocked[6] = 1'b1;
+    run(3 * TICK_CYCLES);
+    `CHECK(sync_ticks[6].size() == 1, $sformatf("%0d SYNC one interval after the window blocks",
+                                                sync_ticks[6].size()))
+    send_ack(6, 6008, 1'b0);
+    drain();
+    blocked[6] = 1'b0;
+    check_rest("partial");
+    close_group(6);
+  endtask
+
+  // LAST AND PROBE SPACING
+  task automatic test_spacing();
+    int events[$];
+    int lasts;
+    gcfg.tail_interval_us = 12'd50;
+    gcfg.ack_interval_us  = 12'd256;
+
+    // One segment every 60 us, each acknowledged 10 us later: LAST DATA at
+    // most once per ACK_INTERVAL, and no probe.
+    open_group(7, 8000);
+    for (int segment = 0; segment < 25; segment++) begin
+      blocked[7] = 1'b0;
+      send_data(7, 1);
+      blocked[7] = 1'b1;
+      run(3);
+      send_frame(7, 1'b1);
+      run(10 * TICK_CYCLES);
+      send_ack(7, seq_t'(next[7]));
+      run(50 * TICK_CYCLES - 4);
+    end
+    drain();
+    events = last_ticks[7];
+    for (int index = 0; index < sync_ticks[7].size(); index++)
+      events.push_back(sync_ticks[7][index]);
+    events.sort();
+    lasts = last_ticks[7].size();
+    `CHECK(sync_ticks[7].size() == 0, $sformatf("%0d SYNC for a group that is acknowledged",
+                                                sync_ticks[7].size()))
+    `CHECK(lasts >= 5 && lasts <= 6, $sformatf("%0d LAST DATA in 1,500 us", lasts))
+    for (int index = 1; index < events.size(); index++) begin
+      `CHECK(events[index] - events[index-1] > 256, $sformatf(
+             "LAST DATA or SYNC %0d us after the one before", events[index] - events[index-1]))
+    end
+    check_rest("LAST spacing");
+    close_group(7);
+
+    // The probe after a LAST DATA fires at TAIL_INTERVAL. After a DATA
+    // without LAST it waits for ACK_INTERVAL since that probe.
+    open_group(8, 9000);
+    send_data(8, 1);
+    blocked[8] = 1'b1;
+    send_frame(8, 1'b1);
+    run(60 * TICK_CYCLES);
+    `CHECK(last_ticks[8].size() == 1 && sync_ticks[8].size() == 1,
+           $sformatf("%0d LAST DATA and %0d SYNC", last_ticks[8].size(), sync_ticks[8].size()))
+    if (last_ticks[8].size() == 1 && sync_ticks[8].size() == 1) begin
+      `CHECK(sync_ticks[8][0] - last_ticks[8][0] >= 50 && sync_ticks[8][0] - last_ticks[8][0] <= 51,
+             $sformatf("probe %0d us after a LAST DATA", sync_ticks[8][0] - last_ticks[8][0]))
+    end
+    blocked[8] = 1'b0;
+    send_data(8, 1);
+    blocked[8] = 1'b1;
+    send_frame(8, 1'b1);
+    `CHECK(last_ticks[8].size() == 1, "no LAST within ACK_INTERVAL of a SYNC")
+    run(300 * TICK_CYCLES);
+    `CHECK(sync_ticks[8].size() == 2, $sformatf("%0d SYNC", sync_ticks[8].size()))
+    if (sync_ticks[8].size() == 2) begin
+      `CHECK(
+          sync_ticks[8][1] - sync_ticks[8][0] >= 257 && sync_ticks[8][1] - sync_ticks[8][0] <= 258,
+          $sformatf("probe after a DATA without LAST %0d us after the last SYNC",
+                    sync_ticks[8][1] - sync_ticks[8][0]))
+    end
+    send_ack(8, 9002);
+    drain();
+    blocked[8] = 1'b0;
+    check_rest("probe spacing");
+    close_group(8);
+    gcfg.ack_interval_us = 12'd0;
   endtask
 
   // RANDOM TRAFFIC
@@ -1151,13 +1376,19 @@ module tb_repair #(
           next_cycle[g] = cycle;
           data_pulse = 1'b1;
           data_pulse_group = g;
+          frame_pulse = chance(70);
+          frame_pulse_group = g;
+          frame_pulse_last = seq_t'(next[g]) == producer[g];
         end
       end
       12: begin
         span = seq_t'(next[g]) - m_cumack[g];
         randcase
-          6: if (span != 0) send_ack(g, m_cumack[g] + seq_t'($urandom_range(32'(span), 1)));
-          2: send_ack(g, m_cumack[g] - seq_t'($urandom_range(600, 0)));
+          6:
+          if (span != 0)
+            send_ack(g, m_cumack[g] + seq_t'($urandom_range(32'(span), 1)), chance(20));
+          2: send_ack(g, m_cumack[g] - seq_t'($urandom_range(600, 0)), chance(20));
+          1: send_ack(g, m_cumack[g], chance(50));
           1: send_ack(g, seq_t'(next[g]) + seq_t'($urandom_range(32'h7F_0000, FAR)));
         endcase
       end
@@ -1220,6 +1451,7 @@ module tb_repair #(
     busy_max = 300;
     gcfg.holdoff_us = 8'($urandom_range(20, 8));
     gcfg.tail_interval_us = 12'($urandom_range(10, 2));
+    gcfg.ack_interval_us = 12'($urandom_range(30, 0));
     rx_gap_percent = 20;
     for (int round = 0; round < 24; round++) begin
       if (round % 8 == 7) reset_mid_traffic();
@@ -1264,8 +1496,21 @@ module tb_repair #(
   endtask
 
   // MAIN
+  // The test is chosen by +TEST=directed or +TEST=random.
   initial begin
-    void'($urandom(SEED + TEST));
+    string test_name;
+    int    test_index;
+    test_name = "";
+    void'($value$plusargs("TEST=%s", test_name));
+    case (test_name)
+      "directed": test_index = 0;
+      "random":   test_index = 1;
+      default: begin
+        $error("unknown test '%s', run with +TEST=directed or +TEST=random", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+    void'($urandom(SEED + test_index));
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -1285,6 +1530,12 @@ module tb_repair #(
     data_group = '0;
     data_pulse = 1'b0;
     data_pulse_group = 0;
+    frame_pulse = 1'b0;
+    frame_pulse_group = 0;
+    frame_pulse_last = 1'b0;
+    tx_data_valid = 1'b0;
+    tx_data_group = '0;
+    tx_data_last = 1'b0;
     req_valid = 1'b0;
     req_group = '0;
     hold = '0;
@@ -1305,7 +1556,7 @@ module tb_repair #(
     repeat (3) step();
     rst_n = 1'b1;
 
-    if (TEST == TEST_DIRECTED) begin
+    if (test_index == 0) begin
       test_directed();
     end else begin
       test_random();

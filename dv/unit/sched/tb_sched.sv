@@ -1,6 +1,5 @@
 // Unit test of the slot scheduler against a pick-by-pick model.
 module tb_sched #(
-    parameter int unsigned TEST = 0,  // 0 shares, 1 directed cases, 2 random traffic
     parameter int unsigned SEED = 1
 );
   import sal_pkg::*;
@@ -8,9 +7,6 @@ module tb_sched #(
   localparam int CREDIT_HIGH = 2047;
   localparam int CREDIT_LOW = -2048;
   localparam int TIMEOUT = 200;
-  localparam int unsigned TEST_SHARES = 0;
-  localparam int unsigned TEST_DIRECTED = 1;
-  localparam int unsigned TEST_RANDOM = 2;
 
   typedef bit [PSN_W-1:0] seq_t;
 
@@ -660,6 +656,37 @@ module tb_sched #(
     grp_ctl[6].enable = 1'b1;
     serve_slot(served, 0, 1'b0);
     `CHECK(served == 6, "the pick after a group event takes the new group")
+    close_group(5);
+    close_group(6);
+    while (dma_jobs.size() != 0) begin
+      dma_done_any();
+      step();
+    end
+
+    // A group fed one segment at a time: every DATA job carries LAST, and
+    // the group is blocked only while nothing is queued. Of two queued
+    // segments only the second carries LAST.
+    cumack[12] = psn_t'(24'hFF_FFF0);
+    grp_ctl[12].doorbell_psn = psn_t'(24'hFF_FFF0);
+    open_group(12, 24'hFF_FFF0, 1);
+    for (int segment = 0; segment < 8; segment++) begin
+      repeat (20) step();
+      `CHECK(blocked[12], $sformatf("blocked with nothing queued, segment %0d", segment))
+      grp_ctl[12].doorbell_psn = grp_ctl[12].doorbell_psn + psn_t'((segment == 5) ? 2 : 1);
+      step();
+      `CHECK(!blocked[12], $sformatf("not blocked with segment %0d queued", segment))
+      serve_slot(served, 0, 1'b0);
+      `CHECK(served == 12 && job.last == (segment != 5), $sformatf(
+             "segment %0d LAST %0d", segment, job.last))
+      if (segment == 5) begin
+        `CHECK(!blocked[12], "not blocked with one more segment queued")
+        serve_slot(served, 0, 1'b0);
+        `CHECK(served == 12 && job.last, "the second of two queued segments carries LAST")
+      end
+      dma_done(12);
+      step();
+    end
+    close_group(12);
   endtask
 
   // TEST: RANDOM TRAFFIC
@@ -754,8 +781,22 @@ module tb_sched #(
   endtask
 
   // MAIN
+  // The test is chosen by +TEST=shares, +TEST=directed or +TEST=random.
   initial begin
-    void'($urandom(SEED + TEST));
+    string test_name;
+    int    test_index;
+    test_name = "";
+    void'($value$plusargs("TEST=%s", test_name));
+    case (test_name)
+      "shares":   test_index = 0;
+      "directed": test_index = 1;
+      "random":   test_index = 2;
+      default: begin
+        $error("unknown test '%s', run with +TEST=shares, directed or random", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+    void'($urandom(SEED + test_index));
     passed = 0;
     failed = 0;
     data_jobs = 0;
@@ -785,10 +826,10 @@ module tb_sched #(
     step();
     `CHECK(disable_done == '1 && group_error == '0, "status after reset")
 
-    case (TEST)
-      TEST_SHARES:   test_shares();
-      TEST_DIRECTED: test_directed();
-      default:       test_random();
+    case (test_index)
+      0:       test_shares();
+      1:       test_directed();
+      default: test_random();
     endcase
     repeat (5) step();
 
