@@ -24,5 +24,9 @@ bind sal_regs sal_regs_checker #(
     .regs_unit_req_write(regs_unit_req_write),
     .regs_unit_req_addr (regs_unit_req_addr),
     .unit_regs_rsp_valid(unit_regs_rsp_valid),
-    .regs_host_irq      (regs_host_irq)
+    .regs_host_irq      (regs_host_irq),
+    .stats_clear        (stats_clear),
+    .stat_pulse_q       (stat_pulse_q),
+    .stat_low_full_q    (stat_low_full_q),
+    .stat_q             (stat_q)
 );

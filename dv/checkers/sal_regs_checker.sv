@@ -27,7 +27,12 @@ module sal_regs_checker
     input logic                      regs_unit_req_write,
     input logic     [          11:0] regs_unit_req_addr,
     input logic                      unit_regs_rsp_valid,
-    input logic                      regs_host_irq
+    input logic                      regs_host_irq,
+
+    input logic                      stats_clear,
+    input logic     [     STATS-1:0] stat_pulse_q,
+    input logic     [     STATS-1:0] stat_low_full_q,
+    input logic     [          31:0] stat_q         [STATS]
 );
 
   localparam logic [APB_ADDR_W-1:0] CHILD_BASE = APB_ADDR_W'('h0C00);
@@ -50,6 +55,7 @@ module sal_regs_checker
   logic     [       1:0] cause_q;
   logic                  host_irq_q;
   logic                  reset_q = 1'b0;  // rst_n was low at the previous edge
+  logic                  reset_seen = 1'b0;  // the counters have been reset once
   gcfg_t                 gcfg_q;
   grp_cfg_t [GROUPS-1:0] grp_cfg_q;
   grp_ctl_t [GROUPS-1:0] grp_ctl_q;
@@ -89,6 +95,10 @@ module sal_regs_checker
         answered <= 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -150,16 +160,18 @@ module sal_regs_checker
 
   a_events_follow_write :
   assert property (@(posedge clk) disable iff (!checks_on)
-      (regs_unit_grp_open | regs_unit_grp_close) != '0 |-> write_done || write_done_q != '0);
+      (regs_unit_grp_open | regs_unit_grp_close) != '0 |-> write_done);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     a_open_enables :
     assert property (@(posedge clk) disable iff (!checks_on)
-        regs_unit_grp_open[group] |-> ##[0:1] regs_unit_grp_ctl[group].enable);
+        regs_unit_grp_open[group] |-> !regs_unit_grp_ctl[group].enable ##1
+        regs_unit_grp_ctl[group].enable);
 
     a_close_disables :
     assert property (@(posedge clk) disable iff (!checks_on)
-        regs_unit_grp_close[group] |-> ##[0:1] !regs_unit_grp_ctl[group].enable);
+        regs_unit_grp_close[group] |-> regs_unit_grp_ctl[group].enable ##1
+        !regs_unit_grp_ctl[group].enable);
 
     a_open_pulse :
     assert property (@(posedge clk) disable iff (!checks_on)
@@ -185,5 +197,30 @@ module sal_regs_checker
   a_irq_fall :
   assert property (@(posedge clk) disable iff (!checks_on)
       !regs_host_irq && host_irq_q |-> write_done_q != '0);
+
+  // STATISTICS
+  // Exact counting, and the flag that carries into the upper half
+  for (genvar index = 0; index < STATS; index++) begin : g_stat
+    logic [31:0] count;
+    logic [31:0] count_next;  // value due after the last edge unless cleared
+
+    assign count = stat_q[index];
+
+    always_ff @(posedge clk) begin
+      count_next <= count + 32'(stat_pulse_q[index]);
+    end
+
+    a_low_full_flag :
+    assert property (@(posedge clk) disable iff (!checks_on || !reset_seen)
+        stat_low_full_q[index] == (count[15:0] == 16'hffff));
+
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!checks_on || !reset_seen)
+        !stats_clear |=> count == count_next);
+
+    a_count_clear :
+    assert property (@(posedge clk) disable iff (!checks_on || !reset_seen)
+        stats_clear |=> count == '0);
+  end
 
 endmodule

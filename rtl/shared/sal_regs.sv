@@ -98,6 +98,8 @@ module sal_regs
   localparam int unsigned GROUP_REGS = 16;
   localparam logic [15:0] ID_MAGIC = 16'h5341;
   localparam logic [7:0] ID_VERSION = 8'd1;
+  localparam int unsigned STAT_HALF_W = 16;
+  localparam logic [STAT_HALF_W-1:0] STAT_LOW_BEFORE_FULL = {{(STAT_HALF_W - 1) {1'b1}}, 1'b0};
 
   // Writable bits and reset value of each plain read-write register.
   localparam logic [31:0] GLOBAL_WMASK[GLOBAL_REGS] = '{
@@ -114,7 +116,7 @@ module sal_regs
     32'd0, 32'd0, 32'd0, 32'h0000_d5a0,
     32'd64, 32'd95, 32'd16, 32'd80,
     32'd24, 32'd256, 32'd8, 32'd4,
-    32'd50, 32'h0000_0ce4, 32'd2, 32'd0,
+    32'd50, 32'h0000_0cdd, 32'd2, 32'd0,
     32'd0, 32'd0, 32'd0, 32'd0
   };
 
@@ -144,6 +146,11 @@ module sal_regs
   logic                  child_done_q;
   logic                  child_busy_q;
   logic [31:0]           child_data_q;
+  logic                  child_wait;
+  logic                  refused;
+  logic                  child_wait_q;
+  logic                  child_sel_q;
+  logic                  refused_q;
   logic                  transfer_done;
   logic                  write_commit;
   logic [31:0]           read_data_s0;
@@ -183,17 +190,30 @@ module sal_regs
     end
   end
 
+  assign child_wait = sel_child && sel_mapped && !child_partial;
+  assign refused    = !sel_mapped || child_partial || (apb_regs_pwrite && sel_read_only);
+
+  // The decode is taken in the setup phase, while address and direction are
+  // already stable, so the access phase answers from flops and the address
+  // never reaches pready, pslverr or prdata.
+  sal_reg_nr #(
+    .WIDTH(3)
+  ) u_decode (
+    .clk(clk),
+    .en (apb_setup),
+    .d  ({child_wait, sel_child, refused}),
+    .q  ({child_wait_q, child_sel_q, refused_q})
+  );
+
   // APB RESPONSE
   // The slave opens one cycle after initialisation ends, so an access that
   // waited for it reads status taken after the end.
-  assign regs_apb_pready  = apb_access && apb_open_q &&
-                            (!sel_child || !sel_mapped || child_partial || child_done_q);
-  assign regs_apb_pslverr = regs_apb_pready &&
-                            (!sel_mapped || child_partial || (apb_regs_pwrite && sel_read_only));
+  assign regs_apb_pready  = apb_access && apb_open_q && (!child_wait_q || child_done_q);
+  assign regs_apb_pslverr = regs_apb_pready && refused_q;
   assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
-                            ? (sel_child ? child_data_q : read_data_q) : '0;
+                            ? (child_sel_q ? child_data_q : read_data_q) : '0;
   assign transfer_done    = regs_apb_pready;
-  assign write_commit     = transfer_done && apb_regs_pwrite && sel_mapped && !sel_read_only;
+  assign write_commit     = transfer_done && apb_regs_pwrite && !refused_q;
 
   sal_reg #(
     .WIDTH(1)
@@ -218,8 +238,7 @@ module sal_regs
   // UNIT-HELD REGISTERS
   // The child-address RAM belongs to the aggregator. One request goes out per
   // access and pready waits for its answer.
-  assign regs_unit_req_valid = apb_access && apb_open_q && sel_child && sel_mapped && !child_partial &&
-                               !child_busy_q && !child_done_q;
+  assign regs_unit_req_valid = apb_access && apb_open_q && child_wait_q && !child_busy_q && !child_done_q;
   assign regs_unit_req_write = apb_regs_pwrite;
   assign regs_unit_req_addr  = {5'd0, apb_regs_paddr[8:2]};
   assign regs_unit_req_wdata = apb_regs_pwdata;
@@ -229,7 +248,7 @@ module sal_regs
   ) u_child_state (
     .clk  (clk),
     .rst_n(rst_n),
-    .en   (regs_unit_req_valid || unit_regs_rsp_valid || (transfer_done && sel_child)),
+    .en   (regs_unit_req_valid || unit_regs_rsp_valid || (transfer_done && child_sel_q)),
     .d    ({unit_regs_rsp_valid && child_busy_q, regs_unit_req_valid}),
     .q    ({child_done_q, child_busy_q})
   );
@@ -269,15 +288,29 @@ module sal_regs
   end
 
   // INTERRUPTS
+  // Causes are registered first, like the statistics pulses, so no unit's
+  // logic runs on into the status merge.
+  logic [IRQ_CAUSES-1:0] irq_cause_q;
+
+  sal_reg #(
+    .WIDTH(IRQ_CAUSES)
+  ) u_irq_cause (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en   ((unit_regs_irq != '0) || (irq_cause_q != '0)),
+    .d    (unit_regs_irq),
+    .q    (irq_cause_q)
+  );
+
   always_comb begin
     irq_status_d = irq_status_q;
     if (global_write[G_IRQ_STATUS]) begin
       irq_status_d = irq_status_d & ~(apb_regs_pwdata & apb_wmask);
     end
-    irq_status_d[IRQ_CAUSES-1:0] = irq_status_d[IRQ_CAUSES-1:0] | unit_regs_irq;
+    irq_status_d[IRQ_CAUSES-1:0] = irq_status_d[IRQ_CAUSES-1:0] | irq_cause_q;
   end
 
-  assign irq_status_en = global_write[G_IRQ_STATUS] || (unit_regs_irq != '0);
+  assign irq_status_en = global_write[G_IRQ_STATUS] || (irq_cause_q != '0);
 
   sal_reg #(
     .WIDTH(IRQ_CAUSES)
@@ -293,14 +326,31 @@ module sal_regs
   assign regs_host_irq = |(irq_status_q[IRQ_CAUSES-1:0] & global_q[G_IRQ_ENABLE][IRQ_CAUSES-1:0]);
 
   // GROUP ENABLE EDGES
+  // The target of a GROUP_ENABLE write is decoded in the setup phase, so the
+  // address decode stays off the open and close pulses that reset the units.
   logic [GROUPS-1:0] enable_new;
   logic [GROUPS-1:0] enable_q;
+  logic              enable_target;
+  logic              enable_target_q;
+  logic              enable_write;
 
+  assign enable_target = sel_global && (global_index == G_GROUP_ENABLE);
+
+  sal_reg_nr #(
+    .WIDTH(1)
+  ) u_enable_target (
+    .clk(clk),
+    .en (apb_setup),
+    .d  (enable_target),
+    .q  (enable_target_q)
+  );
+
+  assign enable_write        = write_commit && enable_target_q;
   assign enable_q            = global_q[G_GROUP_ENABLE][GROUPS-1:0];
   assign enable_new          = ((enable_q & ~apb_wmask[GROUPS-1:0]) |
                                 (apb_regs_pwdata[GROUPS-1:0] & apb_wmask[GROUPS-1:0]));
-  assign regs_unit_grp_open  = global_write[G_GROUP_ENABLE] ? (enable_new & ~enable_q) : '0;
-  assign regs_unit_grp_close = global_write[G_GROUP_ENABLE] ? (enable_q & ~enable_new) : '0;
+  assign regs_unit_grp_open  = enable_write ? (enable_new & ~enable_q) : '0;
+  assign regs_unit_grp_close = enable_write ? (enable_q & ~enable_new) : '0;
 
   // GLOBAL CONFIGURATION
   always_comb begin
@@ -392,21 +442,53 @@ module sal_regs
   end
 
   // STATISTICS
-  logic [31:0] stat_q[STATS];
-  logic        stats_clear;
+  // Each pulse is taken into a flop beside its counter, so no path runs from a
+  // unit into an increment. The counter is split into two halves, and the
+  // upper half counts when a pulse meets the flag flop that marks a full lower
+  // half, so the count is exact in every cycle.
+  logic [31:0]      stat_q[STATS];
+  logic [STATS-1:0] stat_pulse_q;
+  logic [STATS-1:0] stat_low_full_q;  // lower half is all ones
+  logic             stats_clear;
 
   assign stats_clear = global_write[G_STATS_CLEAR] && apb_regs_pwdata[0] && apb_regs_pstrb[0];
 
   for (genvar s = 0; s < STATS; s++) begin : g_stat
-    sal_reg #(
-      .WIDTH(32)
-    ) u_counter (
+    logic [STAT_HALF_W-1:0] low_q;
+    logic [STAT_HALF_W-1:0] high_q;
+    logic                   low_full_d;
+
+    sal_reg u_pulse (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (unit_regs_stat[s] || stats_clear),
-      .d    (stats_clear ? 32'd0 : stat_q[s] + 32'd1),
-      .q    (stat_q[s])
+      .en   (unit_regs_stat[s] || stat_pulse_q[s]),
+      .d    (unit_regs_stat[s]),
+      .q    (stat_pulse_q[s])
     );
+
+    assign low_full_d = low_q == STAT_LOW_BEFORE_FULL;
+
+    sal_reg #(
+      .WIDTH(STAT_HALF_W + 1)
+    ) u_low (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (stat_pulse_q[s] || stats_clear),
+      .d    (stats_clear ? '0 : {low_full_d, low_q + 1'b1}),
+      .q    ({stat_low_full_q[s], low_q})
+    );
+
+    sal_reg #(
+      .WIDTH(STAT_HALF_W)
+    ) u_high (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((stat_pulse_q[s] && stat_low_full_q[s]) || stats_clear),
+      .d    (stats_clear ? '0 : high_q + 1'b1),
+      .q    (high_q)
+    );
+
+    assign stat_q[s] = {high_q, low_q};
   end
 
   // READ DATA

@@ -1,5 +1,7 @@
 // Loop test: each build's transmitter feeds the other build's receiver.
-module tb_frame_loop;
+module tb_frame_loop (
+    input bit run  // chosen by the test top
+);
 
   import sal_pkg::*;
   import tb_frame_pkg::*;
@@ -107,7 +109,7 @@ module tb_frame_loop;
   int unsigned                  tx_counts         [    STATS];
   int unsigned                  rx_counts         [    STATS];
 
-  always #(CLOCK_NS / 2) clk = ~clk;
+  always #(CLOCK_NS / 2) if (run) clk = ~clk;
 
   sal_frame_tx #(
       .BUILD(BUILD_SOURCE)
@@ -270,6 +272,7 @@ module tb_frame_loop;
     request = '0;
     request.opcode = opcode_e'(8'(opcode));
     request.flags.released = (opcode == 5) && ($urandom_range(1) != 0);
+    request.flags.partial = (opcode == 4) && ($urandom_range(1) != 0);
     request.group = group_t'($urandom);
     request.psn = psn_t'($urandom);
     request.bitmap = (opcode == 3 || opcode == 5) ? {$urandom, $urandom} : '0;
@@ -438,6 +441,7 @@ module tb_frame_loop;
   end
 
   initial begin
+    wait (run);
     passed = 0;
     failed = 0;
     cycle = 0;

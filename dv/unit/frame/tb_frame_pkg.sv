@@ -128,7 +128,7 @@ package tb_frame_pkg;
   function automatic wire_hdr_t expected_header(
       input gcfg_t gcfg, input grp_cfg_t grp_cfg, input int opcode, input int group,
       input logic [23:0] psn, input int len, input bit last, input bit released,
-      input logic [63:0] bitmap);
+      input bit partial, input logic [63:0] bitmap);
     wire_hdr_t h;
     bit unicast;
     unicast = (opcode == 3) || (opcode == 4);
@@ -152,6 +152,7 @@ package tb_frame_pkg;
     h.flags = 8'h00;
     if (opcode == 1 && last) h.flags[1] = 1'b1;
     if (opcode == 5 && released) h.flags[0] = 1'b1;
+    if (opcode == 4 && partial) h.flags[2] = 1'b1;
     h.group = 8'(group);
     h.child = 8'(grp_cfg.child_index);
     h.level = 8'(grp_cfg.level);

@@ -1,6 +1,8 @@
 // Unit test of the frame receiver against the validation rules of the wire format.
 module tb_frame_rx #(
     parameter int unsigned BUILD = sal_pkg::BUILD_RECEIVER
+) (
+    input bit run  // chosen by the test top
 );
 
   import sal_pkg::*;
@@ -132,7 +134,7 @@ module tb_frame_rx #(
   int unsigned                   frames_ignored;
   logic         [    DATA_W-1:0] rx_buffer        [BUF_WORDS];
 
-  always #(CLOCK_NS / 2) clk = ~clk;
+  always #(CLOCK_NS / 2) if (run) clk = ~clk;
 
   sal_frame_rx #(
       .BUILD(BUILD)
@@ -732,6 +734,7 @@ module tb_frame_rx #(
   // TEST SEQUENCE
   initial begin
     int unsigned ignored_before;
+    wait (run);
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -876,14 +879,4 @@ module tb_frame_rx #(
     $finish;
   end
 
-endmodule
-
-// Receiver build: segments into the buffer, all six opcodes.
-module tb_frame_rx_receiver;
-  tb_frame_rx #(.BUILD(sal_pkg::BUILD_RECEIVER)) u_tb ();
-endmodule
-
-// Source build: only ACK and NACK are taken.
-module tb_frame_rx_source;
-  tb_frame_rx #(.BUILD(sal_pkg::BUILD_SOURCE)) u_tb ();
 endmodule

@@ -1,6 +1,8 @@
 // Unit test of the frame transmitter against the wire-format model.
 module tb_frame_tx #(
     parameter int unsigned BUILD = sal_pkg::BUILD_SOURCE
+) (
+    input bit run  // chosen by the test top
 );
 
   import sal_pkg::*;
@@ -72,7 +74,7 @@ module tb_frame_tx #(
   bit                            in_frame;
   int unsigned                   frames_checked;
 
-  always #(CLOCK_NS / 2) clk = ~clk;
+  always #(CLOCK_NS / 2) if (run) clk = ~clk;
 
   sal_frame_tx #(
       .BUILD(BUILD)
@@ -208,6 +210,7 @@ module tb_frame_tx #(
                 0,
                 ctl.flags.last,
                 ctl.flags.released,
+                ctl.flags.partial,
                 ctl.bitmap
             ),
             1'b1,
@@ -285,6 +288,7 @@ module tb_frame_tx #(
                 seg.psn,
                 int'(seg.len),
                 seg.last,
+                1'b0,
                 1'b0,
                 '0
             ),
@@ -470,6 +474,7 @@ module tb_frame_tx #(
   // TEST SEQUENCE
   initial begin
     int passed_before;
+    wait (run);
     passed = 0;
     failed = 0;
     frames_checked = 0;
@@ -592,14 +597,4 @@ module tb_frame_tx #(
     $finish;
   end
 
-endmodule
-
-// Source build: segments, control frames and the pacer.
-module tb_frame_tx_source;
-  tb_frame_tx #(.BUILD(sal_pkg::BUILD_SOURCE)) u_tb ();
-endmodule
-
-// Receiver build: unpaced control frames only.
-module tb_frame_tx_receiver;
-  tb_frame_tx #(.BUILD(sal_pkg::BUILD_RECEIVER)) u_tb ();
 endmodule

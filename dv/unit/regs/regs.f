@@ -5,5 +5,5 @@ rtl/shared/sal_regs.sv
 dv/checkers/sal_regs_checker.sv
 dv/checkers/sal_regs_bind.sv
 dv/unit/regs/tb_sal_regs.sv
-dv/unit/regs/tb_sal_regs_tops.sv
+dv/unit/regs/tb_sal_regs_top.sv
 dv/unit/regs/sal_regs_dpi.c

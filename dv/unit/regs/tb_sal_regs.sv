@@ -3,6 +3,8 @@ module tb_sal_regs #(
     parameter int unsigned BUILD = sal_pkg::BUILD_SOURCE,
     parameter int unsigned SEED = 1,
     parameter int unsigned TRANSFERS = 6000
+) (
+    input bit run  // chosen by the test top
 );
   import sal_pkg::*;
 
@@ -101,7 +103,7 @@ module tb_sal_regs #(
   logic init_done = 1'b0;
   int   cycle = 0;
 
-  always #5 clk = ~clk;
+  always #5 if (run) clk = ~clk;
 
   // DUT PORTS
   logic                      psel = 1'b0;
@@ -1839,6 +1841,7 @@ module tb_sal_regs #(
   endtask
 
   initial begin
+    wait (run);
     void'($urandom(SEED));
     load_header();
     status_target = status_reset();
