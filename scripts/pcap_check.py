@@ -83,12 +83,14 @@ def check_frame(raw, port):
             faults.append("destination MAC %s for group %s" % (ether.dst, ip.dst))
     elif opcode not in PARENT_OPCODES:
         faults.append("opcode %d" % opcode)
-    if flags & ~0x3:
+    if flags & ~0x7:
         faults.append("flags 0x%02x" % flags)
     if flags & 0x1 and opcode != 5:
         faults.append("RELEASED outside a CONFIRM")
     if flags & 0x2 and opcode != 1:
         faults.append("LAST outside a DATA")
+    if flags & 0x4 and opcode != 4:
+        faults.append("PARTIAL outside an ACK")
     if group > 15 or child > 7 or level > 15:
         faults.append("group %d, child %d, level %d" % (group, child, level))
     if reserved0 or reserved1 or reserved2:

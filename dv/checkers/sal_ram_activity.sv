@@ -6,10 +6,25 @@ module sal_ram_activity #(
     input logic [PORTS-1:0] access
 );
 
-  always @(posedge clk) begin
+  int unsigned site;
+  int unsigned node;
+  bit          gated;
+
+  initial begin
+    node = sal_activity_pkg::node_of($sformatf("%m"));
+    site = sal_activity_pkg::register_ram($sformatf("%m"), node);
+    gated = sal_activity_pkg::in_top($sformatf("%m"));
+  end
+
+  always begin
+    // A unit testbench never sets top_counting, and it never waits on it either
+    // verilator lint_off WAITCONST
+    if (gated) wait (sal_activity_pkg::top_counting);
+    // verilator lint_on WAITCONST
+    @(posedge clk);
     for (int port = 0; port < PORTS; port++) begin
       if (access[port] == 1'b1) begin
-        sal_activity_pkg::add_ram_accesses(1);
+        sal_activity_pkg::ram_used(site, node, 1);
       end
     end
   end

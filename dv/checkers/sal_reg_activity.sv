@@ -6,13 +6,24 @@ module sal_reg_activity #(
     input logic en
 );
 
+  int unsigned site;
+  int unsigned node;
+  bit          gated;
+
   initial begin
-    sal_activity_pkg::add_flop_bits(WIDTH);
+    node = sal_activity_pkg::node_of($sformatf("%m"));
+    site = sal_activity_pkg::register_flops($sformatf("%m"), node, WIDTH);
+    gated = sal_activity_pkg::in_top($sformatf("%m"));
   end
 
-  always @(posedge clk) begin
+  always begin
+    // A unit testbench never sets top_counting, and it never waits on it either
+    // verilator lint_off WAITCONST
+    if (gated) wait (sal_activity_pkg::top_counting);
+    // verilator lint_on WAITCONST
+    @(posedge clk);
     if (en == 1'b1) begin
-      sal_activity_pkg::add_enable_bits(WIDTH);
+      sal_activity_pkg::flops_enabled(site, node, WIDTH);
     end
   end
 

@@ -187,7 +187,7 @@ module sal_tb_mem
       if (bvalid && bready) void'(mem.writes.pop_front());
       if (!bvalid || bready) begin
         if (mem.writes.size() != 0 && mem.writes[0].data_done && mem.writes[0].ready_cycle <= cycle &&
-            random.percent(mem.b_valid_percent)) begin
+            !mem.write_response_hold && random.percent(mem.b_valid_percent)) begin
           bvalid <= 1'b1;
           bid <= 4'(mem.writes[0].id);
           bresp <= mem.writes[0].resp;
@@ -237,12 +237,14 @@ module sal_tb_mem
           foreach (mem.reads[i]) begin
             if (!seen_id[mem.reads[i].id]) begin
               seen_id[mem.reads[i].id] = 1'b1;
-              if (mem.reads[i].ready_cycle <= cycle) heads.push_back(mem.reads[i]);
+              if (mem.reads[i].ready_cycle <= cycle && !mem.read_hold_ids[mem.reads[i].id]) begin
+                heads.push_back(mem.reads[i]);
+              end
             end
           end
           if (heads.size() != 0) r_current = heads[random.range(0, heads.size() - 1)];
         end
-        if (r_current != null && random.percent(mem.r_valid_percent)) begin
+        if (r_current != null && !mem.read_hold_ids[r_current.id] && random.percent(mem.r_valid_percent)) begin
           rvalid <= 1'b1;
           rid <= 4'(r_current.id);
           rresp <= r_current.resp;

@@ -36,6 +36,10 @@ class sal_tb_memory;
   int unsigned reads_failed;
   int unsigned writes_failed;
 
+  // RESPONSE HOLDS
+  bit          write_response_hold;  // no B response while set
+  logic [15:0] read_hold_ids;        // no R beat for these ARIDs while set
+
   // OPEN BURSTS
   sal_tb_burst writes[$];  // AW accepted, B not yet taken
   sal_tb_burst reads[$];   // AR accepted, last R not yet taken
@@ -52,6 +56,8 @@ class sal_tb_memory;
     r_valid_percent = 100;
     b_valid_percent = 100;
     interleave_percent = 30;
+    write_response_hold = 1'b0;
+    read_hold_ids = '0;
   endfunction
 
   function void set_backpressure(input int unsigned ready_percent, input int unsigned latency_low,

@@ -5,6 +5,10 @@ class sal_tb_model;
   localparam longint unsigned ERROR_STOP_CYCLES = 64;
   // A NACK may have been built just before a record was written
   localparam longint unsigned NACK_GRACE_CYCLES = 1024;
+  // Timers tick in microseconds and may start when a frame is picked, before it reaches the MAC
+  localparam longint unsigned TIMER_SLACK_CYCLES = 8 * 96;
+  // Time for the source to see an ACK or a doorbell before its view is judged
+  localparam longint unsigned SOURCE_GRACE_CYCLES = 4096;
 
   int unsigned  nodes;
   sal_tb_memory memories[NODES_MAX];
@@ -55,6 +59,23 @@ class sal_tb_model;
   bit           poisoned[longint unsigned];
   int unsigned  data_log[$];                   // group of every DATA in send order
 
+  // TAIL PROBES, LAST AND PARTIAL AT THE SOURCE
+  // A test that writes the source's TAIL_INTERVAL or ACK_INTERVAL sets these as well.
+  int unsigned  tail_interval_us;
+  int unsigned  ack_interval_us;
+  bit           root_partial[GROUPS];          // PARTIAL as the source took it
+  bit           settled[GROUPS];               // c equals n and PARTIAL is clear
+  longint unsigned settled_cycle[GROUPS];
+  longint unsigned producer_cycle[GROUPS];
+  bit           data_seen[GROUPS];
+  bit           data_last[GROUPS];             // the last DATA carried LAST
+  longint unsigned data_cycle[GROUPS];
+  bit           mark_seen[GROUPS];
+  longint unsigned mark_cycle[GROUPS];          // last LAST DATA or SYNC
+  longint unsigned sync_cycle_log[$];           // every source SYNC, with its group
+  int unsigned  sync_group_log[$];
+  int unsigned  partial_acks[GROUPS];           // root ACKs with PARTIAL taken by the source
+
   // RECEIVER STATE
   bit           based[NODES_MAX][GROUPS];
   psn_t         base[NODES_MAX][GROUPS];
@@ -66,6 +87,12 @@ class sal_tb_model;
   bit           lost_floor_valid[NODES_MAX][GROUPS];
   psn_t         lost_floor[NODES_MAX][GROUPS];     // every PSN before it is released at the node
   longint unsigned record_cycle[longint unsigned];
+  psn_t         slot_holder[longint unsigned];  // last PSN completed in (epoch, node, group, slot)
+  bit           delivered_within[longint unsigned];  // delivered while before the ring limit
+  psn_t         consumer_before[NODES_MAX][GROUPS];
+  longint unsigned consumer_cycle[NODES_MAX][GROUPS];
+  bit           ack_sent_valid[NODES_MAX][GROUPS];
+  psn_t         ack_sent[NODES_MAX][GROUPS];    // last ACK a node sent upstream
 
   // TALLIES
   int unsigned  sent[NODES_MAX][8];
@@ -74,6 +101,7 @@ class sal_tb_model;
   int unsigned  records_ok[NODES_MAX];
   int unsigned  records_lost[NODES_MAX];
   int unsigned  records_repair[NODES_MAX];
+  int unsigned  lost_delivered[NODES_MAX];     // LOST records of delivered segments where drops are allowed
   int unsigned  releases;
 
   bit           trace;  // +trace prints every frame
@@ -91,6 +119,8 @@ class sal_tb_model;
       end
     end
     for (int g = 0; g < GROUPS; g++) virtual_parent[g] = -1;
+    tail_interval_us = 50;
+    ack_interval_us = 256;
   endfunction
 
   // KEYS
@@ -129,6 +159,12 @@ class sal_tb_model;
     cum_ack[group] = start_psn;
     released[group] = start_psn;
     release_seen[group] = 1'b0;
+    root_partial[group] = 1'b0;
+    settled[group] = 1'b1;
+    settled_cycle[group] = cycle;
+    producer_cycle[group] = cycle;
+    data_seen[group] = 1'b0;
+    mark_seen[group] = 1'b0;
     forget_ring(group);
   endfunction
 
@@ -160,7 +196,10 @@ class sal_tb_model;
     base[node][group] = start_psn;
     prefix[node][group] = start_psn;
     consumer[node][group] = start_psn;
+    consumer_before[node][group] = start_psn;
+    consumer_cycle[node][group] = cycle;
     lost_floor_valid[node][group] = 1'b0;
+    ack_sent_valid[node][group] = 1'b0;
   endfunction
 
   function void receiver_disable(input int unsigned node, input int unsigned group);
@@ -170,6 +209,8 @@ class sal_tb_model;
   endfunction
 
   function void set_consumer(input int unsigned node, input int unsigned group, input psn_t psn);
+    consumer_before[node][group] = consumer[node][group];
+    consumer_cycle[node][group] = cycle;
     consumer[node][group] = psn;
   endfunction
 
@@ -187,6 +228,7 @@ class sal_tb_model;
   endfunction
 
   function void set_producer(input int unsigned group, input psn_t psn);
+    if (psn != producer[group]) producer_cycle[group] = cycle;
     producer[group] = psn;
   endfunction
 
@@ -317,6 +359,16 @@ class sal_tb_model;
     slot = ring_slot(node, addr, group);
     if (slot < 0) fail($sformatf("node %0d writes outside its rings and records at 0x%012x", node, addr));
     else if (int'(addr[11:0]) + int'(beats) * 16 > 4096) fail("write crosses its ring slot");
+    else begin
+      longint unsigned holder_key;
+      holder_key = key_node(node, group, psn_t'(slot));
+      checks++;
+      if (member[node][group] && slot_holder.exists(holder_key) &&
+          !psn_before(slot_holder[holder_key], consumer[node][group])) begin
+        fail($sformatf("node %0d group %0d overwrites ring slot %0d of PSN 0x%06x, consumer is at 0x%06x", node,
+                       group, slot, slot_holder[holder_key], consumer[node][group]));
+      end
+    end
   endfunction
 
   function void on_write_data(input int unsigned node, input addr_t addr, input logic [127:0] data,
@@ -398,8 +450,13 @@ class sal_tb_model;
     if (!ever_sent.exists(key_group(group, psn)) && status != 2) begin
       fail($sformatf("node %0d group %0d completes PSN 0x%06x that was never sent", node, group, psn));
     end
+    if (beyond_limit(node, group, psn)) begin
+      fail($sformatf("node %0d group %0d completes PSN 0x%06x at or beyond the ring limit 0x%06x", node, group,
+                     psn, consumer[node][group] + psn_t'(entries(node, group))));
+    end
     record_status[key] = 8'(status);
     record_cycle[key] = cycle;
+    slot_holder[key_node(node, group, psn_t'(slot))] = psn;
     slot_addr = ring_base(group) + addr_t'(slot) * 4096;
     if (status == 1) begin
       records_ok[node]++;
@@ -421,8 +478,13 @@ class sal_tb_model;
     end else if (status == 2) begin
       records_lost[node]++;
       if (length != 0 || opcode != 0) fail($sformatf("node %0d LOST record with length or opcode", node));
-      if (delivered.exists(key) && !lost_allowed[node][group]) begin
+      if (delivered_within.exists(key) && !lost_allowed[node][group]) begin
         fail($sformatf("node %0d group %0d PSN 0x%06x completed LOST although it was delivered",
+                       node, group, psn));
+      end
+      if (delivered_within.exists(key) && lost_allowed[node][group]) lost_delivered[node]++;
+      if (!proven_released(node, group, psn)) begin
+        fail($sformatf("node %0d group %0d completes PSN 0x%06x LOST before any frame proved its release",
                        node, group, psn));
       end
     end else begin
@@ -493,7 +555,9 @@ class sal_tb_model;
     end
     if ((frame.opcode() == OPC_DATA && (frame.flags() & ~32'h2) != 0) ||
         (frame.opcode() == OPC_CONFIRM && (frame.flags() & ~32'h1) != 0) ||
-        (frame.opcode() != OPC_DATA && frame.opcode() != OPC_CONFIRM && frame.flags() != 0)) begin
+        (frame.opcode() == OPC_ACK && (frame.flags() & ~32'h4) != 0) ||
+        (frame.opcode() != OPC_DATA && frame.opcode() != OPC_CONFIRM && frame.opcode() != OPC_ACK &&
+         frame.flags() != 0)) begin
       fail($sformatf("node %0d sends bad flags: %s", node, frame.describe()));
     end
     if (frame.opcode() != OPC_NACK && frame.opcode() != OPC_CONFIRM && frame.bitmap() != '0) begin
@@ -543,7 +607,9 @@ class sal_tb_model;
           fail($sformatf("source sends DATA outside the window of ACK 0x%06x: %s", cum_ack[group],
                          frame.describe()));
         end
+        check_last(group, psn, frame.flags()[1], start_cycle);
         if (off(group, psn) >= off(group, data_next[group])) data_next[group] = psn + 1'b1;
+        update_settled(group);
         check_payload(frame);
       end
       OPC_REPAIR: begin
@@ -572,9 +638,88 @@ class sal_tb_model;
         if (psn != data_next[group]) begin
           fail($sformatf("source SYNC carries 0x%06x, next PSN is 0x%06x", psn, data_next[group]));
         end
+        check_probe(group, start_cycle);
       end
       default: ;
     endcase
+  endfunction
+
+  // LAST AND TAIL PROBES
+  function longint unsigned us_cycles(input int unsigned us);
+    return 64'(us) * CYCLES_PER_US;
+  endfunction
+
+  function void update_settled(input int unsigned group);
+    bit now;
+    now = cum_ack[group] == data_next[group] && !root_partial[group];
+    if (now && !settled[group]) settled_cycle[group] = cycle;
+    settled[group] = now;
+  endfunction
+
+  // DATA carries LAST when nothing more is queued and no LAST DATA or SYNC left within
+  // ACK_INTERVAL. Close to either edge the source's view may differ, so nothing is judged.
+  function void check_last(input int unsigned group, input psn_t psn, input bit last,
+                           input longint unsigned start_cycle);
+    bit recent;
+    bit unsure;
+    bit nothing_queued;
+    recent = mark_seen[group] && start_cycle + SOURCE_GRACE_CYCLES < mark_cycle[group] + us_cycles(ack_interval_us);
+    unsure = mark_seen[group] && !recent && start_cycle < mark_cycle[group] + us_cycles(ack_interval_us) +
+             SOURCE_GRACE_CYCLES;
+    nothing_queued = producer[group] == psn + 1'b1;
+    checks++;
+    if (last && recent) begin
+      fail($sformatf("group %0d DATA 0x%06x carries LAST %0d cycles after the last LAST DATA or SYNC", group, psn,
+                     start_cycle - mark_cycle[group]));
+    end
+    if (last && !nothing_queued && producer_cycle[group] + SOURCE_GRACE_CYCLES < start_cycle) begin
+      fail($sformatf("group %0d DATA 0x%06x carries LAST with the producer at 0x%06x", group, psn,
+                     producer[group]));
+    end
+    if (!last && !recent && !unsure && nothing_queued && producer_cycle[group] + SOURCE_GRACE_CYCLES < start_cycle) begin
+      fail($sformatf("group %0d DATA 0x%06x lacks LAST with nothing more queued", group, psn));
+    end
+    data_seen[group] = 1'b1;
+    data_last[group] = last;
+    data_cycle[group] = start_cycle;
+    if (last) begin
+      mark_seen[group] = 1'b1;
+      mark_cycle[group] = start_cycle;
+    end
+  endfunction
+
+  // A tail probe needs PSNs outstanding or PARTIAL, comes TAIL_INTERVAL after the last
+  // DATA, and unless that DATA carried LAST, ACK_INTERVAL after the last LAST DATA or SYNC.
+  function void check_probe(input int unsigned group, input longint unsigned start_cycle);
+    checks++;
+    if (settled[group] && settled_cycle[group] + SOURCE_GRACE_CYCLES < start_cycle) begin
+      fail($sformatf("group %0d SYNC %0d cycles after it was fully acknowledged without PARTIAL", group,
+                     start_cycle - settled_cycle[group]));
+    end
+    if (data_seen[group] && start_cycle + TIMER_SLACK_CYCLES < data_cycle[group] + us_cycles(tail_interval_us)) begin
+      fail($sformatf("group %0d SYNC %0d cycles after its last DATA, TAIL_INTERVAL is %0d us", group,
+                     start_cycle - data_cycle[group], tail_interval_us));
+    end
+    if (data_seen[group] && !data_last[group] && mark_seen[group] &&
+        start_cycle + SOURCE_GRACE_CYCLES < mark_cycle[group] + us_cycles(ack_interval_us)) begin
+      fail($sformatf("group %0d SYNC %0d cycles after the last LAST DATA or SYNC, ACK_INTERVAL is %0d us", group,
+                     start_cycle - mark_cycle[group], ack_interval_us));
+    end
+    mark_seen[group] = 1'b1;
+    mark_cycle[group] = start_cycle;
+    sync_cycle_log.push_back(start_cycle);
+    sync_group_log.push_back(group);
+  endfunction
+
+  // SYNC frames of a group that started in [from, to)
+  function int unsigned syncs_between(input int unsigned group, input longint unsigned from,
+                                      input longint unsigned to);
+    int unsigned count;
+    count = 0;
+    foreach (sync_cycle_log[i]) begin
+      if (sync_group_log[i] == group && sync_cycle_log[i] >= from && sync_cycle_log[i] < to) count++;
+    end
+    return count;
   endfunction
 
   function void check_payload(input sal_tb_frame frame);
@@ -632,11 +777,23 @@ class sal_tb_model;
     end
     if (frame.opcode() == OPC_ACK) begin
       int unsigned bound;
-      bound = ack_bound(node, group);
+      bound = ack_bound(node, group, 1'b0);
       if (off(group, psn) > bound && psn_offset(psn, start[group]) != 0) begin
         fail($sformatf("node %0d ACKs 0x%06x, its subtree holds only up to offset %0d from 0x%06x",
                        node, psn, bound, start[group]));
       end
+      // Without PARTIAL every input of the subtree is counted
+      bound = ack_bound(node, group, 1'b1);
+      if (!frame.flags()[2] && off(group, psn) > bound && psn_offset(psn, start[group]) != 0) begin
+        fail($sformatf("node %0d ACKs 0x%06x without PARTIAL, its whole subtree holds only up to offset %0d from 0x%06x",
+                       node, psn, bound, start[group]));
+      end
+      if (ack_sent_valid[node][group] && psn_before(psn, ack_sent[node][group])) begin
+        fail($sformatf("node %0d group %0d ACK moves back from 0x%06x to 0x%06x", node, group,
+                       ack_sent[node][group], psn));
+      end
+      ack_sent_valid[node][group] = 1'b1;
+      ack_sent[node][group] = psn;
     end else begin
       bitmap_t bitmap;
       bitmap = frame.bitmap();
@@ -665,8 +822,9 @@ class sal_tb_model;
     return psn;
   endfunction
 
-  // Highest ACK offset that the subtree of node may report
-  function int unsigned ack_bound(input int unsigned node, input int unsigned group);
+  // Highest ACK offset that the subtree of node may report, over its live members or,
+  // with every set, over all of them
+  function int unsigned ack_bound(input int unsigned node, input int unsigned group, input bit every);
     int unsigned bound;
     int unsigned limit;
     bound = 32'hFFFF_FFFF;
@@ -676,8 +834,8 @@ class sal_tb_model;
       if (limit < bound) bound = limit;
     end
     for (int unsigned n = 1; n < nodes; n++) begin
-      if (parent[n][group] == int'(node) && member[n][group] && live[n][group]) begin
-        limit = ack_bound(n, group);
+      if (parent[n][group] == int'(node) && member[n][group] && (live[n][group] || every)) begin
+        limit = ack_bound(n, group, every);
         if (limit < bound) bound = limit;
       end
     end
@@ -729,6 +887,13 @@ class sal_tb_model;
           off(group, psn) <= off(group, data_next[group])) begin
         cum_ack[group] = psn;
       end
+      // PARTIAL is taken from every ACK in [c, n]
+      if (frame.opcode() == OPC_ACK && off(group, psn) >= off(group, cum_ack[group]) &&
+          off(group, psn) <= off(group, data_next[group])) begin
+        root_partial[group] = frame.flags()[2];
+        if (frame.flags()[2]) partial_acks[group]++;
+      end
+      if (frame.opcode() == OPC_ACK) update_settled(group);
       if (frame.opcode() == OPC_NACK) begin
         bitmap_t bitmap;
         bitmap = frame.bitmap();
@@ -759,25 +924,86 @@ class sal_tb_model;
         if (bitmap[i]) release_seen_at[key_node(node, group, psn + psn_t'(i))] = 1'b1;
       end
     end
-    if ((frame.opcode() == OPC_DATA || frame.opcode() == OPC_REPAIR) && based[node][group] &&
-        psn_offset(block_base(complete_up_to(node, group)), psn) >= WINDOW_PSNS &&
-        psn_offset(block_base(complete_up_to(node, group)), psn) < 32'h80_0000 &&
-        psn_offset(psn, consumer[node][group] + psn_t'(entries(node, group))) - 1 < 32'h7F_FFFF) begin
-      lost_floor_valid[node][group] = 1'b1;
-      lost_floor[node][group] = block_base(psn) - psn_t'(WINDOW_PSNS - BLOCK_PSNS);
+    // SWEEP PROOF
+    // The source sent p only once floor64(c) passed p - 512, so every PSN before
+    // floor64(p) - 448 is released. SYNC s stands for a segment at s - 1.
+    if ((frame.opcode() == OPC_DATA || frame.opcode() == OPC_REPAIR) && based[node][group]) begin
+      note_released(node, group, block_base(psn) - psn_t'(WINDOW_PSNS - BLOCK_PSNS));
+    end
+    if (frame.opcode() == OPC_SYNC && based[node][group] && psn != base[node][group]) begin
+      note_released(node, group, block_base(psn - 1'b1) - psn_t'(WINDOW_PSNS - BLOCK_PSNS));
     end
     if (frame.opcode() == OPC_DATA || frame.opcode() == OPC_REPAIR) begin
       longint unsigned key;
       key = key_node(node, group, psn);
       if (!delivered.exists(key)) delivered[key] = 8'h0;
       delivered[key][frame.opcode()-1] = 1'b1;
+      if (!may_refuse(node, group, psn)) delivered_within[key] = 1'b1;
     end
+  endfunction
+
+  function void note_released(input int unsigned node, input int unsigned group, input psn_t floor);
+    if (!lost_floor_valid[node][group] || psn_before(lost_floor[node][group], floor)) begin
+      lost_floor_valid[node][group] = 1'b1;
+      lost_floor[node][group] = floor;
+    end
+  endfunction
+
+  // A PSN may complete as LOST once the node has a proof of its release
+  function bit proven_released(input int unsigned node, input int unsigned group, input psn_t psn);
+    if (release_seen_at.exists(key_node(node, group, psn))) return 1'b1;
+    return lost_floor_valid[node][group] && psn_before(psn, lost_floor[node][group]);
+  endfunction
+
+  // The ring limit L: consumer PSN plus ring entries
+  function bit beyond_limit(input int unsigned node, input int unsigned group, input psn_t psn);
+    int unsigned ahead;
+    ahead = psn_offset(consumer[node][group], psn);
+    return ahead >= entries(node, group) && ahead < 32'h80_0000;
+  endfunction
+
+  // A segment at or beyond the ring limit is refused and stays missing. The node may
+  // still hold the consumer PSN from before the last doorbell write.
+  function bit may_refuse(input int unsigned node, input int unsigned group, input psn_t psn);
+    int unsigned ahead;
+    if (beyond_limit(node, group, psn)) return 1'b1;
+    ahead = psn_offset(consumer_before[node][group], psn);
+    return cycle < consumer_cycle[node][group] + NACK_GRACE_CYCLES && ahead >= entries(node, group) &&
+           ahead < 32'h80_0000;
   endfunction
 
   // DATA that the testbench sent in place of the source
   function void note_sent(input int unsigned group, input psn_t psn);
     ever_sent[key_group(group, psn)] = 1'b1;
     if (off(group, psn) >= off(group, data_next[group])) data_next[group] = psn + 1'b1;
+  endfunction
+
+  // PER-NODE END CHECK
+  // For tests whose nodes lose different PSNs; the live flag is not consulted.
+  function int unsigned lost_records(input int unsigned node, input int unsigned group);
+    int unsigned lost;
+    lost = 0;
+    if (!based[node][group]) return 0;
+    for (psn_t psn = base[node][group]; psn != prefix[node][group]; psn++) begin
+      if (record_status[key_node(node, group, psn)] == 8'd2) lost++;
+    end
+    return lost;
+  endfunction
+
+  function void node_check(input int unsigned node, input int unsigned group, input int unsigned lost_expected);
+    checks++;
+    if (!member[node][group] || !based[node][group]) begin
+      fail($sformatf("node %0d group %0d is not a member with a base at the end", node, group));
+      return;
+    end
+    if (prefix[node][group] != data_next[group]) begin
+      fail($sformatf("node %0d group %0d completed up to 0x%06x, source sent up to 0x%06x", node, group,
+                     prefix[node][group], data_next[group]));
+    end
+    if (lost_records(node, group) != lost_expected) begin
+      fail($sformatf("node %0d group %0d completed %0d PSNs as LOST, expected %0d", node, group,
+                     lost_records(node, group), lost_expected));
+    end
   endfunction
 
   // END OF RUN
