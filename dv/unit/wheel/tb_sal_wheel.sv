@@ -5,6 +5,7 @@ module tb_sal_wheel;
 
   localparam int unsigned RANGES = GROUPS * WINDOW_BLOCKS;
   localparam int unsigned SEED = 7;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
 
   logic clk;
   logic rst_n;
@@ -79,6 +80,8 @@ module tb_sal_wheel;
   end
 
   initial begin
+    int unsigned seed;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed + 1));
     forever begin
       @(posedge clk);
       #1;
@@ -210,23 +213,8 @@ module tb_sal_wheel;
     return 1'b0;
   endfunction
 
-  initial begin
-    void'($urandom(SEED));
-    // A falling reset before the first edge clears every checker's enable.
-    rst_n = 1'b1;
-    #1;
-    rst_n             = 1'b0;
-    passed            = 0;
-    failed            = 0;
-    expiries          = 0;
-    tick_period       = 20;
-    exp_ready_percent = 100;
-    rst_n             = 1'b0;
-    cmd_valid         = 1'b0;
-    cmd               = '0;
-    model_now         = '0;
-    due               = '0;
-
+  // TESTS
+  task automatic test_timing();
     // FIRST CYCLE AFTER INIT
     reset_dut();
     send(WHEEL_ARM, 7'd5, 0);
@@ -283,6 +271,75 @@ module tb_sal_wheel;
     wait_quiet(2 * tick_period);
     check(pending_count() == 0, "traffic after a reset in mid-traffic");
     check(expiries > RANGES, "expiries seen");
+  endtask
+
+  // Ticks that arrive during a long drain leave the pointer behind, and it then
+  // catches up one slot a cycle. Commands keep coming through the drain and the
+  // catch-up, most of them zero-delay arms that land in the slot after the pointer,
+  // with gap_min to gap_max idle cycles after each.
+  task automatic test_lag(input int unsigned gap_min, input int unsigned gap_max);
+    localparam int unsigned DRAINED = 96;  // ranges armed into the slow slot
+    localparam int unsigned LAG_ROUNDS = 40;
+    logic [WHEEL_W-1:0] slow_slot;
+    reset_dut();
+    for (int round = 0; round < int'(LAG_ROUNDS); round++) begin
+      tick_period       = 16 + 8 * (round % 3);
+      exp_ready_percent = 35 + 5 * (round % 4);
+      // every drained range goes into one slot, a few ticks ahead
+      slow_slot = slot_now + WHEEL_W'(12);
+      for (int index = 0; index < int'(DRAINED); index++) begin
+        send(WHEEL_ARM, 7'(index), int'(WHEEL_W'(slow_slot - slot_now - 1'b1)));
+      end
+      for (int step = 0; step < 1500; step++) begin
+        logic [6:0] index;
+        index = 7'(DRAINED + $urandom_range(0, RANGES - DRAINED - 1));
+        if (range_armed(index)) begin
+          if ($urandom_range(0, 3) == 0) begin
+            send(WHEEL_CANCEL, index, 0);
+          end
+        end else begin
+          send(WHEEL_ARM, index, ($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0);
+        end
+        repeat ($urandom_range(gap_min, gap_max)) @(posedge clk);
+        #2;
+      end
+      wait_quiet(4 * tick_period);
+      check(pending_count() == 0, $sformatf("round %0d: every range fired after the catch-up", round));
+    end
+    check(expiries > LAG_ROUNDS * DRAINED, "expiries seen");
+  endtask
+
+  initial begin
+    string name;
+    int unsigned seed;
+    seed = SEED;
+    if ($value$plusargs("SEED=%d", seed)) $display("seed %0d from the command line", seed);
+    void'($urandom(seed));
+    // A falling reset before the first edge clears every checker's enable.
+    rst_n = 1'b1;
+    #1;
+    rst_n             = 1'b0;
+    passed            = 0;
+    failed            = 0;
+    expiries          = 0;
+    tick_period       = 20;
+    exp_ready_percent = 100;
+    rst_n             = 1'b0;
+    cmd_valid         = 1'b0;
+    cmd               = '0;
+    model_now         = '0;
+    due               = '0;
+
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    case (name)
+      "timing": test_timing();
+      "lag": test_lag(1, 2);
+      "lag_busy": test_lag(0, 1);
+      default: begin
+        $error("unknown test '%s', run with +TEST=timing, lag or lag_busy", name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
@@ -291,6 +348,14 @@ module tb_sal_wheel;
       $fatal(1, "TEST FAILED");
     end
     $finish;
+  end
+
+  // WATCHDOG
+  // Declared last, so that the random streams of the processes above stay as they were.
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: still running after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "TEST FAILED");
   end
 
 endmodule
