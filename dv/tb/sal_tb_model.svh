@@ -588,6 +588,9 @@ class sal_tb_model;
     if (!enabled[group]) begin
       if (!stopped[group] || start_cycle > stop_cycle[group]) begin
         fail($sformatf("source starts a frame of disabled group %0d: %s", group, frame.describe()));
+      end else if (frame.opcode() == OPC_DATA || frame.opcode() == OPC_REPAIR) begin
+        // started inside the stop allowance, so it is on the wire and may be placed
+        ever_sent[key_group(group, psn)] = 1'b1;
       end
       return;
     end

@@ -20,9 +20,10 @@ function automatic sal_tb_frame rx_drops_unicast(input int node, input int unsig
                              opcode, 0, group, 0, 0, rx_drops_first, '0, payload);
 endfunction
 
-// Every PSN before floor64(p) - 448 is completed LOST, one record each, and p is taken.
-task automatic rx_drops_beyond_window(input int unsigned group, input psn_t first, input int unsigned held,
-                             input int unsigned lost_before);
+// Every PSN from the window base to floor64(p) - 448 is completed LOST, one
+// record each, and p is taken, because p lies below the ring limit.
+task automatic rx_drops_beyond_window(input int unsigned group, input psn_t first, input psn_t base,
+                                      input int unsigned held, input int unsigned lost_before);
   psn_t far;
   psn_t new_base;
   int unsigned lost;
@@ -33,7 +34,7 @@ task automatic rx_drops_beyond_window(input int unsigned group, input psn_t firs
     network.inject(1, source_frame(group, OPC_DATA, first, '0, 0), 0);
     wait_cycles(600);
   end
-  lost = psn_offset(first + 1'b1, new_base);
+  lost = psn_offset(base, new_base);
   stats_read(1, rx_drops_count_before);
   for (int i = 1; i <= 700; i++) model.note_sent(group, psn_add(first, i));
   network.inject(1, source_frame(group, OPC_DATA, far, '0, 0), 0);
@@ -47,24 +48,28 @@ task automatic rx_drops_beyond_window(input int unsigned group, input psn_t firs
                                                      group, model.prefix[1][group], new_base));
 endtask
 
-// A segment at the consumer limit and beyond the window is refused as RING_FULL and
-// completes nothing, because the limit is checked first.
-task automatic rx_drops_limit_and_window(input int unsigned group, input psn_t first);
-  psn_t far;
-  far = first + psn_t'(700);
-  model.note_sent(group, first);
-  network.inject(1, source_frame(group, OPC_DATA, first, '0, 0), 0);
-  wait_cycles(600);
+// A segment at the consumer limit and beyond the window first completes the
+// released PSNs below the limit as LOST and is then refused as RING_FULL.
+task automatic rx_drops_limit_and_window(input int unsigned group, input psn_t first, input psn_t far,
+                                         input string what);
+  psn_t new_base;
+  int unsigned lost;
+  int unsigned lost_before;
+  new_base = block_base(far) - psn_t'(448);
+  lost = psn_offset(first + 1'b1, new_base);
+  lost_before = model.records_lost[1];
   stats_read(1, rx_drops_count_before);
-  for (int i = 1; i <= 700; i++) model.note_sent(group, psn_add(first, i));
+  for (int i = 1; i <= int'(psn_offset(first, far)); i++) model.note_sent(group, psn_add(first, i));
   network.inject(1, source_frame(group, OPC_DATA, far, '0, 0), 0);
   wait_cycles(20000);
   stats_read(1, rx_drops_count_after);
-  rx_drops_delta(1, ST_RING_FULL, 1, $sformatf("group %0d segment at the limit and beyond the window", group));
-  rx_drops_delta(1, ST_OUT_OF_WINDOW, 0, $sformatf("group %0d segment at the limit and beyond the window", group));
-  rx_drops_delta(1, ST_LOST, 0, $sformatf("group %0d segment at the limit and beyond the window", group));
-  check(model.prefix[1][group] == first + 1'b1, $sformatf("group %0d completed up to 0x%06x, expected 0x%06x",
-                                                         group, model.prefix[1][group], first + 1'b1));
+  rx_drops_delta(1, ST_RING_FULL, 1, what);
+  rx_drops_delta(1, ST_OUT_OF_WINDOW, 1, what);
+  rx_drops_delta(1, ST_LOST, lost, what);
+  check(model.records_lost[1] - lost_before == lost, $sformatf("%s: %0d LOST records, expected %0d",
+                                                              what, model.records_lost[1] - lost_before, lost));
+  check(model.prefix[1][group] == new_base, $sformatf("%s: completed up to 0x%06x, expected 0x%06x",
+                                                     what, model.prefix[1][group], new_base));
 endtask
 
 // Sends one frame and checks that exactly one counter moved
@@ -310,14 +315,9 @@ task automatic test_rx_drops();
   rx_drops_delta(1, ST_DUPLICATE, 2, "duplicates");
   check(model.prefix[1][0] == rx_drops_first + 1'b1, "first segment not completed");
 
-  // At the consumer limit: the consumer stays at the start, so PSN start + 1024 is refused
-  // before the window is looked at.
-  stats_read(1, rx_drops_count_before);
-  model.note_sent(0, rx_drops_first + psn_t'(1 << 10));
-  network.inject(1, rx_drops_data(rx_drops_first + psn_t'(1 << 10)), 0);
-  wait_cycles(600);
-  stats_read(1, rx_drops_count_after);
-  rx_drops_delta(1, ST_RING_FULL, 1, "segment at the consumer limit");
+  // At the consumer limit: the consumer stays at the start, so PSN start + 1024
+  // lies at the limit and beyond the window. The released PSNs are swept first.
+  rx_drops_limit_and_window(0, rx_drops_first, rx_drops_first + psn_t'(1 << 10), "segment at the consumer limit");
 
   // CONTROL OUTCOMES
   stats_read(1, rx_drops_count_before);
@@ -342,9 +342,18 @@ task automatic test_rx_drops();
 
   // Beyond the window, in group 0 after the steps above and in group 1 straight after
   // its first segment
-  rx_drops_beyond_window(0, rx_drops_first, 1, model.records_lost[1]);
-  rx_drops_beyond_window(1, rx_drops_other, 0, model.records_lost[1]);
-  rx_drops_limit_and_window(2, rx_drops_third);
+  // Group 0 was swept to its new base above; software catches up first, so
+  // its next segment beyond the window lies below the ring limit.
+  rx_drops_first = model.prefix[1][0];
+  reg_write(1, group_reg(0, G_DOORBELL), 32'(rx_drops_first));
+  model.set_consumer(1, 0, rx_drops_first);
+  rx_drops_beyond_window(0, rx_drops_first, rx_drops_first, 1, model.records_lost[1]);
+  rx_drops_beyond_window(1, rx_drops_other, rx_drops_other + 1'b1, 0, model.records_lost[1]);
+  model.note_sent(2, rx_drops_third);
+  network.inject(1, source_frame(2, OPC_DATA, rx_drops_third, '0, 0), 0);
+  wait_cycles(600);
+  rx_drops_limit_and_window(2, rx_drops_third, rx_drops_third + psn_t'(700),
+                            "group 2 segment at the limit and beyond the window");
 
   finish();
 endtask
