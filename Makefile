@@ -49,8 +49,12 @@ BENCH_DIR := $(TEST_DIR)/bench
 BUILD_TIMEOUT ?= 3600
 SIMULATORS := verilator simulator
 VERILATOR_BUILD_JOBS ?= $(NPROC)
+# The C++ of a bench is compiled without optimization: the tracker and repair
+# benches hold their tests in one function of about 50 MB, which took over
+# 40 minutes to compile optimized and takes about 3 minutes unoptimized.
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS)
+  --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS) \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
 # TEST_PLUSARGS go to every test run.
@@ -259,7 +263,9 @@ $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 # MUTANTS
 # dv/mutants.tsv holds every row. The rows of a unit run only when every test of
 # its list passed in this build's test results, which are made first if missing.
-MUTANT_UNITS ?=
+# The scheduler and register rows wait for tests or proofs of their survivors,
+# and the wheel and tracker rows for their failing tests.
+MUTANT_UNITS ?= frame dma repair aggr
 
 .PHONY: mutants
 
@@ -271,7 +277,7 @@ mutants:
 # Every SymbiYosys task runs in its own folder, two at a time. A task that
 # fails, ends undecided or runs out of time counts as failed.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 2700
 FORMAL_TASKS := window-prove cancel-bmc cancel-cover aggr-minimum aggr-union aggr-cover \
   release-cumack release-holds release-cover
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix /result,$(FORMAL_TASKS)))

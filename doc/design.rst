@@ -104,21 +104,24 @@ Memories
      - 256 x 128
      - ``sal_ram_1p``, masked
    * - receiver
-     - child table
-     - 16 x one word per group
-     - ``sal_ram_1p``
+     - child ACK table
+     - 16 x 192
+     - ``sal_ram_1p``, three 64 x 64 macros
    * - receiver
      - child addresses
      - 128 x 32
-     - ``sal_ram_1p`` (4,096 bits, held in flops)
+     - ``sal_ram_1p``, one 256 x 32 macro
    * - receiver
      - NACK filter
      - 128 x 155
      - ``sal_ram_1p`` in ``sal_held``
 
 The wrappers map arrays over 4,096 bits to the IHP SG13G2 SRAM macros in
-synthesis and keep smaller ones in flops. Simulation uses the wrappers' own
-behavioral models.
+synthesis and keep smaller ones in flops. An instance can ask for macros at
+any size with the ``MACRO`` parameter of ``sal_ram_1p``, which the
+aggregator's two tables do to save 7,168 flops. Arrays of up to 256 words and
+32 bits take the 256 x 32 macro, and all others 64-bit tiles of the shallowest
+macro that holds them. Simulation uses the wrappers' own behavioral models.
 
 Idle power
 ----------
@@ -137,6 +140,10 @@ Frame engine:
   request. It accepts the next request once the current frame has at most
   four beats left, so a control request raised during a long segment still
   takes the next frame boundary.
+- A frame whose group is closed or stopped by an AXI error between its pick
+  and its first beat is dropped, and a segment's slot goes back to the host
+  DMA. The generator does not start it in the cycle the group closes, so no
+  frame of a disabled group starts after the register write.
 - Back-to-back frames without payload leave every 7 cycles, because the next
   header is built after the current one is sent. Frames with three or more
   payload beats follow with no gap.
@@ -146,8 +153,68 @@ Frame engine:
 - After reset the receiver starts on a frame only after an idle cycle or a
   ``tlast``, so the tail of a frame cut by reset is never counted.
 
+Register block:
+
+- The group configuration (addresses, ring and record bases, sizes, level
+  and child index) is 217 bits per group, 3,472 bits in all. We keep it in
+  flops rather than in a RAM, because every unit reads it at once and a RAM
+  would need a four-way read arbiter. The child addresses, 4,096 bits, sit
+  with the aggregator's tables.
+- Each statistics pulse is registered beside its counter, and each counter
+  is split into two 16-bit halves with a flag flop that marks a full lower
+  half. A count therefore lands a cycle later than the pulse alone would
+  put it, and no path runs from a unit through a 32-bit increment.
+- The group registers are clocked every cycle and hold with their enables.
+  The idle target is met that way, so we use no clock gate.
+
+Repair engine:
+
+- The tail probe is a SYNC, not a REPAIR of the highest PSN. Every node
+  discards a probe REPAIR as a duplicate without answering, so a lost final
+  ACK was never repeated, and a root that rejoined after more than the
+  window time had no DATA to take a base from while the window was closed.
+  A SYNC shows a trailing gap to every receiver and costs 88 bytes instead
+  of a full segment. For the same reason the tail timer also runs while the
+  window is closed.
+- The tail timer keeps running while the root's ACK carries PARTIAL. The
+  message model found a node that was dropped, rejoined, lost the last DATA
+  and was readmitted at the reported minimum. The source was then fully
+  acknowledged and stopped its timer, and the node never finished.
+- The released PSN waits for repairs in flight, so a ring slot is never
+  refilled while a REPAIR of its old PSN is still being fetched.
+- Each group keeps a spacing count, loaded with ACK_INTERVAL + 1 µs when
+  the frame transmitter takes a LAST DATA or a SYNC is queued. The
+  transmitter sets LAST only while the count is zero, and it reads the flag
+  in the cycle it picks the segment, so the decision is made at send time
+  rather than when the fetch was scheduled. The extra microsecond covers a
+  tick that falls right after the load.
+- The tail count restarts both when the scheduler hands out a DATA job and
+  when the transmitter takes the DATA, so it measures from the DATA on the
+  wire. A count that runs out inside the spacing waits at one rather than
+  firing, unless the last DATA carried LAST.
+- The interval scale is four bits. It stops at 3 while PSNs are
+  unacknowledged and at 8 while only PARTIAL keeps the timer running, and it
+  is cleared by DATA or when c equals n with PARTIAL clear.
+
 Host DMA:
 
+- The placement unit marks every job of a group that is opened or closed
+  as stale, as well as jobs taken while the group is closed and the one job
+  the tracker still offers when the group is opened again. The tracker tags
+  jobs with an epoch that steps only once it handles the close, so a
+  comparison of epochs would let a few old jobs through. A stale job issues
+  none of its remaining payload bursts and never writes its record. If some
+  bursts were already out, a free descriptor queued behind them returns the
+  buffer slot once they are read. The job leaves a marker in the response
+  queue, so it retires in order behind its writes with a completion of its
+  old epoch, which the tracker ignores.
+- The placement unit takes a B response at most every second cycle, so a
+  marker at the head of the response queue is always settled before the
+  next response is matched. One response per 16-beat burst leaves ample
+  margin.
+- A write error counts AXI_ERROR, but stops the group only for a job that is
+  not stale, so a drained write of a closed group never stops the reopened
+  one.
 - The W beats of a burst are queued in the cycle its AW enters the output
   register, so W never leads AW.
 - A segment whose group was closed while it waited for the frame
@@ -164,7 +231,34 @@ Receive tracker and timer wheel:
   count of complete PSNs per block in flops finds the next incomplete block,
   so a base advance never needs a second RAM read.
 - LOST PSNs count as complete as soon as they are marked. Only one
-  out-of-window sweep runs at a time.
+  out-of-window sweep runs at a time. A segment or SYNC that needs a sweep
+  sets its bound, floor64(p) - 448 or the ring limit if that comes first,
+  and waits at the head of its queue. The sweep issues one event per block
+  at the pipeline's rate, and the waiting head is then classified again.
+  A segment issued again carries a flag, so it counts OUT_OF_WINDOW once.
+- The sweep treats the whole base block below its bound as complete,
+  including received PSNs whose placement is still in flight, so the base
+  reaches the bound in one pass and a bound inside a block never needs a
+  second event. The done response of such a PSN then falls before the base
+  and is ignored.
+- The ring limit (consumer PSN plus ring entries) of every group is
+  registered when the consumer PSN or RING_LOG2 changes, and the pipeline's
+  classify stage reads the register. The own ACK is formed from registered
+  copies of the base, of the limit less a window and of whether the base is
+  held at the limit, all taken in the same cycle, so the path into the own
+  ACK output holds no adder. The ACK follows a base move one cycle later,
+  and a DOORBELL write reaches the pipeline one cycle and the own ACK two
+  cycles after the register file shows it. A group that has just become
+  active sends no ACK until the copies hold its new base.
+- Offsets from the ring limit are split at bit 12. The upper half is formed
+  for both borrows of the lower half and checked before the borrow picks
+  one, because a 24-bit carry chain alone takes most of a cycle in the slow
+  corner.
+- PSNs at or beyond the ring limit are refused, so a node that was dropped
+  from the minimum never overwrites slots that software has not consumed.
+- A segment beyond the window completes the released PSNs as LOST and
+  restarts reception there, so a receiver that missed more than a window
+  recovers without software.
 - Among the segment, control and expiry queues the oldest event goes first.
   Ties go to the segment, so a repair is seen before an expiry that arrives
   with it.
@@ -174,16 +268,41 @@ Receive tracker and timer wheel:
 - A re-arm first cancels the old wheel bit, so the wheel holds at most one bit
   per range. The wheel's current slot waits while a drain is in progress, so
   no slot is skipped.
+- An empty wheel drops its ticks and keeps its pointer still, so an idle
+  receiver moves only the time base. Every arm is taken relative to the
+  pointer, so no delay changes, and a tick that meets the first arm still
+  counts.
 
 Aggregator:
 
-- Alive, known, pending and missed-interval state of the children sits in
-  flops per group. The child table RAM holds the eight ACK values, so a child
-  ACK is one read and one write.
-- One ACK-interval counter serves every group and runs only while some group
-  has a child to watch.
+- Alive, reported, waiting, PARTIAL, heard and missed-interval state of the
+  children sits in flops per group. The child ACK table holds the eight ACK
+  values of a group in one row, so a child ACK is one read and one write.
+  The child addresses sit in their own macro, read as a frame enters and
+  written by software in the cycles no frame takes, with ``pready`` held
+  low meanwhile.
+- The child minimum is found in the table's compute stage from 24-bit
+  offsets of the children's values from *r* - 512, and the stage keeps the
+  value of the child with the least offset. Counted values are at or after
+  *r*, except first reports since the enable, which are at most 512 behind,
+  so the offsets order every child less than 2^23 - 512 ahead without
+  wrapping.
+- The minimum an ACK carries is taken from the table and the own value as
+  they stand in the commit cycle, and no ACK of a group is committed while
+  the table's compute stage holds an event of that group. The ACK therefore
+  always matches the table state that opened the gate, and *r* never passes
+  a counted child.
+- The restart gate is timed per group. Until the gate opens, the group's
+  interval timer counts whole ACK intervals from the enable, and at
+  MISSED_LIMIT of them the table drops the children that have not reported,
+  one drop event each.
+- One ACK-interval counter serves the liveness scans of every group and runs
+  only while some group has a child to watch. A NACK from a child sets its
+  heard bit directly, and an ignored ACK does not.
 - A child ACK that arrives before the node has a base of its own is ignored
   (ACK_IGNORED) and the child's next keepalive brings it in.
+- An event of a group that closes while it is in the pipeline changes no
+  counter.
 - Forwarded NACKs leave ahead of ACKs. Each request in the NACK filter keeps a
   place in the upstream queue, so no response is ever lost.
 

@@ -4,11 +4,16 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, recomputed
 its budgets and reported only faults they could show with a failing case. A
-second reading of the plan added S1 to S6. Every row below changed the plan
-or the specification, except where the fix column says otherwise.
+second reading of the plan added S1 to S6, and a reading of the protocol rules
+against those cases added P1 to P5. Every row below changed the plan or the
+specification, except where the fix column says otherwise.
 
 The last column names the test, assertion or run that covers the row. A name
-marked "planned" does not exist yet, and the row is open until it does.
+marked "planned" does not exist yet, and the row is open until it does. For
+the top-level tests of rows S1 to P5 it also gives the result in the
+simulator on the RTL of this round. They have not yet run in Verilator,
+whose build of the top-level bench did not complete. A test that fails is
+listed in the known issues with its case in the failure notes.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +36,8 @@ marked "planned" does not exist yet, and the row is open until it does.
        short quiet time following the last DATA.
      - ``repair_directed`` (tail timer runs only when no DATA can be sent,
        cancel by DATA, backoff); ``top_loss`` (tail loss repaired after the
-       SYNC probe); planned: a streaming test that counts zero probes
+       SYNC probe); ``top_stream_probes`` (no probe during or after a
+       loss-free stream through three levels)
    * - R2
      - A receiver misses PSN 20, the cumulative ACK stays at 20 and the
        source sends up to 531. Blocks 0 and 8 share slot 0 of the per-block
@@ -41,7 +47,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - The window is aligned to 64-PSN blocks on both sides, costing up to
        63 PSNs.
      - ``top_window_wrap``; ``sched_directed`` (window rule across wrap from
-       an unaligned cumulative ACK); planned: ``in_window`` proof
+       an unaligned cumulative ACK); ``window-prove`` (``in_window`` over the
+       whole PSN space)
    * - R3
      - Group 3 has 16 reads in flight when it is disabled and enabled again.
        A new job on ARID 3 takes the old bursts and sends a valid PSN with
@@ -53,7 +60,10 @@ marked "planned" does not exist yet, and the row is open until it does.
        completes only when no read is in flight. Receiver placement events
        carry the epoch too.
      - ``top_disable`` (disable and re-enable with reads in flight, and an
-       AXI error); ``dma_source`` (close and reopen with reads in flight)
+       AXI error); ``dma_source`` (close and reopen with reads in flight);
+       ``top_disable_writes`` (a receiver group disabled and enabled again
+       while its B responses are held); ``top_error_repair`` (a read error
+       with REPAIR jobs in flight)
    * - R4
      - Leaf L1 misses PSN 100. Its aggregator is reset, rejoins at 140 and
        reports only its own progress (192). The source releases 100 to 191
@@ -63,8 +73,9 @@ marked "planned" does not exist yet, and the row is open until it does.
        ACK, and no ACK goes upstream until each has reported or timed out. A
        readmitted child's ACK behind the reported minimum counts as that
        minimum.
-     - ``aggr_directed`` (a restart while a child misses a PSN), which fails
-       today (known issue A1 to A3); planned: ``top_aggr_reset``
+     - ``aggr_directed`` (a restart while a child misses a PSN);
+       ``top_aggr_reset`` (an aggregator reset under traffic while its leaf
+       misses a PSN)
    * - R5
      - A zero delay draw (2 % of draws at level 3) armed into the current
        slot, which was already read at this tick, and waited a full 256 µs
@@ -73,7 +84,7 @@ marked "planned" does not exist yet, and the row is open until it does.
      - Arm into slot now + 1 + delay. SUPP_INTERVAL x deepest level and
        RETRY_DELAY are limited to 254 µs.
      - assertion in the timer wheel's checker; ``wheel`` (zero draw);
-       planned: ``top_latency``
+       ``top_repair`` (single losses at level 3 repaired within 100 µs)
    * - R6
      - With every slot filled, the multicast stream takes the whole line at
        every node, and aggregator ports also carry their children's ACKs and
@@ -84,8 +95,8 @@ marked "planned" does not exist yet, and the row is open until it does.
        specification gives the rule for PACE_RATE from fan-out and active
        groups.
      - ``frame_tx_source`` (pacer); the network model fails any test whose
-       port queue overflows; planned: target tests that report the peak
-       aggregator queue
+       port queue overflows; ``top_ack_load`` (peak queue at the root's
+       port with F = 8 and G = 16)
    * - R7
      - With shares 15 to 1, a repair of the light group waits up to 15 slots
        (50 µs) for its turn, so about 16 % of its single losses exceed
@@ -94,7 +105,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - A group with a repair pending takes the next free slot ahead of
        share order, charged to its credit.
      - ``sched_shares`` and ``sched_directed`` (repair ahead of share order,
-       long-run ratio); planned: ``top_latency_shares``
+       long-run ratio); ``top_latency_shares`` (REPAIRs of a SHARE 1 group
+       beside a SHARE 15 group leave within the frames already buffered)
    * - R8
      - Read-modify-write pipelines on single-port RAMs cannot issue every
        cycle, and a child table of one word per child needs eight reads per
@@ -113,21 +125,24 @@ marked "planned" does not exist yet, and the row is open until it does.
        serves the source holdoff and the NACK filter. RETRY_DELAY rises to
        80 µs.
      - ``common_held`` at epoch boundaries; ``top_loss`` (a lost repair
-       followed by a lost confirm)
+       followed by a lost confirm); ``top_lost_confirm`` (the same at a leaf
+       of a tree while a sibling's NACKs for the block pass the same filter)
    * - R10
      - In join mode an old REPAIR could set the window base and open a gap of
        up to 511 PSNs of repairs or LOST records.
      - medium
      - Only DATA (or SYNC) sets the base in join mode.
-     - ``tracker`` (join by DATA and SYNC, never by REPAIR); planned:
-       ``top_rejoin``
+     - ``tracker`` (join by DATA and SYNC, never by REPAIR); ``top_rejoin``
+       (a leaf reset under traffic whose first frame after the enable is an
+       old REPAIR)
    * - R11
      - A RELEASED CONFIRM and an ordinary CONFIRM for the same block merged in
        the queue and carried one flag.
      - low
      - CONFIRMs merge only when the RELEASED flag matches.
      - ``repair_directed`` (a NACK spanning released and live PSNs gives two
-       CONFIRMs that never merge)
+       CONFIRMs that never merge); ``top_released_nack`` (the same at the
+       source build, with RELEASED_ERROR and the error interrupt)
    * - R12
      - Budget figures were off: full-segment slots come every 321 cycles,
        minimum control frames every 6.76 cycles, and the latency budget left
@@ -144,7 +159,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The tail probe is a SYNC, and every node repeats its ACK on SYNC. The
        tail timer also runs while the window is closed.
-     - planned: ``top_lost_final_ack``
+     - ``top_lost_final_ack`` (the final ACK of a burst lost, then every ACK
+       lost while the source fills its window): passes
    * - S2
      - A REPAIR job for PSN 1150 waits behind other reads when ACK 1200
        releases entry 1150. Software refills the slot with PSN 1662 and the
@@ -152,8 +168,10 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The released PSN waits for every REPAIR being fetched or buffered.
        Pending repairs below the cumulative ACK are discarded.
-     - ``repair_directed`` and ``repair_random`` (release hold); planned:
-       ``top_release_hold``
+     - ``repair_directed`` and ``repair_random`` (release hold). In every
+       top-level test the reference model compares each REPAIR's payload with
+       the ring contents of its PSN. ``top_release_hold`` directs this case:
+       passes
    * - S3
      - A leaf paused at consumer PSN 1000 with a 512-entry ring is dropped
        by its parent. DATA 1512 passes the window check and overwrites the
@@ -161,7 +179,9 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The tracker refuses PSNs at or beyond consumer PSN + ring entries and
        leaves them missing. LOST records obey the same limit.
-     - ``tracker`` (ring limit); planned: ``top_ring_limit``
+     - ``tracker`` (ring limit); ``top_ring_limit`` (this case, with the source
+       running on past the limit): passes. The reference model fails any
+       write to a ring slot whose record software has not consumed
    * - S4
      - A leaf's link is down for 3 ms. DATA 1895 arrives beyond its window
        and is dropped, no gap opens and no RELEASED CONFIRM ever comes, so the
@@ -169,7 +189,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - A segment beyond the window proves that PSNs before floor64(p) - 448
        are released. They complete as LOST and the base moves there.
-     - ``tracker`` (out-of-window sweep); planned: ``top_long_outage``
+     - ``tracker`` (out-of-window sweep); ``top_long_outage`` (1.5 windows
+       missed with 512 and with 4,096 ring entries): passes
    * - S5
      - The only receiver, the root, is reset for 5 ms. The source's window
        closes, and the root in join mode waits for DATA that the source
@@ -177,7 +198,8 @@ marked "planned" does not exist yet, and the row is open until it does.
      - high
      - The source's SYNC carries its next PSN and a joining node takes it as
        its base.
-     - planned: ``top_root_rejoin``
+     - ``top_root_rejoin`` (root held in reset for 500 µs, more than three
+       times the time the source takes to fill its window): passes
    * - S6
      - Sixteen groups at equal shares put 53.6 µs between segments of one
        group, over the 8 µs quiet time, so every child sends an ACK per
@@ -186,4 +208,80 @@ marked "planned" does not exist yet, and the row is open until it does.
      - DATA carries LAST when nothing more is queued, and the quiet-time ACK
        applies only after it. The pacer rule is recomputed from the
        resulting ACK rate.
-     - planned: ``top_multi_group_ack_rate``
+     - ``top_multi_group_ack_rate`` (ACKs per group counted on the wire):
+       passes, with at most 7 ACKs per group where 18 are allowed. The
+       reference model checks the LAST flag of every DATA in every top-level
+       test
+   * - P1
+     - A leaf with 512 ring entries whose software keeps up misses more than
+       a window. Every later segment lies beyond its ring limit as well as
+       beyond its window, and the ring limit was checked first, so each was
+       refused without a sweep and the leaf never recovered. Sweeping all the
+       way to floor64(p) - 448 instead would write LOST records past the ring
+       limit whenever software is behind.
+     - high
+     - The window sweep runs before the ring-limit check and completes LOST
+       only below the lesser of floor64(p) - 448 and the ring limit. A node
+       whose software is behind sweeps again on later segments. No record is
+       written at or beyond the ring limit.
+     - ``top_long_outage``, ``top_ring_limit``: both pass. The reference
+       model fails any record at or beyond the ring limit and any LOST record
+       that no received frame proved released
+   * - P2
+     - A restarted child that reports an ACK behind its stored one was
+       ignored and never readmitted. A readmitted child counted as the
+       reported minimum while it still missed PSNs before it. An ACK beyond
+       anything the node itself had seen was accepted, while the bound of the
+       reported minimum plus 512 could refuse a valid one.
+     - high
+     - A child ACK is ignored only beyond the node's own h + 1 or behind a
+       stored ACK that is known. A dropped child's stored ACK becomes
+       unknown. A readmitted child counts once its ACK reaches the reported
+       value, and ACKs carry PARTIAL until then. An upstream ACK never moves
+       back.
+     - ``top_readmit_tail`` and ``top_window_ahead`` pass (the latter after
+       the fix of F3). ``top_subtree_readmit`` passes its readmission and
+       repair checks but failed on a first ACK at enable (F7, F8). The
+       reference model fails any ACK without PARTIAL beyond what every node
+       of the subtree holds, and any ACK that moves back
+   * - P3
+     - After an outage longer than the window, a SYNC marked every PSN up to
+       s - 1 as seen, past the eight blocks the tracker holds. With software
+       paused, the NACKs and RELEASED CONFIRMs that followed completed LOST
+       records at or beyond the ring limit.
+     - high
+     - SYNC s first sweeps as a segment at s - 1 would, then marks PSNs seen
+       only up to the first of s - 1, floor64(b) + 511 and the ring limit
+       less one. A RELEASED CONFIRM completes only PSNs before the ring limit.
+     - ``top_sync_sweep``: passes
+   * - P4
+     - With one input dropped for good, PARTIAL kept the tail timer running
+       on a fully acknowledged group whose interval went back to
+       TAIL_INTERVAL, so the source sent a SYNC every 50 µs and every node
+       answered it. After a readmission, the root's ACK that cleared PARTIAL
+       equalled the cumulative ACK and was ignored as old, so the probes
+       never stopped.
+     - high
+     - PARTIAL is taken from every root ACK in [c, n]. The interval doubles
+       up to eight times TAIL_INTERVAL while PSNs are unacknowledged and up
+       to 256 times while only PARTIAL keeps the timer running, a probe every
+       12.8 ms at the default. It returns to TAIL_INTERVAL only when c equals
+       n and PARTIAL is clear.
+     - ``top_probe_idle``, ``top_readmit_tail``: both pass. With one leaf
+       off for good and TAIL_INTERVAL at 1 µs, the gaps between probes
+       doubled up to 256 µs and stayed there
+   * - P5
+     - A group fed one segment at a time sent every DATA with LAST, so every
+       child sent a quiet-time ACK per segment and every SYNC round added one
+       more. The pacer rule allowed one keepalive per group per ACK_INTERVAL.
+     - medium
+     - DATA carries LAST only when nothing more is queued and no LAST DATA or
+       SYNC of the group left within ACK_INTERVAL. The tail timer fires
+       TAIL_INTERVAL after the last DATA and, unless that DATA carried LAST,
+       no sooner than ACK_INTERVAL after the last LAST DATA or SYNC. The
+       pacer rule counts two ACKs per group per ACK_INTERVAL, which gives
+       98.8 % for F = 8 and G = 1 and 92.2 % for G = 16.
+     - The reference model checks LAST and the probe spacing on every source
+       frame of every top-level test; ``top_multi_group_ack_rate``,
+       ``top_lost_final_ack``: both pass, and no source frame broke either
+       rule in the runs of these tests

@@ -7,7 +7,7 @@ Every harness sits in ``formal/`` as a module ``sal_<name>_formal`` with one
 ``.sby`` file, and ``make formal`` runs every task, two at a time, in
 ``build/formal/<task>``. It prints one line per task and a
 ``N passed, N failed`` summary, and it exits non-zero when a task fails, ends
-undecided or runs out of time (540 s per task).
+undecided or runs out of time (``FORMAL_TIMEOUT``, 2,700 s per task).
 
 The RTL is proved as written. The harnesses drive the unit's ports, watch a
 few internal signals by hierarchical name, and state their properties as
@@ -17,7 +17,10 @@ Results
 -------
 
 Times are wall-clock seconds of one ``make formal`` run on two cores, with
-two tasks running at once. The whole run took 6 min 14 s.
+two tasks running at once. The whole run took 6 min 14 s. The rows of
+``window-prove``, ``cancel-bmc`` and ``cancel-cover`` come from a later run
+of those three tasks alone, after the ring limit was added, on a machine
+that other jobs kept at a load average of 30 to 60 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -30,59 +33,66 @@ two tasks running at once. The whole run took 6 min 14 s.
      - Depth
      - Time, result
    * - ``window-prove``
-     - PSN window arithmetic
+     - PSN window and ring limit arithmetic
      - ``sal_window_formal``
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 2 s, pass
+     - 49 s, pass
    * - ``cancel-bmc``
      - a canceled range never produces a NACK
      - ``sal_cancel_formal``
      - smtbmc yices
      - bounded, 20 cycles
-     - 281 s, pass
+     - 621 s, pass (a later run beside ``aggr-minimum``, load 10 to 25)
    * - ``cancel-cover``
      - reach of the above
      - ``sal_cancel_formal``
      - smtbmc yices
      - 16 cycles
-     - 54 s, pass
+     - 273 s, pass
    * - ``aggr-minimum``
-     - ACK upstream never beyond an alive, known child nor the own value
+     - ACK upstream never beyond a counted child nor the own value, and never
+       behind the previous ACK
      - ``sal_aggr_formal``
      - smtbmc yices
      - bounded, 20 cycles
-     - 8 s, **fails at cycle 5**
+     - **undecided**: time-out after 2,700 s, cycles 0 to 6 without a
+       counterexample, cycle 7 unfinished after 37 minutes
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``
      - smtbmc yices
      - bounded, 18 cycles
-     - 146 s, pass
+     - 319 s alone, pass (time-out at cycle 15 beside ``aggr-minimum``)
    * - ``aggr-cover``
      - reach of the above
      - ``sal_aggr_formal``
      - smtbmc yices
      - 10 cycles
-     - 9 s, pass
+     - 25 s, pass
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
      - ``sal_release_formal``
      - smtbmc yices
      - full proof (3-induction)
-     - 48 s, pass
+     - 218 s, pass
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - ``sal_release_formal``
      - smtbmc yices
      - bounded, 16 cycles
-     - 107 s, pass
+     - 391 s, pass
    * - ``release-cover``
      - reach of the above
      - ``sal_release_formal``
      - smtbmc yices
      - 14 cycles
-     - 31 s, pass
+     - 91 s, pass
+
+The three release rows come from a later run of those tasks alone, on a
+machine with a load average of about 40 on its eight cores. Under that load
+``release-holds`` sits close to its 540 s limit: one run of the three tasks
+ran out of time, and a run of it alone took 465 s.
 
 A cover task fails when any of its cover statements is not reached, so a
 bounded proof whose interesting events lie beyond its depth does not pass
@@ -111,10 +121,10 @@ with the open and close pulses that the register file makes.
 PSN window arithmetic
 ---------------------
 
-``sal_window_formal`` has no state. It takes a base, a cumulative ACK and two
-PSNs as free 24-bit inputs and checks the package functions against
-reference arithmetic written out in 25 bits. A one-step proof therefore covers
-the whole PSN space, wrap included.
+``sal_window_formal`` has no state. It takes a base, a cumulative ACK, two
+PSNs, a consumer PSN and a ring size as free inputs and checks the package
+functions against reference arithmetic written out in 25 and 26 bits. A
+one-step proof therefore covers the whole PSN space, wrap included.
 
 - ``block_base`` is floor64, and ``block_idx`` is (p / 64) mod 8.
 - ``in_window(b, p)`` holds exactly when (p - floor64(b)) mod 2^24 < 512.
@@ -128,6 +138,12 @@ the whole PSN space, wrap included.
 - When p - floor64(c) < 512, floor64(p) - 448 is at or before c and less
   than 512 behind it. This is the released-PSN rule of a segment beyond the
   window.
+- The tracker keeps the ring limit L = consumer + 2^RING_LOG2 in a register
+  and compares PSNs with L rather than with the consumer PSN. For RING_LOG2
+  from 9 to 24, ``at_limit(p, L)`` holds exactly when (p - consumer) mod
+  2^24 lies in [2^RING_LOG2, 2^23), and ``ack_limited(b, L)`` holds exactly
+  when (b - consumer) mod 2^24 is below 2^23 and b - consumer + 512 exceeds
+  2^RING_LOG2. These are the specification's ring limit and own ACK rules.
 
 The source-side rule is stated for a receiver base at or after the
 cumulative ACK, which every live receiver satisfies because the cumulative
@@ -147,7 +163,8 @@ for every wheel, the real one included, and a cancel can meet an expiry of
 the same range in the same cycle. The host DMA is a model that completes
 placements in order. Groups 0 and 1 are opened during the start sequence
 (START_PSN 0xFFFFC5 and 0x000005, group 1 in join mode) and may be opened,
-closed or stopped again at any time.
+closed or stopped again at any time. The settings of the other groups stay at
+their reset values, so their registered ring limits stay constant.
 
 A symbolic range (group and block, constant per run) is watched. Its timer
 is live from the cycle the wheel takes an ARM until the wheel takes a CANCEL,
@@ -158,7 +175,10 @@ cancel of the range since. A cancel in the cycle the expiry is taken wins.
 
 The covers show the first NACK of the range at cycle 12, a CANCEL taken
 while the wheel shows the range's expiry at cycle 14, and an expiry of a dead
-timer taken at cycle 2. Bounded to 20 cycles, no counterexample exists.
+timer taken at cycle 2. Bounded to 20 cycles, no counterexample exists. On
+the loaded machine the last step alone took over 15 minutes, so the task
+runs out of the time limit of ``make formal``, and the pass comes from a run
+of the same task without the limit.
 
 Aggregator minimum and union
 ----------------------------
@@ -168,39 +188,36 @@ Child frames are ACKs and NACKs with any field, held until taken. Child
 addresses stay at their reset value, so a frame passes the address check
 when its source address is 0. The environment keeps the own tracker's ACK
 moving forward by less than two windows at a time, and the first own value
-after an open without join is START_PSN.
+after an open without join is START_PSN. The highest PSN + 1 of a group with
+a known own value is at or after that value and less than 2^22 ahead of it.
+Without that bound a child could report a value 2^23 away from the reported
+value, where the order of PSNs is not defined.
 
 Minimum. An ACK is checked in the cycle the aggregator commits its value, the
 cycle it enters the output register. The value must not be beyond the own
-value, nor beyond the stored ACK of any child that is alive and known in that
-cycle. The stored ACKs are copied from the child table's row writes.
+value, nor beyond the stored ACK of any child that counts in that cycle
+(alive, reported since the enable and not waiting), and it must not be
+before the group's previous ACK since the open. The stored ACKs are copied
+from the child table's row writes.
 
 Union. A symbolic group, block base and bit are watched. A NACK sent upstream
 that carries the bit must follow a NACK taken from a child (after the address
 check) or from the own tracker that carried it.
 
+The aggregator takes the minimum from the child table and the own value as
+they stand in the commit cycle, and commits no ACK of a group while the
+table's compute stage holds an event of that group. An earlier design kept
+the minimum in a register one cycle behind the table, and this proof found
+the gate opening on a minimum without the report that opened it. A child's
+offset from the reported value is now 24 bits wide, so it never wraps.
+
 The covers reach a readmitted child at cycle 4, an ACK with live children at
 cycle 5 and a forwarded NACK at cycle 6. The union holds to 18 cycles. The
-minimum fails at cycle 5:
-
-- Group 1 has START_PSN 0x7F00, child 7 in CHILD_MASK and no join. A
-  GROUP_ENABLE write opens it in cycle 0, when child 7's ACK of 0x3000
-  arrives.
-- The own tracker reports 0x8000 in cycle 2.
-- In cycle 3 the child's first report reaches the table. It is before the
-  reported value, so it is stored as 0x7F00.
-- In cycle 4 the gate is open, but the registered minimum of the send state
-  still holds 0x8000, which was taken before the table changed. The ACK of
-  0x8000 is committed although child 7 is at 0x7F00. One cycle later the
-  minimum is 0x7F00, and the next ACK goes backwards.
-
-The registered minimum lags the child table by one cycle, while the gate and
-the child values take effect at once. The same lag applies when a dropped
-child is admitted again. Once the reported value has passed a known child,
-the child's offset from the reported value in the table is negative and wraps
-in its 10 bits, so the child drops out of later minimums as well. Committing
-an ACK only from a minimum computed from the current table, and clamping
-negative offsets to zero, would remove both effects.
+minimum is undecided at its depth: run alone, cycles 0 to 6 hold, and the
+solver has not finished cycle 7 when the 540 s run out. The own-value and ordering checks
+are the slow part. The child checks alone, run on their own, found a child
+that reported exactly 2^23 after *h* + 1 and was taken, which the design now
+refuses.
 
 Released PSN
 ------------
@@ -212,7 +229,14 @@ It asks for one pop at a time, offers a found REPAIR to a model of the host
 DMA until it is taken into one of four transmit-buffer slots, and stops
 showing the offer once its group is opened or closed. A slot taken from such
 an offer, or whose group is opened while it is busy, belongs to the old epoch
-and is left out of the check. ACKs and NACKs from the root have any value.
+and is left out of the check. ACKs and NACKs from the root have any value
+except their flags, which are held at zero. PARTIAL and the LAST spacing
+(ACK_INTERVAL is held at 0 and the transmitter's DATA notices are tied off)
+only decide when a SYNC leaves, never a released PSN, and holding them keeps
+the model small enough for the bounded task. TAIL_INTERVAL is held at 1 µs
+for the same reason. The free blocked and DATA inputs then still start or
+withhold a probe at nearly any tick, and the control output may stall at
+any time, so the CONFIRM queue sees the same orders of SYNC and CONFIRM.
 
 The first task proves ``!psn_before(cumack, released)`` for both groups by
 induction over three cycles, helped by these facts, which are proved with
@@ -243,176 +267,39 @@ Every property also belongs in the bound checkers, run in simulation. The
 window arithmetic needs nothing new, because its cases on live signals are
 already there: ``a_data_in_window`` in ``sal_sched_checker`` and
 ``a_high_inside_window`` in ``sal_tracker_checker``. The released PSN against
-the cumulative ACK, the offer and the slots is in ``sal_repair_checker``
-(``a_released_behind_cumack``, ``a_released_behind_offer``,
-``a_released_behind_fetch``). The lines below add the rest.
+the cumulative ACK, a pop answer, the offer and the slots is in
+``sal_repair_checker`` (``a_released_behind_cumack``,
+``a_released_behind_pop``, ``a_released_behind_offer``,
+``a_released_behind_fetch``), and so are the facts of the induction
+(``a_next_in_window``, ``a_stage2_current``, ``a_release_offset_bounded``,
+``a_release_minimum_bounded``, ``a_release_groups_distinct``). The checker
+holds them for all 16 groups and every flag value. The lines below add the
+rest.
 
-``sal_tracker_bind.sv`` gains four connections, and
-``sal_tracker_checker.sv`` the matching ports and the cancellation check:
+The cancellation property runs in simulation as ``a_nack_from_live_timer``
+in ``sal_tracker_checker``. It keeps the harness's timer shadow for all 128
+ranges at once instead of one watched range. A timer lives from the arm the
+wheel takes until a cancel is taken, the range is written IDLE or its expiry
+is taken. Every NACK the pipeline pushes must come from the expiry of a
+live timer of its range three cycles before, with no cancel since. The same
+checker holds ``a_limit_follows_consumer``, which ties the registered ring
+limit to the consumer PSN and RING_LOG2 of the cycle before, so the ring
+limit proof above applies to the live signals.
 
-.. code-block:: systemverilog
+The wheel's side is ``a_exp_armed`` in ``sal_wheel_checker``. Every expiry
+taken must match an arm the wheel took for that range and slot, and a cancel
+removes the arm unless it names the slot being drained after that slot was
+read, in which case the expiry still comes and the tracker drops it. The
+cover statements of ``cancel-cover`` have no twin in simulation, because the
+checkers hold assertions only.
 
-    .pipe_nack_push   (pipe_nack_push),
-    .pipe_nack        (pipe_nack),
-    .pipe_range_update(pipe_range_update),
-    .wheel_track_exp  (wheel_track_exp),
-
-.. code-block:: systemverilog
-
-    input logic          pipe_nack_push,
-    input nack_t         pipe_nack,
-    input range_update_t pipe_range_update,
-    input expiry_t       wheel_track_exp,
-
-    // TIMER LIVENESS
-    // A range's timer lives from the arm the wheel takes until a cancel is
-    // taken, the range is written IDLE, or its expiry is taken.
-    logic         [RANGES-1:0]              timer_live_q;
-    logic         [RANGES-1:0][WHEEL_W-1:0] timer_slot_q;
-    logic         [RANGES-1:0]              range_killed;
-    range_index_t                           cmd_index;
-    range_index_t                           exp_index;
-    logic                                   cmd_taken;
-    logic                                   exp_live;
-    logic         [2:0]                     exp_ok_q;
-    range_index_t [2:0]                     exp_index_q;
-
-    assign cmd_index = {track_wheel_cmd.group, track_wheel_cmd.block};
-    assign exp_index = {wheel_track_exp.group, wheel_track_exp.block};
-    assign cmd_taken = track_wheel_cmd_valid && wheel_track_cmd_ready;
-
-    always_comb begin
-      for (int r = 0; r < RANGES; r++) begin
-        range_killed[r] = (cmd_taken && (track_wheel_cmd.op == WHEEL_CANCEL) && (cmd_index == range_index_t'(r)))
-            || (pipe_range_update.valid && (pipe_range_update.group == group_t'(r / WINDOW_BLOCKS))
-                && pipe_range_update.state_en[r%WINDOW_BLOCKS]
-                && (pipe_range_update.state[r%WINDOW_BLOCKS] == RANGE_IDLE));
-      end
-    end
-
-    assign exp_live = wheel_track_exp_valid && track_wheel_exp_ready && timer_live_q[exp_index]
-        && !range_killed[exp_index] && (wheel_track_exp.slot == timer_slot_q[exp_index]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        timer_live_q <= '0;
-        exp_ok_q     <= '0;
-      end else begin
-        for (int r = 0; r < RANGES; r++) begin
-          if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM) && (cmd_index == range_index_t'(r))) begin
-            timer_live_q[r] <= 1'b1;
-          end else if (range_killed[r] || (exp_live && (exp_index == range_index_t'(r)))) begin
-            timer_live_q[r] <= 1'b0;
-          end
-        end
-        exp_ok_q <= {exp_ok_q[1] && !range_killed[exp_index_q[1]],
-                     exp_ok_q[0] && !range_killed[exp_index_q[0]], exp_live};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
-        timer_slot_q[cmd_index] <= track_wheel_cmd.slot;
-      end
-      exp_index_q <= {exp_index_q[1:0], exp_index};
-    end
-
-    // CANCELLATION
-    a_nack_from_live_timer :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        pipe_nack_push |-> exp_ok_q[2] && (exp_index_q[2] == {pipe_nack.group, block_idx(pipe_nack.base)}));
-
-``sal_aggr_bind.sv`` gains these connections. The two state vectors are the
-packed per-group records of the send state (95 bits, own ACK in bits 94 to
-71) and of the child table (90 bits, alive in bits 89 to 82, known in bits
-81 to 74):
-
-.. code-block:: systemverilog
-
-    .ack_commit      (ack_sent),
-    .ack_out         (out_d),
-    .send_state      (state_q),
-    .table_state     (u_table.state_q),
-    .row_write       (u_table.row_write),
-    .row_group       (u_table.c_event_q.group),
-    .row_acks        (u_table.row_wdata),
-    .table_nack_valid(table_nack_valid),
-    .table_nack_ready(table_nack_ready),
-    .table_nack      (table_nack),
-
-``sal_aggr_checker.sv`` gains the ports and checks:
-
-.. code-block:: systemverilog
-
-    input logic                           ack_commit,
-    input tx_ctl_t                        ack_out,
-    input logic    [GROUPS-1:0][94:0]     send_state,
-    input logic    [GROUPS-1:0][89:0]     table_state,
-    input logic                           row_write,
-    input group_t                         row_group,
-    input psn_t    [CHILDREN-1:0]         row_acks,
-    input logic                           table_nack_valid,
-    input logic                           table_nack_ready,
-    input nack_t                          table_nack,
-
-    // CHILD ACKS AS STORED
-    psn_t [GROUPS-1:0][CHILDREN-1:0] child_ack_q;
-
-    always_ff @(posedge clk) begin
-      if (row_write) begin
-        child_ack_q[row_group] <= row_acks;
-      end
-    end
-
-    // MINIMUM
-    for (genvar g = 0; g < GROUPS; g++) begin : g_minimum
-      a_ack_within_own :
-      assert property (@(posedge clk) disable iff (!checks_on)
-          ack_commit && (ack_out.group == group_t'(g)) |-> !psn_before(send_state[g][94:71], ack_out.psn));
-
-      for (genvar c = 0; c < CHILDREN; c++) begin : g_child
-        a_ack_within_child :
-        assert property (@(posedge clk) disable iff (!checks_on)
-            ack_commit && (ack_out.group == group_t'(g)) && table_state[g][82+c] && table_state[g][74+c]
-            |-> !psn_before(child_ack_q[g][c], ack_out.psn));
-      end
-    end
-
-    // UNION
-    bitmap_t asked_q[logic [GROUP_W+PSN_W-1:0]];
-
-    function automatic bitmap_t asked_bits(input group_t group, input psn_t base);
-      return asked_q.exists({group, base}) ? asked_q[{group, base}] : '0;
-    endfunction
-
-    always_ff @(posedge clk) begin
-      if (table_nack_valid && table_nack_ready) begin
-        asked_q[{table_nack.group, table_nack.base}] <= asked_bits(table_nack.group, table_nack.base)
-            | table_nack.bitmap;
-      end else if (track_aggr_nack_valid && aggr_track_nack_ready) begin
-        asked_q[{track_aggr_nack.group, track_aggr_nack.base}] <= asked_bits(track_aggr_nack.group,
-            track_aggr_nack.base) | track_aggr_nack.bitmap;
-      end
-    end
-
-    a_nack_union :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        aggr_tx_ctl_valid && tx_aggr_ctl_ready && (aggr_tx_ctl.opcode == OP_NACK)
-        |-> (aggr_tx_ctl.bitmap & ~asked_bits(aggr_tx_ctl.group, aggr_tx_ctl.psn)) == '0);
-
-The own tracker and the child table never hand over NACKs in the same cycle,
-because the filter takes the table first, so one update per cycle is enough.
-``a_ack_within_child`` fails in simulation whenever the case above occurs.
-
-``sal_repair_bind.sv`` gains ``.pop_hold(pop_hold),``, and
-``sal_repair_checker.sv`` gains the port ``input psn_hold_t pop_hold,`` and,
-inside its ``g_group`` loop:
-
-.. code-block:: systemverilog
-
-    a_released_behind_pop :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pop_hold.valid && (pop_hold.group == g) |-> !psn_before(pop_hold.psn, released[g]));
+``sal_aggr_checker`` holds the aggregator's properties as concurrent
+assertions. ``a_ack_within_own``, ``a_ack_within_child`` and
+``a_ack_not_backwards`` state the minimum, ``a_ack_from_settled_table`` the
+commit rule (no ACK of a group is committed while the table's compute stage
+holds an event of that group), and ``a_nack_union`` the union. The bind
+connects the commit signals, the packed send state and child table records,
+the child table's row writes and the NACKs the filter takes from the table.
 
 Limits
 ------
@@ -423,7 +310,9 @@ Limits
 - The harnesses keep settings constant and use groups 0 and 1. The proofs
   say nothing about settings changed while a group is enabled.
 - The release proof leaves out REPAIRs of an old epoch, which the simulation
-  checker handles with its stale flag.
-- The wheel is not part of the cancellation proof. Its own checks (a cancel
-  clears its bit, an expiry names the current slot) are the simulation
-  assertions in ``sal_wheel_checker``.
+  checker handles with its stale flag. It also holds the ACK flags and
+  ACK_INTERVAL at zero and TAIL_INTERVAL at 1 µs, so the PARTIAL backoff and
+  the LAST spacing of the tail timer are covered by the repair unit
+  testbench only.
+- The wheel is not part of the cancellation proof. Its own checks
+  (``a_exp_armed`` and ``a_exp_current_slot``) run in simulation only.

@@ -164,7 +164,7 @@ byte 15 is ``tdata[127:120]``. The FCS is not on the bus.
      - source, group
      - segment PSN
      - 0
-     - LAST when nothing more was queued for the group when it was sent
+     - LAST as set out in the Source rules
      - 0 to 4,096 bytes
    * - 2
      - REPAIR
@@ -185,7 +185,8 @@ byte 15 is ``tdata[127:120]``. The FCS is not on the bus.
      - node, parent
      - cumulative PSN
      - 0
-     - PARTIAL while an input of the subtree is dropped
+     - PARTIAL while part of the subtree is not counted (see the Aggregator
+       rules)
      - none
    * - 5
      - CONFIRM
@@ -221,6 +222,11 @@ PSN and window
   window therefore covers at most eight blocks, at a cost of up to 63 PSNs.
 - NACK and CONFIRM bases must be multiples of 64. Any other base is a
   protocol error, counted (UNALIGNED) and dropped.
+- The ring limit *L* of a receiver group is its consumer PSN plus its ring
+  entries. A PSN *p* is at or beyond *L* when (p - consumer PSN) mod 2^24 lies
+  in [ring entries, 2^23), so a consumer PSN ahead of *p* never limits it, and
+  a ring of 2^24 entries has no limit. No completion record, OK or LOST, is
+  ever written for a PSN at or beyond *L*.
 
 Source
 ~~~~~~
@@ -250,17 +256,30 @@ Source
   or equal ACK is ignored (ACK_OLD). As the cumulative ACK passes a block, the
   block's repair and holdoff state is cleared. Repairs pending below the
   cumulative ACK are never sent.
+- PARTIAL: the source takes the PARTIAL flag from every root ACK whose value
+  lies in [c, n], so an ACK equal to *c*, though counted as ACK_OLD, can clear
+  it. Enabling the group clears it.
 - The released PSN is the lesser of the cumulative ACK and the PSN of every
   REPAIR that is being fetched or waits in the transmit buffer. Software may
   reuse ring slots before the released PSN only. When it advances, the
   release record is written and the completion interrupt is raised.
-- Tail timer: it runs while PSNs are unacknowledged (c differs from n) and
-  no DATA can be sent (n equals the producer PSN, or the window is closed),
-  and also while the root's last ACK carried PARTIAL.
-  Sending DATA restarts it at TAIL_INTERVAL. On expiry the source multicasts
-  a SYNC carrying *n*, counts TAIL_PROBE, and doubles the interval, up to eight
-  times TAIL_INTERVAL. The interval returns to TAIL_INTERVAL when the group is
-  fully acknowledged.
+- LAST: a DATA carries LAST when nothing more is queued for the group (its
+  PSN + 1 equals the producer PSN when its fetch is scheduled) and the group
+  sent no LAST DATA and no SYNC within the last ACK_INTERVAL.
+- Tail timer: it runs while no DATA can be sent (*n* equals the producer PSN,
+  or the window is closed) and either *c* differs from *n* or PARTIAL is set.
+  Sending DATA restarts it at TAIL_INTERVAL, so it fires TAIL_INTERVAL after
+  the group's last DATA. Unless that DATA carried LAST, it fires no sooner
+  than ACK_INTERVAL after the group's last LAST DATA or SYNC, and waits for
+  that time if it runs out earlier.
+- On expiry the source multicasts a SYNC carrying *n*, counts TAIL_PROBE, and
+  doubles the interval: up to 8 x TAIL_INTERVAL while *c* differs from *n*,
+  and up to 256 x TAIL_INTERVAL while *c* equals *n* and only PARTIAL keeps the
+  timer running. A permanently dropped input therefore costs one probe every
+  12.8 ms at the default. The interval returns to TAIL_INTERVAL when *c*
+  equals *n* and PARTIAL is clear.
+- A group fed one segment at a time therefore draws at most one quiet-time or
+  SYNC round of ACKs per ACK_INTERVAL, plus at most one interval ACK.
 - Within a group a repair goes before new data. A group with a repair pending
   takes the next free transmit slot ahead of share order, charged to its
   share.
@@ -276,18 +295,22 @@ Receiver
 
 - Per group the tracker holds the window base *b* (the oldest PSN not yet
   complete), the highest PSN seen *h* and one bit per PSN of the window.
-- DATA or REPAIR *p*:
+- DATA or REPAIR *p* goes through these checks in order:
 
-  - before *b*, or already received: duplicate, counted and discarded;
-  - at or beyond consumer PSN + ring entries: refused, left missing and
-    counted (RING_FULL), so the block never overwrites a slot that software
-    has not consumed;
-  - beyond the window (p - floor64(b) >= 512): the source can only send *p*
-    after floor64(cumulative ACK) passed p - 512, so every PSN before
-    floor64(p) - 448 is released. The missing ones are completed as LOST, one
-    record each, the base moves to floor64(p) - 448, OUT_OF_WINDOW is counted
-    once, and *p* is then accepted;
-  - otherwise *p* is accepted and placed, and *h* moves up to *p*.
+  #. *p* before *b*, or already received: duplicate, counted (DUPLICATE)
+     and discarded.
+  #. *p* beyond the window (p - floor64(b) >= 512): the source can only have
+     sent *p* after floor64(cumulative ACK) passed p - 512, so every PSN
+     before S = floor64(p) - 448 is released. Every PSN before the lesser of
+     S and *L* that was not received is completed as LOST, one record each.
+     *b* and *h* move up past them, and received PSNs there whose placement
+     is still in flight keep it but no longer hold *b* back. OUT_OF_WINDOW
+     is counted once for the segment, and *p* goes on to the next check.
+  #. *p* at or beyond *L*: refused, left missing and counted (RING_FULL).
+  #. Otherwise *p* is accepted and placed, and *h* moves up to *p*.
+
+  A node whose consumer is behind therefore completes PSNs as LOST only up
+  to *L*, and sweeps again on later segments as software consumes.
 
 - A PSN beyond *h* + 1 opens a gap. Every block that gains missing PSNs arms
   its pending range with a delay drawn uniformly from [0, SUPP_INTERVAL x
@@ -299,21 +322,24 @@ Receiver
 - A CONFIRM without RELEASED that covers every missing PSN of a block moves
   its range to WAIT with the retry delay. A new gap in a WAIT block re-arms
   it with a fresh draw.
-- A CONFIRM with RELEASED completes each listed PSN that is missing as LOST,
-  with one completion record each. Listed PSNs that were received are
-  unaffected.
+- A CONFIRM with RELEASED completes each listed PSN that is missing and
+  before *L* as LOST, with one completion record each. Listed PSNs that were
+  received are unaffected, and listed PSNs at or beyond *L* stay missing.
 - When a block has no missing PSN left, its range goes IDLE and its timer is
   canceled.
 - The base advances over PSNs whose placement is complete (record written)
   or that were completed as LOST.
-- The node's own ACK value is the lesser of *b* and consumer PSN + ring
-  entries - 512.
+- The node's own ACK value is the lesser of *b* and *L* - 512.
 - Software may read a completion record, and move the consumer PSN past it,
   before the block has the record's B response. A consumer PSN ahead of *b*
   or of a received PSN therefore never limits either rule.
-- SYNC *s*: a joining group without a base takes *s* as its base. If *h* is
-  before *s* - 1, every PSN up to *s* - 1 counts as seen, which opens a gap as
-  above. Every node that gets a SYNC repeats its ACK upstream.
+- SYNC *s*: a joining group without a base takes *s* as its base. Otherwise
+  the SYNC first goes through check 2 above as a segment at *s* - 1, so it
+  may complete released PSNs as LOST, but it is never accepted and never
+  counts OUT_OF_WINDOW. Then, if *h* is before *s* - 1, every PSN up to the
+  first of *s* - 1, floor64(b) + 511 and *L* - 1 counts as seen, which opens
+  a gap as above. PSNs beyond that bound are left for later SYNCs. Every node
+  that gets a SYNC repeats its ACK upstream.
 - Join mode: a group enabled with its JOIN bit set takes the first DATA PSN
   or SYNC PSN as its base. A REPAIR never sets the base. Frames before the
   base is set are counted as duplicates. Earlier PSNs never count as lost.
@@ -324,20 +350,38 @@ Aggregator
 ~~~~~~~~~~
 
 - Per group the aggregator keeps, for each of its eight children, the last
-  ACK, an alive bit, a known bit, a missed-interval count and a heard bit.
-  The node's own tracker is a ninth input that is always alive.
+  ACK taken, an alive bit (not dropped), a reported bit (an ACK taken since
+  the enable), a waiting bit, the PARTIAL flag of its last ACK, a
+  missed-interval count and a heard bit. The node's own tracker is a ninth
+  input that is always alive.
+- The reported value *r* is the value of the last ACK sent upstream. Until
+  the first ACK after an enable it is START_PSN, or in join mode the own
+  tracker's first value.
 - A child's ACK or NACK must come from the IP address configured for its
   child index, with the index enabled in CHILD_MASK. Anything else is counted
   (CHILD_BAD_IP) and dropped.
-- A child ACK before the child's stored ACK, or beyond the last reported
-  minimum + 512, is ignored (ACK_IGNORED).
-- The subtree minimum *m* is taken over the own value and every alive child.
+- A child ACK *a* is ignored (ACK_IGNORED) when any of these holds:
+
+  - *a* is not at or before the node's own *h* + 1, or the group is in join
+    mode and has no base yet;
+  - the child's stored ACK is known and *a* is before it;
+  - *a* is the child's first report since the enable and lies more than 512
+    PSNs before *r*.
+
+  An ignored ACK does not count as hearing the child and changes nothing
+  else.
+- A child's first report since the enable may be up to 512 PSNs before *r*
+  and counts as it is, so the first ACK after a restart may be before
+  START_PSN. Every other value that counts is at or after *r*.
+- The subtree minimum *m* is taken over the own value and every counted
+  child, that is every alive child that has reported and is not waiting.
 - Restart gate: after reset or group enable every child in CHILD_MASK is
   alive with its ACK unknown, and the node sends no ACK upstream until every
-  such child has reported or MISSED_LIMIT ACK intervals have passed, after
-  which the silent ones are dropped.
+  such child has reported or MISSED_LIMIT ACK intervals have passed since the
+  enable. The silent ones are then dropped, one CHILD_DROP each. With
+  MISSED_LIMIT 0 nothing is dropped, and the gate waits for every child.
 - An ACK carrying *m* goes to the parent, once the gate is open, when *m*
-  differs from the last reported value *r* and one of these holds:
+  differs from *r* and one of these holds:
 
   - *m* and *r* lie in different 64-PSN blocks;
   - ACK_INTERVAL has passed since the last ACK;
@@ -347,17 +391,29 @@ Aggregator
   Also, while *m* is before *h* + 1, an ACK goes every ACK_INTERVAL as a
   keepalive even when unchanged, and a SYNC makes the node send *m* once
   even when unchanged.
+- An ACK's value and flag are taken from the state in which the gate is
+  open, so the report that opens the gate is in the first ACK. An upstream
+  ACK is never before the previous ACK of the group since the enable.
 - NACK filter: every NACK, from a child or from the own tracker, is forwarded
   upstream carrying only the PSNs not forwarded within the HOLDOFF (each PSN
   stays held for one to two holdoff times). A NACK with nothing left is
   absorbed (NACK_ABSORBED). NACK_SENT counts NACK frames sent upstream.
-- Liveness: at every ACK interval, for each group with PSNs outstanding, an
-  alive child that sent nothing in the interval and whose ACK is before
-  *h* + 1 counts a miss. At MISSED_LIMIT misses the child leaves the minimum
-  (CHILD_DROP, child-drop interrupt). Its next ACK admits it again
-  (CHILD_READMIT), but it counts in the minimum again only once its ACK
-  reaches *r*. Until then, and while any input is dropped or a child's last
-  ACK carried PARTIAL, the node's ACKs carry PARTIAL.
+- Liveness: a child is heard when an ACK of it is taken, or a NACK of it
+  passes the address check. At every ACK interval, for each group with PSNs
+  outstanding, an alive child that has reported, was not heard in the
+  interval and whose ACK is before *h* + 1 counts a miss. At MISSED_LIMIT
+  misses the child is dropped (CHILD_DROP, child-drop interrupt). It leaves
+  the minimum and its stored ACK becomes unknown. A silent child is
+  therefore dropped between MISSED_LIMIT and MISSED_LIMIT + 1 intervals
+  after it was last heard.
+- Readmission: the next ACK of a dropped child admits it again whatever its
+  value, still subject to the *h* + 1 bound (CHILD_READMIT). If that ACK is
+  before *r* the child waits, and it counts in the minimum only once an ACK
+  of it reaches *r*.
+- PARTIAL: the node's ACKs carry PARTIAL while a child in CHILD_MASK is
+  dropped, while a child waits, or while an alive child's last ACK carried
+  PARTIAL. A change of PARTIAL alone does not send an ACK, and the next ACK
+  of any rule carries it.
 
 Ports
 -----
@@ -599,7 +655,7 @@ for frames that start after its ``pready``.
    * - 0x044
      - PACE_RATE
      - RW
-     - 0x0CE4
+     - 0x0CDD
      - [15:0] wire bytes per clock cycle, 8.8 fixed point (source)
    * - 0x048
      - PARK_LIMIT
@@ -902,7 +958,10 @@ The initialisation takes at most 300 cycles after ``rst_n`` rises.
 Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
 is drained and never sent or placed. A frame already started on the MAC
-completes. GROUP_DISABLE_DONE sets when the group has no read or write in
+completes. A receiver starts no payload or completion-record write of the
+group once the enable bit is cleared. Writes already on the AXI bus
+complete.
+GROUP_DISABLE_DONE sets when the group has no read or write in
 flight. Enabling the group again starts it from START_PSN (or in join mode)
 with every counter of its state cleared.
 
@@ -925,7 +984,8 @@ Errors and their outcome
    * - duplicate or old segment
      - discarded, DUPLICATE
    * - segment beyond the window
-     - earlier missing PSNs completed LOST, then accepted
+     - missing PSNs released by it and before the ring limit completed LOST,
+       then checked against the ring limit
    * - segment at the consumer limit
      - refused, left missing, RING_FULL
    * - NACK or CONFIRM with an unaligned base
@@ -939,7 +999,7 @@ Errors and their outcome
      - ACK_ERROR, error interrupt, ignored
    * - older ACK (source)
      - ACK_OLD, ignored
-   * - child ACK behind its stored ACK or far ahead
+   * - child ACK behind its stored ACK or beyond *h* + 1
      - ACK_IGNORED
    * - child frame from the wrong address
      - CHILD_BAD_IP, dropped
@@ -1041,9 +1101,10 @@ Budgets and default timing
      - a silent child is dropped well inside the window time
    * - TAIL_INTERVAL
      - 50 µs
-     - doubles to 400 µs; runs only when no DATA can be sent
+     - doubles to 400 µs, or to 12.8 ms while only PARTIAL holds; runs only
+       when no DATA can be sent
    * - PACE_RATE
-     - 99 %
+     - 98.8 %
      - see below
    * - PARK_LIMIT
      - 2
@@ -1052,44 +1113,15 @@ Budgets and default timing
 Pacer rule. The source's multicast stream and the ACKs and NACKs of an
 aggregator's children share that aggregator's port, so the source must leave
 room for them. An ACK costs 88 wire bytes. Each child sends about one ACK per
-block of 64 segments and one keepalive per group per ACK_INTERVAL, and NACKs
+block of 64 segments. A group fed one segment at a time draws at most one
+quiet-time or SYNC round of ACKs per ACK_INTERVAL and at most one interval
+ACK, so a child sends at most two more ACKs per group per ACK_INTERVAL. NACKs
 take under 0.5 % of the line at 1 % loss. With fan-out *F* and *G* active
 groups, the fraction of the line for the source is
 
-   P = 1 - F x (88 / (64 x 4,184) + G x 88 / (ACK_INTERVAL x 1,250)) - 0.005
+   P = 1 - F x (88 / (64 x 4,184) + 2 G x 88 / (ACK_INTERVAL x 1,250)) - 0.005
 
 with ACK_INTERVAL in µs and 1,250 the line's bytes per µs. PACE_RATE is
-P x 13.02 x 256. For *F* = 8 and *G* = 1 this gives 99 % (0x0CE4), the
-default. For *F* = 8 and *G* = 16 it gives 95.7 % (0x0C76).
-
-Departures from the plan
-------------------------
-
-- The tail probe is a SYNC frame, not a REPAIR of the highest PSN. A lost
-  final ACK was never repeated, because every node discards the probe REPAIR
-  as a duplicate without answering, and a root that rejoined after more than
-  the window time had no DATA to take a base from while the source's window
-  was closed. SYNC solves both, shows a trailing gap to every receiver, and
-  costs 88 bytes instead of a full segment. The tail timer also runs while
-  the window is closed.
-- DATA carries a LAST flag, and the quiet-time ACK applies only after it.
-  With several groups, segments of one group are further apart than the
-  quiet time, so the plain rule sent an ACK per segment per child.
-- ACKs carry PARTIAL while some part of the subtree is not counted, and the
-  source keeps its tail timer running while the root's ACK is PARTIAL. The
-  message model found a node that was dropped, rejoined, lost the last DATA
-  and was readmitted at the reported minimum. The source was then fully
-  acknowledged, stopped its tail timer, and the node never finished. A
-  readmitted child also waits until its ACK reaches the reported minimum
-  before it counts, instead of counting as that minimum.
-- The released PSN waits for repairs in flight, so a ring slot is never
-  refilled while a REPAIR of its old PSN is still being fetched.
-- A receiver refuses PSNs at or beyond the consumer limit, so a node dropped
-  from the minimum never overwrites unconsumed slots.
-- A segment beyond the window completes the released PSNs as LOST and
-  restarts reception, so a receiver that missed more than a window recovers.
-- Group configuration (addresses, ring and record bases, sizes, level and
-  child index) is 217 bits per group, 3,472 bits in all, so it is kept in
-  flops rather than a RAM, which also removes a four-way read arbiter. The
-  enables, shares, child masks, start PSNs and doorbells were flops in the
-  plan already. Child addresses, 4,096 bits, sit with the aggregator's tables.
+P x (1,250 / 96) x 256, rounded to the nearest integer. For *F* = 8 and
+*G* = 1 this gives 98.8 % (0x0CDD), the default. For *F* = 8 and *G* = 16 it
+gives 92.2 % (0x0C01).

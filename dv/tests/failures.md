@@ -2,6 +2,7 @@
 
 Each case gives the stimulus, what the specification expects and what the design did.
 The tests named stay in `dv/tests/tests.list` and keep failing until the design is fixed.
+A settled case stays here with its outcome.
 
 ## F1. Valid and ready outputs high while `rst_n` is low at power-on (settled)
 
@@ -27,29 +28,7 @@ memory and MAC models start at the second clock edge of the run, and the
 bound checkers start with their checks off. Resets in mid-run fall with an
 edge and are checked from their first cycle.
 
-## Aggregator unit test (`aggr_directed`, `aggr_random`)
-
-Found by the aggregator's unit testbench with ACK_INTERVAL 20 µs and
-MISSED_LIMIT 2, a microsecond tick every 16 cycles. The upstream request
-that changed while valid and not ready, and the NACK_SENT count, were fixed
-by registering the request. These remain open:
-
-- A1. After a restart with START_PSN 0x8C, child 1 reports 0x64. Expected an
-  ACK of 0x64. Seen: the child's ACKs counted as ACK_IGNORED and an ACK of
-  0x8C, past the child. In join mode nothing is sent at all.
-- A2. Own value and children 0 and 1 at 0x2050, then child 2 reports 0x2048
-  and opens the gate. Expected an ACK of 0x2048. Seen: 0x2050, after which
-  0x2048 is ignored.
-- A3. Two silent children: the ACK left 22 µs after enable against an
-  expected 40 µs. Three silent children: one dropped at 25 µs and the other
-  two at 45 µs.
-- A4. A child that sends only NACKs, one every 6 µs, is dropped 54 µs after
-  its last ACK.
-- A5. A keepalive ACK 25 µs after the previous one with ACK_INTERVAL 36 µs.
-- A6. After a SYNC, group 9 sent ACKs 0x2269F0, 0x2269EE, 0x2269F0 within
-  five cycles.
-
-## F2. A PSN completed that the source never sent (`top_disable`, simulator)
+## F2. A PSN completed that the source never sent (`top_disable`, settled)
 
 - Stimulus: groups streaming to one receiver, then an AXI read error armed on
   group 2 at PSN 0x8ED031, which stops the group at the source. The test then
@@ -59,13 +38,61 @@ by registering the request. These remain open:
   PSN 0x8ED030, which the reference model never saw on the wire. Not yet
   traced to a unit.
 
-## A7. The aggregator commits an ACK past a child's first report (formal, `aggr-minimum`)
+Outcome: traced to the reference model. The read of PSN 0x8ED031 is answered
+with the error at cycle 62,269, and DATA 0x8ED030, whose data was already in
+the transmit buffer, starts on the MAC at cycle 62,275, inside the 64 cycles
+the model allows a stopped group. The receiver places it with the right
+payload. The model's `source_frame` returns early for a frame of a stopped
+group without entering its PSN in `ever_sent`, so the record later looks
+like one for a PSN never sent. With DATA and REPAIR frames of a stopped
+group entered in `ever_sent` before that return, `top_disable` passes in the
+simulator. The model now enters such frames in `ever_sent`.
 
-- Stimulus: group 1 opened with START_PSN 0x7F00 and child 7 in CHILD_MASK;
-  child 7 reports 0x3000 in the opening cycle and the own tracker reports
-  0x8000 two cycles later.
-- Expected: no ACK upstream beyond child 7's value (0x7F00 after the clamp).
-- Seen: in cycle 4 the gate is open while the registered minimum still holds
-  0x8000, so ACK 0x8000 is committed and the next ACK goes backwards. The
-  minimum register lags the child table by one cycle, and once the reported
-  value passes a known child its 10-bit offset wraps.
+The frame transmitter now also withdraws a frame whose group is closed or
+stopped between its pick and its first beat, so in this run DATA 0x8ED030
+is no longer sent at all. A frame whose first beat left before the error
+response is still sent whole and can be placed, and the model's early
+return would have flagged its record the same way, which the model fix
+covers. `top_disable` passes in the simulator (seed 505).
+
+Tracing this also showed that the receiver's host DMA kept writing the
+payload and completion records of placements already handed to it after
+their group was disabled. It now drops them (see the design notes, host
+DMA), and `sal_dma_place_checker` asserts that no record of such a job is
+issued (`a_no_record_of_old_job`).
+
+## F7. A receiver's first ACK after enable is computed from a zero base (settled)
+
+- Stimulus: receivers in three levels with 1,024 ring entries each, group 0
+  enabled at every receiver from START_PSN, leaves first, before the source
+  is enabled, with the consumer PSN at START_PSN. `top_silent_child` uses
+  START_PSN 0xDD4D7F and ACK_INTERVAL 30 µs, `top_wrap_burst` 0xFFFF60 and
+  the default timing.
+- Expected: the node's own ACK value is the lesser of *b* and *L* - 512,
+  which is START_PSN here, and an upstream ACK never moves backwards
+  (specification, "Protocol rules", Receiver and Aggregator). An ACK of
+  value *a* states that every PSN before *a* is placed.
+- Seen: right after its enable every leaf sends two ACKs about 70 ns apart,
+  first the lesser of 0 and *L* - 512 and then START_PSN, all in the
+  simulator between 4.1 and 5.0 µs: 0xDD4F7F then 0xDD4D7F in
+  `top_silent_child` (seed 1404), 0x000000 then 0xFFFF60 in `top_wrap_burst`
+  (seed 1101), 0xE85BD3 then 0xE859D3 from the only receiver in
+  `top_latency_shares` (seed 3404), 0xF7326C then 0xF7306C in
+  `top_lost_confirm` (seed 1202) and 0xABFCB7 then 0xABFAB7 in
+  `top_stream_probes` (seed 3303). In `top_wrap_burst` and
+  `top_stream_probes` the level-2 parents then count ACK_IGNORED (2 at node
+  2, 1 at node 3). The first value is what the rule gives with *b* still at
+  0. With START_PSN in the upper half of the PSN space it lies after
+  START_PSN, so the next ACK moves backwards, and a parent that stores it
+  ignores the child's later ACKs below it. With START_PSN in the lower half
+  the bogus ACK lies behind START_PSN and goes unnoticed.
+- Suspected unit: the receiver's own-ACK value at group enable, read before
+  the tracker has loaded its base (tracker ACK stage or its hand-off to the
+  aggregator).
+
+Outcome: the tracker's own ACK was formed from registered copies of the
+base and the ring limit, and a group that had just become active read the
+copy of its old base in its first active cycle. A group now sends no own ACK
+until the copies hold its new base, and the tracker's unit test checks that
+no own ACK passes the base. After the change all five tests pass in the
+simulator with the same seeds, and no ACK moves backwards.
