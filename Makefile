@@ -264,14 +264,17 @@ $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 # dv/mutants.tsv holds every row. The rows of a unit run only when every test of
 # its list passed in this build's test results, which are made first if missing.
 # The scheduler and register rows wait for tests or proofs of their survivors,
-# and the wheel and tracker rows for their failing tests.
+# and the wheel and tracker rows for their failing tests. Rows 5, 8 and 13
+# run until the wall-clock limit, because their benches have no cycle
+# watchdog that ends a hung run, so they wait for one.
 MUTANT_UNITS ?= frame dma repair aggr
+MUTANT_IDS ?= 1 2 3 4 6 7 15 16 21 24 26 29 33
 
 .PHONY: mutants
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(NPROC) --build-root $(BUILD) --work $(BUILD)/mutants \
-	  --results $(TEST_DIR) --timeout $(TEST_TIMEOUT) $(MUTANT_UNITS)
+	  --results $(TEST_DIR) --timeout $(TEST_TIMEOUT) $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # FORMAL
 # Every SymbiYosys task runs in its own folder, two at a time. A task that

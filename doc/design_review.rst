@@ -11,7 +11,7 @@ specification, except where the fix column says otherwise.
 The last column names the test, assertion or run that covers the row. A name
 marked "planned" does not exist yet, and the row is open until it does. For
 the top-level tests of rows S1 to P5 it also gives the result in the
-simulator on the RTL of this round. They have not yet run in Verilator,
+simulator on the current RTL. They have not yet run in Verilator,
 whose build of the top-level bench did not complete. A test that fails is
 listed in the known issues with its case in the failure notes.
 

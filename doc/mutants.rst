@@ -55,7 +55,7 @@ Id   Unit     Line                             Class    Test               Outco
 2    frame    ``sal_frame_rx.sv`` 205          control  frame_rx_receiver  killed
 3    frame    ``sal_frame_tx.sv`` 264          data     frame_tx_source    killed
 4    frame    ``sal_frame_rx_check.sv`` 94     data     frame_rx_receiver  killed
-5    dma      ``sal_dma_read.sv`` 135          control  dma_source         killed (1)
+5    dma      ``sal_dma_read.sv`` 135          control  dma_source         undecided (1, 2)
 6    dma      ``sal_dma_read.sv`` 519          control  dma_source         killed
 7    dma      ``sal_dma_place.sv`` 149         data     dma_receiver       killed
 8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       undecided (2, 3)
@@ -83,7 +83,7 @@ Id   Unit     Line                             Class    Test               Outco
 33   aggr     ``sal_aggr.sv`` 268              control  aggr_random        killed
 ===  =======  ===============================  =======  =================  ==============
 
-Of the 30 rows, 24 were killed, four survived and two are undecided.
+Of the 30 rows, 23 were killed, four survived and three are undecided.
 
 1. The fault makes the DMA checker and the test's read count fail from the
    first read on. The run was stopped by hand when its log passed 5 GB, so
@@ -93,6 +93,12 @@ Of the 30 rows, 24 were killed, four survived and two are undecided.
    the aggregator checker's assertion at its line 136 fails from the
    start), but the runs were stopped by hand when their logs passed 5 GB
    and 31 GB, before the test ended, so no result was written.
+   With the log cut at 100 MB, a later run of rows 5, 8 and 13 still ran
+   on to the 1,800 s wall-clock limit: the faulty design loops without
+   ending the run, and the DMA and aggregator benches have no cycle
+   watchdog that would. A wall-clock time-out is not a kill, so the three
+   rows count as undecided and ``make ci`` leaves them out (``MUTANT_IDS``)
+   until those benches get a watchdog.
 3. Row 8 was first reported gone because Verible had realigned the line.
    The runner now ignores spacing and the row is back.
 4. ``any_group_event`` with ``&&`` in place of the first ``||``: a group

@@ -61,6 +61,14 @@ The top-level tests run in the simulator only (see Known issues). Verilator
 compiles its benches without C++ optimization, because the tracker and
 repair benches each hold their tests in one function of about 50 MB.
 
+On a clean clone with eight cores, `.ci/run` took about 16 minutes from its
+start to the end of `make elab`, 11.5 minutes of it in `make test`, whose
+builds and runs add up to 101 CPU-minutes. `make mutants` with the rows of
+`MUTANT_IDS` then took 108 s (a separate run on the same clone). On two
+cores the same work needs about an hour, most of it the simulator's runs of
+the top-level tests (`top_repair` and `top_repair_loss` take 14 CPU-minutes
+each).
+
 The tools and their versions are listed in `tools/README.rst`.
 
 ## Features
@@ -138,8 +146,8 @@ losses without a miss, where the test has 16.
   worst before now meet the clock. The remaining paths need pipelining in
   the RTL.
 - `tracker` passes in the simulator and fails in Verilator: the checker's
-  `a_limit_follows_consumer` fires for group 9 at 202 µs. It was not traced
-  this round. The bench writes the group registers with blocking assignments
+  `a_limit_follows_consumer` fires for group 9 at 202 µs. It is not traced
+  yet. The bench writes the group registers with blocking assignments
   at the clock edge, which the two simulators may order differently, so it
   may be a race of the bench. Until it passes, the tracker's mutants stay out
   of `make ci`.
@@ -152,13 +160,16 @@ losses without a miss, where the test has 16.
   credit clamp) survive their tests and have neither a new test nor an
   equivalence proof, and the wheel's and tracker's tests do not all pass, so
   `make ci` runs the mutants of the frame engine, the DMA, the repair engine
-  and the aggregator only (`doc/mutants.rst`).
+  and the aggregator only. Of those, rows 5, 8 and 13 hang their tests until
+  the wall-clock limit, because the DMA and aggregator benches have no cycle
+  watchdog that ends a hung run, so they are undecided and left out of
+  `make ci` too (`MUTANT_IDS`, `doc/mutants.rst`).
 - `make formal` does not pass every task. `aggr-minimum` (the upstream ACK
   never passes a counted child or the own value and never moves back,
   bounded at 20 cycles) is undecided: cycles 0 to 6 hold, and the solver had
   not finished cycle 7 when its 2,700 s ran out. The same properties run as
   concurrent assertions in `sal_aggr_checker` in every simulation. The other
-  eight tasks passed in runs of this round (`doc/formal.rst`), and
+  eight tasks passed in their last runs (`doc/formal.rst`), and
   `make formal` is not part of CI.
 - The target figures come from one seed each and from short runs, below the
   requirements' confidence (see above). A permanently dropped child's
