@@ -169,48 +169,60 @@ package sal_tracker_pkg;
   // The offset from the limit is taken in two halves. The upper half is
   // formed for both borrows from the lower half and checked before the
   // borrow picks one, so no check waits for the whole carry chain.
+  typedef struct packed {
+    logic [HALF_W:0]              lower;  // carry out of the lower half on top
+    logic [1:0][PSN_W-HALF_W-1:0] upper;  // upper half without and with borrow
+  } split_offset_t;
+
+  function automatic split_offset_t split_offset(input psn_t psn, input psn_t limit);
+    split_offset_t offset;
+    offset.lower    = {1'b0, psn[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
+    offset.upper[0] = psn[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
+    offset.upper[1] = psn[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    return offset;
+  endfunction
+
+  // Offset below the ring entries, for either borrow
+  function automatic logic below_entries(input split_offset_t offset, input int unsigned borrow,
+                                         input logic [PSN_W-2:0] mask);
+    return (&(offset.upper[borrow][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W]))
+        && (&(offset.lower[HALF_W-1:0] | mask[HALF_W-1:0]));
+  endfunction
 
   // PSN at or beyond the ring limit: its offset from the consumer PSN lies in
   // [ring entries, 2^23), so its offset from the limit lies in [0, 2^23 -
   // ring entries).
   function automatic logic at_limit(input psn_t psn, input psn_t limit,
                                     input logic [RING_LOG2_W-1:0] ring_log2);
-    logic [PSN_W-2:0]              mask;
-    logic [HALF_W:0]               lower;
-    logic [1:0][PSN_W-HALF_W-1:0]  upper;
-    logic [1:0]                    result;
-    mask     = entries_low(ring_log2);
-    lower    = {1'b0, psn[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
-    upper[0] = psn[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
-    upper[1] = psn[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    logic [PSN_W-2:0] mask;
+    split_offset_t    offset;
+    logic [1:0]       result;
+    mask   = entries_low(ring_log2);
+    offset = split_offset(psn, limit);
     for (int i = 0; i < 2; i++) begin
-      result[i] = !upper[i][PSN_W-HALF_W-1]
-          && !((&(upper[i][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W])) && (&(lower[HALF_W-1:0] | mask[HALF_W-1:0])));
+      result[i] = !offset.upper[i][PSN_W-HALF_W-1] && !below_entries(offset, i, mask);
     end
-    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[lower[HALF_W]];
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[HALF_W]];
   endfunction
 
   // Own ACK held at the limit less a window: the base lies less than a window
   // before the limit or at most 2^23 - ring entries past it.
   function automatic logic ack_limited(input psn_t base, input psn_t limit,
                                        input logic [RING_LOG2_W-1:0] ring_log2);
-    logic [PSN_W-2:0]              mask;
-    logic [HALF_W:0]               lower;
-    logic [1:0][PSN_W-HALF_W-1:0]  upper;
-    logic [1:0]                    result;
-    mask     = entries_low(ring_log2);
-    lower    = {1'b0, base[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
-    upper[0] = base[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
-    upper[1] = base[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    logic [PSN_W-2:0] mask;
+    split_offset_t    offset;
+    logic [1:0]       result;
+    mask   = entries_low(ring_log2);
+    offset = split_offset(base, limit);
     for (int i = 0; i < 2; i++) begin
-      if (upper[i][PSN_W-HALF_W-1]) begin
-        result[i] = (&upper[i]) && (&lower[HALF_W-1:WINDOW_W]) && (lower[WINDOW_W-1:0] != '0);
+      if (offset.upper[i][PSN_W-HALF_W-1]) begin
+        result[i] = (&offset.upper[i]) && (&offset.lower[HALF_W-1:WINDOW_W])
+            && (offset.lower[WINDOW_W-1:0] != '0);
       end else begin
-        result[i] = !((&(upper[i][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W]))
-                      && (&(lower[HALF_W-1:0] | mask[HALF_W-1:0])));
+        result[i] = !below_entries(offset, i, mask);
       end
     end
-    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[lower[HALF_W]];
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[HALF_W]];
   endfunction
 
   // Rotates a mask of window positions onto block slots
