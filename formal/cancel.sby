@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
 smtbmc yices
@@ -26,6 +26,8 @@ sal_post_init.tcl
 ../rtl/receiver/sal_tracker_pkg.sv
 ../rtl/receiver/sal_tracker.sv
 ../rtl/receiver/sal_tracker_issue.sv
+../rtl/receiver/sal_tracker_classify.sv
+../rtl/receiver/sal_tracker_decide.sv
 ../rtl/receiver/sal_tracker_pipe.sv
 ../rtl/receiver/sal_tracker_groups.sv
 ../rtl/receiver/sal_tracker_range.sv
@@ -42,6 +44,8 @@ sal_fifo.sv
 sal_tracker_pkg.sv
 sal_tracker.sv
 sal_tracker_issue.sv
+sal_tracker_classify.sv
+sal_tracker_decide.sv
 sal_tracker_pipe.sv
 sal_tracker_groups.sv
 sal_tracker_range.sv

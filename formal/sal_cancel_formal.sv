@@ -345,7 +345,7 @@ module sal_cancel_formal
   logic                        killed;
   logic                        timer_live_q;
   logic          [WHEEL_W-1:0] timer_slot_q;
-  logic          [        2:0] exp_ok_q;
+  logic          [PIPE_STAGES-1:0] exp_ok_q;
   logic                        nack_watched;
 
   assign range_update = u_tracker.pipe_range_update;
@@ -376,16 +376,17 @@ module sal_cancel_formal
       end else if (killed || exp_live) begin
         timer_live_q <= 1'b0;
       end
-      exp_ok_q <= {exp_ok_q[1] && !killed, exp_ok_q[0] && !killed, exp_live};
+      exp_ok_q <= {exp_ok_q[PIPE_STAGES-2:0] & {(PIPE_STAGES - 1) {!killed}}, exp_live};
     end
   end
 
   // PROPERTY
   // A NACK of the watched range comes from the expiry of a live timer, taken
-  // three cycles before, with no cancel of the range since.
+  // as many cycles before as the pipeline has stages, with no cancel of the
+  // range since.
   always_ff @(posedge clk) begin
     if (nack_watched) begin
-      assert (exp_ok_q[2]);
+      assert (exp_ok_q[PIPE_STAGES-1]);
     end
   end
 

@@ -26,6 +26,8 @@ rtl/receiver/sal_tracker.sv
 rtl/receiver/sal_tracker_ack.sv
 rtl/receiver/sal_tracker_groups.sv
 rtl/receiver/sal_tracker_issue.sv
+rtl/receiver/sal_tracker_classify.sv
+rtl/receiver/sal_tracker_decide.sv
 rtl/receiver/sal_tracker_pipe.sv
 rtl/receiver/sal_tracker_place.sv
 rtl/receiver/sal_tracker_range.sv

@@ -24,9 +24,9 @@ module sal_tracker_checker
     input logic          [WHEEL_W-1:0] wheel_track_slot_now,
     input logic                        issue_ram_read,
     input logic                        pipe_ram_write,
-    input logic          [        2:0] pipe_stage_valid,
-    input group_t        [        2:0] pipe_stage_group,
-    input event_e        [        2:0] pipe_stage_kind,
+    input logic          [PIPE_STAGES-1:0] pipe_stage_valid,
+    input group_t        [PIPE_STAGES-1:0] pipe_stage_group,
+    input event_e        [PIPE_STAGES-1:0] pipe_stage_kind,
     input group_update_t               pipe_groups_update,
     input mode_e         [ GROUPS-1:0] groups_mode,
     input psn_t          [ GROUPS-1:0] groups_base,
@@ -102,8 +102,8 @@ module sal_tracker_checker
   a_single_port :
   assert property (@(posedge clk) disable iff (!checks_on) !(issue_ram_read && pipe_ram_write));
 
-  for (genvar a = 0; a < 3; a++) begin : g_stage
-    for (genvar b = a + 1; b < 3; b++) begin : g_other
+  for (genvar a = 0; a < PIPE_STAGES; a++) begin : g_stage
+    for (genvar b = a + 1; b < PIPE_STAGES; b++) begin : g_other
       a_one_event_per_group :
       assert property (@(posedge clk) disable iff (!checks_on)
           pipe_stage_valid[a] && pipe_stage_valid[b] |-> pipe_stage_group[a] != pipe_stage_group[b]);
@@ -162,8 +162,8 @@ module sal_tracker_checker
   range_index_t                           exp_index;
   logic                                   cmd_taken;
   logic                                   exp_live;
-  logic         [2:0]                     exp_ok_q;
-  range_index_t [2:0]                     exp_index_q;
+  logic         [PIPE_STAGES-1:0]         exp_ok_q;
+  range_index_t [PIPE_STAGES-1:0]         exp_index_q;
 
   assign cmd_index = {track_wheel_cmd.group, track_wheel_cmd.block};
   assign exp_index = {wheel_track_exp.group, wheel_track_exp.block};
@@ -193,8 +193,10 @@ module sal_tracker_checker
           timer_live_q[r] <= 1'b0;
         end
       end
-      exp_ok_q <= {exp_ok_q[1] && !range_killed[exp_index_q[1]],
-                   exp_ok_q[0] && !range_killed[exp_index_q[0]], exp_live};
+      exp_ok_q[0] <= exp_live;
+      for (int s = 1; s < PIPE_STAGES; s++) begin
+        exp_ok_q[s] <= exp_ok_q[s-1] && !range_killed[exp_index_q[s-1]];
+      end
     end
   end
 
@@ -202,12 +204,13 @@ module sal_tracker_checker
     if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
       timer_slot_q[cmd_index] <= track_wheel_cmd.slot;
     end
-    exp_index_q <= {exp_index_q[1:0], exp_index};
+    exp_index_q <= {exp_index_q[PIPE_STAGES-2:0], exp_index};
   end
 
   // CANCELLATION
   a_nack_from_live_timer :
   assert property (@(posedge clk) disable iff (!checks_on)
-      pipe_nack_push |-> exp_ok_q[2] && (exp_index_q[2] == {pipe_nack.group, block_idx(pipe_nack.base)}));
+      pipe_nack_push |-> exp_ok_q[PIPE_STAGES-1]
+      && (exp_index_q[PIPE_STAGES-1] == {pipe_nack.group, block_idx(pipe_nack.base)}));
 
 endmodule

@@ -15,5 +15,5 @@ bind sal_wheel sal_wheel_checker u_checker (
     .advance              (advance),
     .read_pending         (read_pending_q),
     .occupied             (occupied_q),
-    .drain                (drain_q)
+    .drain                (drain_q | (exp_valid_q ? (RANGES'(1) << exp_index_q) : '0))
 );

@@ -82,7 +82,9 @@ module sal_wheel_checker
   // ARMED TIMERS
   // Every arm taken is kept by range and slot until its expiry is taken. A
   // cancel removes it, unless it names the slot being drained and the range's
-  // bit was already read, in which case the expiry still comes.
+  // bit was already read, in which case the expiry still comes. The drain
+  // input holds the ranges read and not yet taken, the one waiting at the
+  // output included.
   logic                     armed_q      [logic [RANGE_W+WHEEL_W-1:0]];
   logic [RANGE_W-1:0]       cmd_range;
   logic [RANGE_W-1:0]       exp_range;

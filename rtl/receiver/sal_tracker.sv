@@ -95,9 +95,9 @@ module sal_tracker
   event_t issue_event;
   logic issue_ram_read;
   range_index_t issue_ram_addr;
-  logic [2:0] pipe_stage_valid;
-  event_e [2:0] pipe_stage_kind;
-  group_t [2:0] pipe_stage_group;
+  logic [PIPE_STAGES-1:0] pipe_stage_valid;
+  event_e [PIPE_STAGES-1:0] pipe_stage_kind;
+  group_t [PIPE_STAGES-1:0] pipe_stage_group;
   logic pipe_seg_retire;
   logic pipe_ctl_retire;
   logic pipe_seg_wait;

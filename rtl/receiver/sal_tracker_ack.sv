@@ -3,15 +3,15 @@ module sal_tracker_ack
   import sal_pkg::*;
   import sal_tracker_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  grp_cfg_t   [GROUPS-1:0] regs_ack_grp_cfg,
-    input  grp_ctl_t   [GROUPS-1:0] regs_ack_grp_ctl,
-    input  mode_e      [GROUPS-1:0] groups_mode,
-    input  psn_t       [GROUPS-1:0] groups_base,
-    output logic                    track_aggr_ack_valid,
-    output group_psn_t              track_aggr_ack,
-    output psn_t       [GROUPS-1:0] ack_pipe_ring_limit,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  grp_cfg_t   [GROUPS-1:0]                  regs_ack_grp_cfg,
+    input  grp_ctl_t   [GROUPS-1:0]                  regs_ack_grp_ctl,
+    input  mode_e      [GROUPS-1:0]                  groups_mode,
+    input  psn_t       [GROUPS-1:0]                  groups_base,
+    output logic                                     track_aggr_ack_valid,
+    output group_psn_t                               track_aggr_ack,
+    output psn_t       [GROUPS-1:0]                  ack_pipe_ring_limit,
     output logic       [GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2
 );
 
@@ -23,26 +23,50 @@ module sal_tracker_ack
   group_t              send_group;
   logic                send_any;
 
+  // Consumer PSN plus 2^ring_log2. Bit i flips when bits ring_log2 to i - 1
+  // are all ones, and each flip is found by its own AND tree rather than a
+  // ripple carry.
+  function automatic psn_t add_ring(input psn_t consumer, input logic [RING_LOG2_W-1:0] ring_log2);
+    psn_t sum;
+    psn_t low;
+    for (int i = 0; i < PSN_W; i++) begin
+      low[i] = RING_LOG2_W'(i) < ring_log2;
+    end
+    for (int i = 0; i < PSN_W; i++) begin
+      psn_t below;
+      below  = (psn_t'(1) << i) - 1'b1;
+      sum[i] = consumer[i] ^ (!low[i] && (&(consumer | low | ~below)));
+    end
+    return sum;
+  endfunction
+
   // RING LIMIT
   // The limit is registered whenever the consumer PSN or the ring size
   // changes, which keeps the shift and the addition off the paths from the
-  // base to the own ACK and from the pipeline's classify stage.
+  // base to the own ACK and from the pipeline's fetch stage. The change is
+  // found against a copy of the consumer PSN, not against the sum, so the
+  // adder does not feed the enable.
   for (genvar g = 0; g < GROUPS; g++) begin : g_limit
     psn_t                   limit_d;
+    psn_t                   consumer_d;
+    psn_t                   consumer_q;
     logic [RING_LOG2_W-1:0] log2_d;
+    logic                   change;
 
-    assign log2_d  = regs_ack_grp_cfg[g].ring_log2;
-    assign limit_d = regs_ack_grp_ctl[g].doorbell_psn + (psn_t'(1) << log2_d);
+    assign log2_d     = regs_ack_grp_cfg[g].ring_log2;
+    assign consumer_d = regs_ack_grp_ctl[g].doorbell_psn;
+    assign limit_d    = add_ring(consumer_d, log2_d);
+    assign change     = {consumer_d, log2_d} != {consumer_q, ack_pipe_ring_log2[g]};
 
     sal_reg #(
-        .WIDTH      (PSN_W + RING_LOG2_W),
-        .RESET_VALUE({LIMIT_RESET, RING_LOG2_W'(RING_LOG2_MIN)})
+        .WIDTH      (PSN_W + PSN_W + RING_LOG2_W),
+        .RESET_VALUE({psn_t'(0), LIMIT_RESET, RING_LOG2_W'(RING_LOG2_MIN)})
     ) u_limit (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   ({limit_d, log2_d} != {ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]}),
-        .d    ({limit_d, log2_d}),
-        .q    ({ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]})
+        .en   (change),
+        .d    ({consumer_d, limit_d, log2_d}),
+        .q    ({consumer_q, ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]})
     );
   end
 
@@ -63,7 +87,9 @@ module sal_tracker_ack
     logic sent_valid_q;
     psn_t sent_q;
 
-    assign held_valid_d = ack_limited(groups_base[g], ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]);
+    assign held_valid_d = ack_limited(
+        groups_base[g], ack_pipe_ring_limit[g], ack_pipe_ring_log2[g]
+    );
     assign held_d = ack_pipe_ring_limit[g] - psn_t'(WINDOW_PSNS);
 
     sal_reg u_held_valid (

@@ -34,21 +34,19 @@ module sal_tracker_issue
     input logic   [ $clog2(WORK_DEPTH+1)-1:0] range_pipe_work_count,
 
     // PIPELINE
-    input  logic         [2:0] pipe_stage_valid,
-    input  event_e       [2:0] pipe_stage_kind,
-    input  group_t       [2:0] pipe_stage_group,
-    input  logic               pipe_ram_write,
-    input  logic               pipe_seg_retire,
-    input  logic               pipe_ctl_retire,
-    input  logic               pipe_seg_wait,
-    input  logic               pipe_ctl_wait,
-    output logic               issue_valid,
-    output event_t             issue_event,
-    output logic               issue_ram_read,
-    output range_index_t       issue_ram_addr
+    input  logic         [PIPE_STAGES-1:0] pipe_stage_valid,
+    input  event_e       [PIPE_STAGES-1:0] pipe_stage_kind,
+    input  group_t       [PIPE_STAGES-1:0] pipe_stage_group,
+    input  logic                           pipe_ram_write,
+    input  logic                           pipe_seg_retire,
+    input  logic                           pipe_ctl_retire,
+    input  logic                           pipe_seg_wait,
+    input  logic                           pipe_ctl_wait,
+    output logic                           issue_valid,
+    output event_t                         issue_event,
+    output logic                           issue_ram_read,
+    output range_index_t                   issue_ram_addr
 );
-
-  localparam int unsigned STAGES = 3;
 
   typedef enum logic [1:0] {
     CMD_OPEN,
@@ -122,7 +120,7 @@ module sal_tracker_issue
   // BUSY GROUPS
   always_comb begin
     busy = range_pipe_busy;
-    for (int s = 0; s < STAGES; s++) begin
+    for (int s = 0; s < PIPE_STAGES; s++) begin
       if (pipe_stage_valid[s]) begin
         busy[pipe_stage_group[s]] = 1'b1;
       end
@@ -138,7 +136,7 @@ module sal_tracker_issue
     count_exp  = '0;
     count_work = '0;
     count_lost = '0;
-    for (int s = 0; s < STAGES; s++) begin
+    for (int s = 0; s < PIPE_STAGES; s++) begin
       if (pipe_stage_valid[s]) begin
         count_seg += 3'(pipe_stage_kind[s] == EV_SEG);
         count_exp += 3'(pipe_stage_kind[s] == EV_EXP);

@@ -18,8 +18,13 @@ package sal_tracker_pkg;
   localparam int unsigned SWEEP_LEAD_BLOCKS = WINDOW_BLOCKS - 1;
   localparam logic [WHEEL_W-1:0] DELAY_MAX = 8'd254;
   localparam int unsigned HALF_W = PSN_W / 2;  // split of the ring limit offsets
+  localparam int unsigned PIPE_STAGES = 4;  // fetch, classify, decide, write back
+  localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
+  localparam int unsigned REL_W = WINDOW_W + 1;  // 0 to 512
 
   typedef logic [PREFIX_W-1:0] prefix_t;
+  typedef logic [BLOCK_NUM_W-1:0] block_num_t;
+  typedef logic [REL_W-1:0] rel_t;
   typedef logic [WINDOW_BLOCKS-1:0] block_mask_t;
   typedef logic [RANGE_W-1:0] range_index_t;
 
@@ -110,6 +115,101 @@ package sal_tracker_pkg;
     bitmap_t                    mask;
   } lost_req_t;
 
+  // Group state an event reads, taken in the fetch stage. No other event of
+  // the group is in flight, so the copy holds until the event writes back.
+  typedef struct packed {
+    mode_e                         mode;
+    psn_t                          base;
+    psn_t                          high;
+    epoch_t                        epoch;
+    block_mask_t                   live;
+    prefix_t [WINDOW_BLOCKS-1:0]   prefix;
+    block_mask_t                   idle_or_wait;
+    block_mask_t                   non_idle;
+    logic                          timer_match;
+    logic                          sweep_mine;    // the sweep runs for this group
+    psn_t                          sweep_target;
+    psn_t                          ring_limit;
+    logic [RING_LOG2_W-1:0]        ring_log2;
+    psn_t                          start_psn;
+    logic                          join_mode;
+  } snapshot_t;
+
+  // Fetched event, as the classify stage sees it
+  typedef struct packed {
+    event_t    ev;
+    psn_t      target;        // segment PSN, or SYNC PSN - 1
+    psn_t      released;      // floor64(target) - 448
+    psn_t      window_end;    // floor64(base) + 511
+    psn_t      limit_offset;  // ring limit - floor64(base)
+    bitmap_t   seen;
+    bitmap_t   done;
+    snapshot_t state;
+  } fetched_t;
+
+  // Classified event, as the decide stage sees it
+  typedef struct packed {
+    event_t     ev;
+    snapshot_t  state;
+    bitmap_t    seen;
+    bitmap_t    done;
+    bitmap_t    missing;       // not seen, at or above the base and at or below high
+    bitmap_t    below_base;
+    block_idx_t position;      // block position in the window
+    block_num_t window_block;  // block number of floor64(base)
+    block_num_t event_block;   // block number of the event block
+    block_num_t land_block;    // block the base lands in once the base block is complete
+    logic [BLOCK_SHIFT-1:0] land_offset;
+    rel_t       land_rel;      // that base less floor64(base)
+    block_mask_t land_passed;  // window positions it passes
+    logic       sweep_near;    // sweep target less floor64(base) under 1,024
+    logic       sweep_ahead;   // that offset in [1,024, 2^23)
+    logic       sweep_half;    // that offset in [2^23, 2^23 + 1,024)
+    rel_t       sweep_low;     // its low ten bits
+    psn_t       target;        // segment PSN, or SYNC PSN - 1
+    logic       before_base;
+    logic       in_window;
+    logic       after_high;
+    logic       ring_full;     // target at or beyond the ring limit
+    prefix_t    ring_cut;
+    logic       released_full;         // floor64(target) - 448 at or beyond the ring limit
+    logic       base_before_limit;
+    logic       base_before_released;
+    bitmap_t    accept_missing;        // missing bits once the event's PSN is accepted
+    block_mask_t accept_gap;           // window positions of the gap an accept opens
+    block_mask_t sync_gap;             // window positions of the gap a SYNC opens
+    psn_t       sweep_bound;   // floor64(target) - 448, or the ring limit if that is before
+    logic       sync_raise;    // highest PSN before the SYNC bound
+    psn_t       sync_high;     // SYNC bound: target, window end or ring limit - 1
+    logic       epoch_ok;
+  } classified_t;
+
+  // Decided event, applied at write back
+  typedef struct packed {
+    event_t             ev;
+    logic               ram_write;
+    logic [STATE_W-1:0] ram_wdata;
+    group_update_t      update;
+    range_update_t      range;
+    logic               work_valid;
+    wheel_work_t        work;
+    logic               place_push;
+    place_job_t         place;
+    logic               lost_push;
+    lost_req_t          lost;
+    logic               free;
+    logic               nack_push;
+    nack_t              nack;
+    logic               stat_duplicate;
+    logic               stat_ring_full;
+    logic               stat_out_of_window;
+    logic               stat_unaligned;
+    logic               want_sweep;
+    logic               data_pulse;
+    logic               sync_pulse;
+    logic               retire;
+  } decided_t;
+
   // BITMAP HELPERS
   function automatic bitmap_t below_mask(input prefix_t count);
     bitmap_t mask;
@@ -154,6 +254,59 @@ package sal_tracker_pkg;
       end
     end
     return index;
+  endfunction
+
+  // Upper end of the window bits of a block: high + 1 - floor64(base) less
+  // the block position, held to 0 to 64.
+  function automatic prefix_t cut_high(input rel_t high_rel, input block_idx_t position);
+    logic signed [REL_W+1:0] span;
+    span = $signed({2'b00, high_rel}) - $signed({2'b00, position, {BLOCK_SHIFT{1'b0}}});
+    if (span < 0) begin
+      return '0;
+    end else if (span > $signed((REL_W + 2)'(BLOCK_PSNS))) begin
+      return prefix_t'(BLOCK_PSNS);
+    end else begin
+      return prefix_t'(span);
+    end
+  endfunction
+
+  // SPLIT SUBTRACTION
+  // Synthesis builds ripple adders, so a 24-bit difference is formed from two
+  // halves, the upper one for both borrows, and the borrow picks one.
+  function automatic psn_t psn_diff(input psn_t a, input psn_t b);
+    logic [HALF_W:0]         lower;
+    logic [PSN_W-HALF_W-1:0] upper_plain;
+    logic [PSN_W-HALF_W-1:0] upper_borrow;
+    lower        = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    upper_plain  = a[PSN_W-1:HALF_W] - b[PSN_W-1:HALF_W];
+    upper_borrow = a[PSN_W-1:HALF_W] + ~b[PSN_W-1:HALF_W];
+    return {lower[HALF_W] ? upper_borrow : upper_plain, lower[HALF_W-1:0]};
+  endfunction
+
+  function automatic psn_t psn_sum(input psn_t a, input psn_t b);
+    logic [HALF_W:0]         lower;
+    logic [PSN_W-HALF_W-1:0] upper_plain;
+    logic [PSN_W-HALF_W-1:0] upper_carry;
+    lower       = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    upper_plain = a[PSN_W-1:HALF_W] + b[PSN_W-1:HALF_W];
+    upper_carry = a[PSN_W-1:HALF_W] + b[PSN_W-1:HALF_W] + 1'b1;
+    return {lower[HALF_W] ? upper_carry : upper_plain, lower[HALF_W-1:0]};
+  endfunction
+
+  // psn_before from the split difference
+  function automatic logic psn_earlier(input psn_t a, input psn_t b);
+    psn_t diff;
+    diff = psn_diff(b, a);
+    return (diff != '0) && !diff[PSN_W-1];
+  endfunction
+
+  // Window positions from block first to block last
+  function automatic block_mask_t gap_span(input block_idx_t first, input block_idx_t last);
+    block_mask_t positions;
+    for (int j = 0; j < WINDOW_BLOCKS; j++) begin
+      positions[j] = (block_idx_t'(j) >= first) && (block_idx_t'(j) <= last);
+    end
+    return positions;
   endfunction
 
   // RING LIMIT

@@ -24,6 +24,8 @@ module sal_tracker_range
   localparam int unsigned LFSR_W = 16;
   localparam int unsigned SCALE_W = TIMER_W + LEVEL_W;
   localparam int unsigned PRODUCT_W = LFSR_W + SCALE_W;
+  localparam int unsigned PART_W = SCALE_W / 2;
+  localparam int unsigned PARTIAL_W = LFSR_W + PART_W;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
 
@@ -60,10 +62,18 @@ module sal_tracker_range
   logic          [   LFSR_W-1:0] lfsr_step;
   logic          [   LFSR_W-1:0] draw_value;
   logic          [  SCALE_W-1:0] draw_scale;
+  logic          [  SCALE_W-1:0] scale_q;
   logic          [  WHEEL_W-1:0] draw_delay;
   logic          [  WHEEL_W-1:0] delay_q;
   logic                          delay_ok_q;
   logic                          delay_compute;
+  logic                          partial_ok_q;
+  logic          [   LFSR_W-1:0] value_q;
+  logic                          value_current;
+  logic                          partial_compute;
+  logic                          delay_write;
+  logic          [PARTIAL_W-1:0] partial_high_q;
+  logic          [PARTIAL_W-1:0] partial_low_q;
   logic          [  WHEEL_W-1:0] retry_delay;
   logic          [  WHEEL_W-1:0] arm_delay;
   logic          [  WHEEL_W-1:0] arm_slot;
@@ -143,11 +153,14 @@ module sal_tracker_range
   // DELAY DRAW
   assign lfsr_step = {1'b0, lfsr_q[LFSR_W-1:1]} ^ (lfsr_q[0] ? LFSR_TAPS : '0);
   assign draw_value = lfsr_q ^ gcfg_used.node_ip[15:0] ^ gcfg_used.node_ip[31:16];
-  assign draw_scale   = SCALE_W'(gcfg_used.supp_interval_us) * SCALE_W'(regs_range_grp_cfg[current_q.group].level);
-  assign draw_product = PRODUCT_W'(draw_value) * PRODUCT_W'(draw_scale);
+  assign draw_scale   = SCALE_W'(gcfg_used.supp_interval_us) * SCALE_W'(regs_range_grp_cfg[work_head.group].level);
+  assign draw_product = (PRODUCT_W'(partial_high_q) << PART_W) + PRODUCT_W'(partial_low_q);
   assign draw_delay   = (draw_product[PRODUCT_W-1:LFSR_W] > SCALE_W'(DELAY_MAX)) ? DELAY_MAX
                         : draw_product[LFSR_W+:WHEEL_W];
   assign delay_compute = current_valid_q && !current_q.retry && !delay_ok_q && !current_load;
+  assign value_current = value_q == draw_value;
+  assign partial_compute = delay_compute && !partial_ok_q && value_current;
+  assign delay_write = delay_compute && partial_ok_q;
 
   sal_reg #(
       .WIDTH      (LFSR_W),
@@ -160,19 +173,63 @@ module sal_tracker_range
       .q    (lfsr_q)
   );
 
+  // The draw takes two cycles: the value times each half of the scale, then
+  // their sum and the cap.
+  sal_reg u_partial_ok (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (partial_compute || current_load || (send_arm && !current_q.retry)),
+      .d    (partial_compute),
+      .q    (partial_ok_q)
+  );
+
+  // The mixed value is registered, and a multiply waits until the register
+  // holds the current LFSR state.
+  sal_reg_nr #(
+      .WIDTH(LFSR_W)
+  ) u_value (
+      .clk(clk),
+      .en (!value_current),
+      .d  (draw_value),
+      .q  (value_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(2 * PARTIAL_W)
+  ) u_partial (
+      .clk(clk),
+      .en(partial_compute),
+      .d({
+        PARTIAL_W'(value_q) * PARTIAL_W'(scale_q[SCALE_W-1:PART_W]),
+        PARTIAL_W'(value_q) * PARTIAL_W'(scale_q[PART_W-1:0])
+      }),
+      .q({partial_high_q, partial_low_q})
+  );
+
   sal_reg u_delay_ok (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (delay_compute || current_load || (send_arm && !current_q.retry)),
-      .d    (delay_compute),
+      .en   (delay_write || current_load || (send_arm && !current_q.retry)),
+      .d    (delay_write),
       .q    (delay_ok_q)
+  );
+
+  // Interval times level is registered at load, which leaves one multiply in
+  // the draw.
+  sal_reg_nr #(
+      .WIDTH(SCALE_W)
+  ) u_scale (
+      .clk(clk),
+      .en (current_load),
+      .d  (draw_scale),
+      .q  (scale_q)
   );
 
   sal_reg_nr #(
       .WIDTH(WHEEL_W)
   ) u_delay (
       .clk(clk),
-      .en (delay_compute),
+      .en (delay_write),
       .d  (draw_delay),
       .q  (delay_q)
   );

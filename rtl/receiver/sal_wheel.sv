@@ -41,7 +41,11 @@ module sal_wheel
   logic                         command_hit;
   slot_word_t                   command_bit;
   logic       [    RANGE_W-1:0] exp_index;
+  slot_word_t                   exp_first;
   logic                         exp_take;
+  logic                         exp_load;
+  logic                         exp_valid_q;
+  logic       [    RANGE_W-1:0] exp_index_q;
 
   logic                         ram_req;
   logic                         ram_we;
@@ -71,15 +75,15 @@ module sal_wheel
       .q    (init_addr_q)
   );
 
-  assign wheel_init_done       = !init_active_q;
+  assign wheel_init_done = !init_active_q;
 
   // COMMANDS
   // A command is taken in every cycle but the one after a command held back
   // a slot advance, so the slot pointer never starves.
   assign wheel_track_cmd_ready = wheel_init_done && !starved_q;
-  assign command               = track_wheel_cmd_valid && wheel_track_cmd_ready;
-  assign command_hit           = occupied_q[track_wheel_cmd.slot];
-  assign command_bit           = slot_word_t'(1) << {track_wheel_cmd.group, track_wheel_cmd.block};
+  assign command = track_wheel_cmd_valid && wheel_track_cmd_ready;
+  assign command_hit = occupied_q[track_wheel_cmd.slot];
+  assign command_bit = slot_word_t'(1) << {track_wheel_cmd.group, track_wheel_cmd.block};
 
   // SLOT POINTER
   // The pointer follows the ticks one slot at a time. It waits while a slot
@@ -87,13 +91,13 @@ module sal_wheel
   // never skips one. An empty wheel drops its ticks and keeps still, which
   // changes no delay because every arm is taken relative to the pointer. A
   // tick that meets the first arm still counts.
-  assign empty                 = (occupied_q == '0) && !drain_busy && (lag_q == '0);
+  assign empty = (occupied_q == '0) && !drain_busy && (lag_q == '0);
   assign counted_tick          = tick_us && wheel_init_done
                                  && (!empty || (command && (track_wheel_cmd.op == WHEEL_ARM)));
-  assign drain_busy            = read_pending_q || (drain_q != '0);
-  assign advance               = (lag_q != '0) && !drain_busy && !command;
-  assign advance_blocked       = (lag_q != '0) && !drain_busy && command;
-  assign slot_next             = slot_now_q + 1'b1;
+  assign drain_busy = read_pending_q || (drain_q != '0) || exp_valid_q;
+  assign advance = (lag_q != '0) && !drain_busy && !command;
+  assign advance_blocked = (lag_q != '0) && !drain_busy && command;
+  assign slot_next = slot_now_q + 1'b1;
 
   sal_reg #(
       .WIDTH(LAG_W)
@@ -189,45 +193,96 @@ module sal_wheel
 
   // DRAIN
   // Expiries go block by block across the groups, so consecutive expiries
-  // belong to different groups and the tracker takes them at full rate.
+  // belong to different groups and the tracker takes them at full rate. The
+  // first pending range is found in two levels, the first busy block row and
+  // the first group in every row, each an OR tree, and its one-hot mask
+  // clears the drain word without decoding the index.
   always_comb begin
-    logic [ RANGES-1:0] order;
-    logic [RANGE_W-1:0] first;
-    for (int i = 0; i < RANGES; i++) begin
-      order[i] = drain_q[(i%GROUPS)*WINDOW_BLOCKS+(i/GROUPS)];
+    logic [WINDOW_BLOCKS-1:0][GROUPS-1:0] rows;
+    logic [WINDOW_BLOCKS-1:0]             row_busy;
+    logic [WINDOW_BLOCKS-1:0]             row_first;
+    logic [WINDOW_BLOCKS-1:0][GROUPS-1:0] column_first;
+
+    for (int block = 0; block < WINDOW_BLOCKS; block++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        rows[block][group] = drain_q[group*WINDOW_BLOCKS+block];
+      end
+      row_busy[block] = rows[block] != '0;
     end
-    first = '0;
-    for (int i = RANGES - 1; i >= 0; i--) begin
-      if (order[i]) begin
-        first = RANGE_W'(i);
+
+    for (int block = 0; block < WINDOW_BLOCKS; block++) begin
+      logic [WINDOW_BLOCKS-1:0] rows_before;
+      rows_before = (WINDOW_BLOCKS'(1) << block) - 1'b1;
+      row_first[block] = row_busy[block] && ((row_busy & rows_before) == '0);
+      for (int group = 0; group < GROUPS; group++) begin
+        logic [GROUPS-1:0] groups_before;
+        groups_before = (GROUPS'(1) << group) - 1'b1;
+        column_first[block][group] = rows[block][group] && ((rows[block] & groups_before) == '0);
       end
     end
-    exp_index = {first[GROUP_W-1:0], first[RANGE_W-1:GROUP_W]};
-  end
 
-  assign wheel_track_exp_valid = drain_q != '0;
-  assign wheel_track_exp.group = exp_index[RANGE_W-1:BLOCK_IDX_W];
-  assign wheel_track_exp.block = exp_index[BLOCK_IDX_W-1:0];
-  assign wheel_track_exp.slot  = slot_now_q;
-  assign exp_take              = wheel_track_exp_valid && track_wheel_exp_ready;
-
-  always_comb begin
-    drain_d = drain_q;
-    if (read_pending_q) begin
-      drain_d = ram_rdata;
-    end else if (exp_take) begin
-      drain_d[exp_index] = 1'b0;
+    exp_first = '0;
+    exp_index = '0;
+    for (int block = 0; block < WINDOW_BLOCKS; block++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        exp_first[group*WINDOW_BLOCKS+block] = row_first[block] && column_first[block][group];
+      end
+    end
+    for (int block = 0; block < WINDOW_BLOCKS; block++) begin
+      if (row_first[block]) begin
+        exp_index[BLOCK_IDX_W-1:0] = exp_index[BLOCK_IDX_W-1:0] | BLOCK_IDX_W'(block);
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      logic hit;
+      hit = 1'b0;
+      for (int block = 0; block < WINDOW_BLOCKS; block++) begin
+        hit = hit | (row_first[block] && column_first[block][group]);
+      end
+      if (hit) begin
+        exp_index[RANGE_W-1:BLOCK_IDX_W] = exp_index[RANGE_W-1:BLOCK_IDX_W] | GROUP_W'(group);
+      end
     end
   end
+
+  assign exp_take = exp_valid_q && track_wheel_exp_ready;
+  assign exp_load = (drain_q != '0) && (!exp_valid_q || exp_take);
+  assign drain_d  = read_pending_q ? ram_rdata : (drain_q & ~exp_first);
 
   sal_reg #(
       .WIDTH(RANGES)
   ) u_drain (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (read_pending_q || exp_take),
+      .en   (read_pending_q || exp_load),
       .d    (drain_d),
       .q    (drain_q)
   );
+
+  // EXPIRY OUTPUT
+  // The next expiry waits in a register, so the search of the drain word
+  // stays off the tracker's issue paths.
+  sal_reg u_exp_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (exp_load || exp_take),
+      .d    (exp_load),
+      .q    (exp_valid_q)
+  );
+
+  sal_reg #(
+      .WIDTH(RANGE_W)
+  ) u_exp_index (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (exp_load),
+      .d    (exp_index),
+      .q    (exp_index_q)
+  );
+
+  assign wheel_track_exp_valid = exp_valid_q;
+  assign wheel_track_exp.group = exp_index_q[RANGE_W-1:BLOCK_IDX_W];
+  assign wheel_track_exp.block = exp_index_q[BLOCK_IDX_W-1:0];
+  assign wheel_track_exp.slot  = slot_now_q;
 
 endmodule

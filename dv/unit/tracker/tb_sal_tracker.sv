@@ -641,6 +641,9 @@ module tb_sal_tracker;
   int          nack_ready_percent;
   int          done_latency;
   longint      cycle;
+  longint      seg_release;  // first cycle a queued segment may be presented
+  longint      ctl_release;
+  int          slipped;  // reads held back by a write back
   bit          monitor_on;
 
   always @(posedge clk) begin
@@ -653,28 +656,28 @@ module tb_sal_tracker;
   // when the pipeline writes them back.
   always @(posedge clk) begin
     if (monitor_on) begin
-      if (u_dut.u_pipe.s3_valid_q) begin
-        case (u_dut.u_pipe.s3_q.ev.kind)
+      if (u_dut.u_pipe.s4_valid_q) begin
+        case (u_dut.u_pipe.s4_q.ev.kind)
           sal_tracker_pkg::EV_DONE:
-          model_done(u_dut.u_pipe.s3_q.ev.group, u_dut.u_pipe.s3_q.ev.psn,
-                     u_dut.u_pipe.s3_q.ev.epoch, u_dut.u_pipe.s3_q.ev.error);
-          sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s3_q.ev.group);
-          sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s3_q.ev.group);
-          sal_tracker_pkg::EV_STOP: model_stop(u_dut.u_pipe.s3_q.ev.group);
+          model_done(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn,
+                     u_dut.u_pipe.s4_q.ev.epoch, u_dut.u_pipe.s4_q.ev.error);
+          sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s4_q.ev.group);
+          sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s4_q.ev.group);
+          sal_tracker_pkg::EV_STOP: model_stop(u_dut.u_pipe.s4_q.ev.group);
           default: ;
         endcase
       end
 
       // A segment or SYNC beyond the window starts the sweep before it is taken.
       if (u_dut.u_pipe.sweep_start) begin
-        if (u_dut.u_pipe.s3_q.ev.kind == sal_tracker_pkg::EV_SEG) begin
+        if (u_dut.u_pipe.s4_q.ev.kind == sal_tracker_pkg::EV_SEG) begin
           if (!seg_counted_beyond) begin
             stat_expected[ST_OUT_OF_WINDOW]++;
           end
           seg_counted_beyond = 1'b1;
-          sweep(u_dut.u_pipe.s3_q.ev.group, u_dut.u_pipe.s3_q.ev.psn);
+          sweep(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn);
         end else begin
-          sweep(u_dut.u_pipe.s3_q.ev.group, wrap(u_dut.u_pipe.s3_q.ev.psn - 1));
+          sweep(u_dut.u_pipe.s4_q.ev.group, wrap(u_dut.u_pipe.s4_q.ev.psn - 1));
         end
       end
 
@@ -754,6 +757,11 @@ module tb_sal_tracker;
         done_due.push_back(cycle + longint'($urandom_range(1, done_latency)));
       end
 
+      // A frame that could issue but meets the write back of the event ahead
+      if ((u_dut.u_issue.ok_seg || u_dut.u_issue.ok_ctl) && u_dut.pipe_ram_write) begin
+        slipped++;
+      end
+
       // OTHER OUTPUTS
       if (nack_valid && nack_ready) begin
         nacks_seen++;
@@ -808,7 +816,7 @@ module tb_sal_tracker;
       done_valid <= 1'b0;
     end else begin
       if (!(seg_valid && !seg_ready)) begin
-        if ((seg_queue.size() != 0) && ($urandom_range(0, 99) >= seg_gap)) begin
+        if ((seg_queue.size() != 0) && (cycle >= seg_release) && ($urandom_range(0, 99) >= seg_gap)) begin
           seg       <= seg_queue.pop_front();
           seg_valid <= 1'b1;
         end else begin
@@ -816,7 +824,7 @@ module tb_sal_tracker;
         end
       end
       if (!(ctl_valid && !ctl_ready)) begin
-        if ((ctl_queue.size() != 0) && ($urandom_range(0, 99) >= seg_gap)) begin
+        if ((ctl_queue.size() != 0) && (cycle >= ctl_release) && ($urandom_range(0, 99) >= seg_gap)) begin
           ctl       <= ctl_queue.pop_front();
           ctl_valid <= 1'b1;
         end else begin
@@ -845,9 +853,14 @@ module tb_sal_tracker;
   end
 
   // STIMULUS HELPERS
+  // Inputs change two steps after an edge. A step of zero cycles takes no
+  // time, because its delay would otherwise creep onto the next edge, where
+  // a register write races the flops that sample it.
   task automatic step(input int cycles);
-    repeat (cycles) @(posedge clk);
-    #2;
+    if (cycles > 0) begin
+      repeat (cycles) @(posedge clk);
+      #2;
+    end
   endtask
 
   task automatic send_seg(input int g, input int psn, input opcode_e op = OP_DATA,
@@ -1214,6 +1227,7 @@ module tb_sal_tracker;
     compare_state("stopped by an error");
     check(group_error[8], "error status set");
     open_group(8, 100);
+    step(1);
     check(!group_error[8], "error status cleared by enable");
     close_group(8);
     open_group(8, 200);
@@ -1475,8 +1489,64 @@ module tb_sal_tracker;
     check(counted(ST_LOST) == 64 + 52, "released limit: 448 to 499 LOST");
   endtask
 
+  // SECOND READ IN THE WRITE-BACK CYCLE
+  // A segment and a control frame reach the tracker 0 to 4 cycles apart, of
+  // two groups and of one group. Every frame writes or reads the state RAM,
+  // so the later one's read lands in each cycle of the earlier one's flight,
+  // its write back included.
+  task automatic present_pair(input int first_group, input int second_group, input bit segment_first,
+                              input int distance);
+    int seg_group;
+    int ctl_group;
+    int list[$];
+    seg_group = segment_first ? first_group : second_group;
+    ctl_group = segment_first ? second_group : first_group;
+    settle();
+    seg_release = cycle + 1 + (segment_first ? 0 : distance);
+    ctl_release = cycle + 1 + (segment_first ? distance : 0);
+
+    // The segment opens a gap, and the CONFIRM names the base block.
+    send_seg(seg_group, wrap(m_high[seg_group] + 2));
+    missing_list(ctl_group, list);
+    if ((list.size() != 0) && (distance % 2 == 1)) begin
+      send_ctl(ctl_group, OP_CONFIRM, window_start(ctl_group), block_missing(ctl_group, window_start(ctl_group)),
+               1'b1);
+    end else begin
+      send_ctl(ctl_group, OP_CONFIRM, window_start(ctl_group), '1);
+    end
+    compare_state($sformatf("pipeline gaps: group %0d then %0d, %0d cycles apart", first_group,
+                            second_group, distance));
+    seg_release = 0;
+    ctl_release = 0;
+  endtask
+
+  task automatic test_pipeline_gaps();
+    reset_all();
+    open_group(4, 300);
+    open_group(5, 7000);
+    for (int psn = 300; psn < 310; psn++) begin
+      send_seg(4, psn);
+    end
+    for (int psn = 7000; psn < 7010; psn++) begin
+      send_seg(5, psn);
+    end
+    compare_state("pipeline gaps: groups open");
+    slipped = 0;
+    for (int distance = 0; distance <= 4; distance++) begin
+      present_pair(4, 5, 1'b1, distance);
+      present_pair(4, 4, 1'b1, distance);
+      present_pair(5, 4, 1'b0, distance);
+      present_pair(5, 5, 1'b0, distance);
+    end
+    fire_all(4);
+    fire_all(5);
+    compare_state("pipeline gaps: timers");
+    check(slipped > 0, "pipeline gaps: a read met a write back and slipped");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
+      "pipeline_gaps": test_pipeline_gaps();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -1518,6 +1588,11 @@ module tb_sal_tracker;
     };
     bit known;
     known = name == "all";
+    // Run by name only
+    if (name == "pipeline_gaps") begin
+      known = 1'b1;
+      run_test(name);
+    end
     foreach (names[i]) begin
       if ((name == "all") || (name == names[i])) begin
         known = 1'b1;
@@ -1539,6 +1614,9 @@ module tb_sal_tracker;
     passed                = 0;
     failed                = 0;
     cycle                 = 0;
+    seg_release           = 0;
+    ctl_release           = 0;
+    slipped               = 0;
     nacks_seen            = 0;
     seg_gap               = 0;
     place_ready_percent   = 70;

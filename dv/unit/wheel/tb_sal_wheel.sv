@@ -158,6 +158,16 @@ module tb_sal_wheel;
     cmd_valid = 1'b0;
   endtask
 
+  // Commands are driven two steps after an edge. A step without a command and
+  // without a gap takes no time, because its delay would otherwise creep onto
+  // the next clock edge and race the wheel's flops.
+  task automatic pause(input int unsigned cycles);
+    if (cycles > 0) begin
+      repeat (cycles) @(posedge clk);
+      #2;
+    end
+  endtask
+
   task automatic reset_dut();
     rst_n      = 1'b0;
     monitor_on = 1'b0;
@@ -236,8 +246,7 @@ module tb_sal_wheel;
       end else begin
         send(WHEEL_ARM, index, $urandom_range(0, 254) % (($urandom_range(0, 3) == 0) ? 3 : 255));
       end
-      repeat ($urandom_range(0, 12)) @(posedge clk);
-      #2;
+      pause($urandom_range(0, 12));
     end
     repeat (300 * tick_period) @(posedge clk);
     wait_quiet(2 * tick_period);
@@ -300,8 +309,7 @@ module tb_sal_wheel;
         end else begin
           send(WHEEL_ARM, index, ($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0);
         end
-        repeat ($urandom_range(gap_min, gap_max)) @(posedge clk);
-        #2;
+        pause($urandom_range(gap_min, gap_max));
       end
       wait_quiet(4 * tick_period);
       check(pending_count() == 0, $sformatf("round %0d: every range fired after the catch-up", round));
