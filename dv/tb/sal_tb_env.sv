@@ -264,6 +264,7 @@ module sal_tb_env
   bit              init_pending[NODES];
   longint unsigned reset_release_cycle[NODES];
   longint unsigned apb_done_cycle[NODES];
+  int unsigned     apb_waits[NODES];     // wait states of the last access
   logic [15:0]     enable_shadow[NODES];
   logic [15:0]     join_shadow[NODES];
   int              parent_of[NODES];
@@ -420,6 +421,7 @@ module sal_tb_env
     end while (!apb_pready[node]);
     read_data = apb_prdata[node];
     error = apb_pslverr[node];
+    apb_waits[node] = waited - 1;
     apb_psel[node] <= 1'b0;
     apb_penable[node] <= 1'b0;
     apb_done_cycle[node] = cycle;

@@ -103,6 +103,7 @@ class sal_tb_model;
   int unsigned  records_repair[NODES_MAX];
   int unsigned  lost_delivered[NODES_MAX];     // LOST records of delivered segments where drops are allowed
   int unsigned  releases;
+  int unsigned  acks_old[GROUPS];              // ACKs the source took at or before its cumulative ACK
 
   bit           trace;  // +trace prints every frame
 
@@ -118,7 +119,10 @@ class sal_tb_model;
         live[n][g] = 1'b1;
       end
     end
-    for (int g = 0; g < GROUPS; g++) virtual_parent[g] = -1;
+    for (int g = 0; g < GROUPS; g++) begin
+      virtual_parent[g] = -1;
+      acks_old[g] = 0;
+    end
     tail_interval_us = 50;
     ack_interval_us = 256;
   endfunction
@@ -886,6 +890,7 @@ class sal_tb_model;
     psn = frame.psn();
     if (node == 0) begin
       if (!enabled[group]) return;
+      if (frame.opcode() == OPC_ACK && psn_offset(psn, cum_ack[group]) < 32'h80_0000) acks_old[group]++;
       if (frame.opcode() == OPC_ACK && off(group, psn) > off(group, cum_ack[group]) &&
           off(group, psn) <= off(group, data_next[group])) begin
         cum_ack[group] = psn;

@@ -218,6 +218,7 @@ package sal_tb_pkg;
   `include "sal_tb_pcap.svh"
   `include "sal_tb_model.svh"
   `include "sal_tb_network.svh"
+  `include "sal_tb_stats.svh"
 
   // SINGLETONS
   sal_tb_model model;

@@ -38,6 +38,7 @@
 `include "sal_test_sync_sweep.svh"
 `include "sal_test_probe_idle.svh"
 `include "sal_test_multi_group_ack_rate.svh"
+`include "sal_test_registers.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -78,6 +79,7 @@ task automatic run_test(input string name);
     "sync_sweep": test_sync_sweep();
     "probe_idle": test_probe_idle();
     "multi_group_ack_rate": test_multi_group_ack_rate();
+    "registers": test_registers();
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
