@@ -16,6 +16,18 @@ module sal_ram_activity #(
     gated = sal_activity_pkg::in_top($sformatf("%m"));
   end
 
+`ifdef VERILATOR
+  // A Verilator model of a receiver takes no wait, so the gate is sampled at every clock
+  always @(posedge clk) begin
+    if (!gated || sal_activity_pkg::counting()) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (access[port] == 1'b1) begin
+          sal_activity_pkg::ram_used(site, node, 1);
+        end
+      end
+    end
+  end
+`else
   always begin
     // A unit testbench never sets top_counting, and it never waits on it either
     // verilator lint_off WAITCONST
@@ -28,5 +40,6 @@ module sal_ram_activity #(
       end
     end
   end
+`endif
 
 endmodule

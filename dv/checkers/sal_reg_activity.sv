@@ -16,6 +16,14 @@ module sal_reg_activity #(
     gated = sal_activity_pkg::in_top($sformatf("%m"));
   end
 
+`ifdef VERILATOR
+  // A Verilator model of a receiver takes no wait, so the gate is sampled at every clock
+  always @(posedge clk) begin
+    if ((!gated || sal_activity_pkg::counting()) && en == 1'b1) begin
+      sal_activity_pkg::flops_enabled(site, node, WIDTH);
+    end
+  end
+`else
   always begin
     // A unit testbench never sets top_counting, and it never waits on it either
     // verilator lint_off WAITCONST
@@ -26,5 +34,6 @@ module sal_reg_activity #(
       sal_activity_pkg::flops_enabled(site, node, WIDTH);
     end
   end
+`endif
 
 endmodule

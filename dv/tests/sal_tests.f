@@ -4,6 +4,7 @@
 -f rtl/sal_source.f
 -f rtl/sal_receiver.f
 dv/checkers/sal_activity_pkg.sv
+dv/checkers/sal_activity.c
 dv/checkers/sal_cycle_activity.sv
 dv/checkers/sal_dma_checker.sv
 dv/checkers/sal_dma_place_checker.sv

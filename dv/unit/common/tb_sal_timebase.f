@@ -1,4 +1,5 @@
 dv/checkers/sal_activity_pkg.sv
+dv/checkers/sal_activity.c
 rtl/common/sal_reg.sv
 rtl/common/sal_reg_nr.sv
 rtl/common/sal_reset_sync.sv
