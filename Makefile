@@ -30,7 +30,7 @@ require_sram = @test -n "$(SRAM_VERILOG)" \
 # CI STEPS
 # A build whose file list is not written yet is left out of ci, never out of lint or elab.
 PRESENT_BUILDS = $(foreach build,$(BUILDS),$(if $(wildcard $($(build)_LIST)),$(build)))
-CI_TARGETS = lint test elab mutants
+CI_TARGETS = lint test coverage-check elab mutants
 
 # LINT SETTINGS
 VERILATOR ?= verilator
@@ -49,12 +49,23 @@ BENCH_DIR := $(TEST_DIR)/bench
 BUILD_TIMEOUT ?= 3600
 SIMULATORS := verilator simulator
 VERILATOR_BUILD_JOBS ?= $(NPROC)
+# Every Verilator bench counts line and branch coverage of the RTL, so that
+# make coverage reads the runs of make test and builds nothing of its own.
+VERILATOR_COVERAGE := lint/coverage.vlt
 # The C++ of a bench is compiled without optimization: the tracker and repair
 # benches hold their tests in one function of about 50 MB, which took over
 # 40 minutes to compile optimized and takes about 3 minutes unoptimized.
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS) \
+  --coverage-line --coverage-user $(VERILATOR_COVERAGE) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top-level bench holds 21 identical receivers, so the receiver is a
+# hierarchical block (lint/hierarchical.vlt), verilated and compiled once.
+VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt
+# The model around the receivers still does not build: verilating it grows past
+# 6 GB within a minute of CPU time, with one test or all of them. Verilator runs
+# the unit benches only, unless VERILATOR_SKIPPED is cleared on the command line.
+VERILATOR_SKIPPED ?= dv-tests-sal_tests.sal_tb_top
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
 # TEST_PLUSARGS go to every test run.
@@ -133,15 +144,13 @@ test: check-verilator
 	@$(MAKE) -j$(NPROC) test-run
 	@$(MAKE) test-summary
 
-ifneq ($(filter test-run test-summary test-lint-run,$(MAKECMDGOALS)),)
+ifneq ($(filter test-run test-summary test-lint-run coverage-report coverage-check,$(MAKECMDGOALS)),)
 include $(TEST_RULES)
 endif
 
 TEST_SELECTED = $(if $(TESTS),$(filter $(TESTS),$(TEST_NAMES)),$(TEST_NAMES))
 BENCH_SELECTED = $(sort $(foreach test,$(TEST_SELECTED),$(TEST_BENCH_$(test))))
-# The top-level bench holds 22 nodes, and its Verilator model did not finish
-# building within an hour on eight cores, so Verilator runs the unit benches only.
-VERILATOR_BENCHES = $(filter-out dv-tests-sal_tests.sal_tb_top,$(BENCH_SELECTED))
+VERILATOR_BENCHES = $(filter-out $(VERILATOR_SKIPPED),$(BENCH_SELECTED))
 VERILATOR_TESTS = $(foreach test,$(TEST_SELECTED),$(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
 BENCH_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach bench,$(VERILATOR_BENCHES),$(BENCH_DIR)/verilator/$(bench)/result))
 TEST_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach test,$(VERILATOR_TESTS),$(TEST_DIR)/verilator/$(test)/result)) \
@@ -170,10 +179,10 @@ test-summary:
 	@test -z "$(filter-out $(TEST_NAMES),$(TESTS))"
 
 # $(call verilator_build,BENCH,DIR) and $(call verilator_run,BENCH,TEST,DIR)
-verilator_build = $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $(2)/obj -o sim \
+verilator_build = $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_BENCH_FLAGS_$(1)) -Mdir $(2)/obj -o sim \
   --top-module $(BENCH_TOP_$(1)) -f $(BENCH_LIST_$(1))
 verilator_run = $(BENCH_DIR)/verilator/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
-  $(TEST_ARGS_$(2)) $(TEST_SEED_ARGS) +PCAP=$(3)/capture.pcap
+  +verilator+coverage+file+$(3)/coverage.dat $(TEST_ARGS_$(2)) $(TEST_SEED_ARGS) +PCAP=$(3)/capture.pcap
 
 # The simulator compiles at every run and may keep its work in the bench's
 # cache. A top-level test is compiled with only the receivers it asks for.
@@ -194,6 +203,35 @@ $(TEST_DIR)/simulator/$(1)/result: FORCE
 	@scripts/tests run $$(@D) $(TEST_TIMEOUT) '$$(call simulator_test,$(2),$(1),$$(@D))'
 endef
 $(foreach test,$(TEST_SELECTED),$(eval $(call test_rules,$(test),$(TEST_BENCH_$(test)))))
+
+# COVERAGE
+# make coverage runs every test in Verilator and reports the line and branch
+# coverage of the RTL. The report reads the runs already in TEST_DIR, so make ci
+# checks it after make test without building again. Rows of the waiver list name
+# a source line and the reason it can never run.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_WAIVERS := dv/coverage_waivers.list
+COVERAGE_TARGET := 90
+coverage_report = @test -f $(TEST_RULES) || { echo "no test results in $(TEST_DIR), run make test first"; exit 1; }; \
+  scripts/tests coverage $(COVERAGE_DIR)/coverage.dat $(foreach test,$(VERILATOR_TESTS),$(TEST_DIR)/verilator/$(test)) \
+  && python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/coverage.dat --info $(COVERAGE_DIR)/coverage.info \
+  --waivers $(COVERAGE_WAIVERS) --misses $(COVERAGE_DIR)/misses.txt --target $(COVERAGE_TARGET) \
+  --lists $(foreach build,$(PRESENT_BUILDS),$($(build)_LIST)) $(1) \
+  | tee $(COVERAGE_DIR)/report.txt
+
+.PHONY: coverage coverage-report coverage-check
+
+coverage:
+	@status=0; $(MAKE) test SIMULATORS=verilator || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	exit $$status
+
+coverage-report:
+	$(call coverage_report)
+
+# Fails when the RTL's line or branch coverage is under COVERAGE_TARGET percent
+coverage-check:
+	$(call coverage_report,--enforce)
 
 # PROTOCOL MODELS
 MODELS := $(wildcard model/*.m)
