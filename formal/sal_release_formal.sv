@@ -419,8 +419,18 @@ module sal_release_formal
           assert (u_repair.cumack_s2_q == cumack[g]);
           assert (psn_t'(u_repair.next_s2_q - cumack[g]) <= psn_t'(next_q[g] - cumack[g]));
         end
+        if (eval_valid[0] && (eval_group[0] == group_t'(g))) begin
+          assert (u_repair.u_release.base_s1_q == released[g]);
+          assert (psn_t'(u_repair.u_release.cumack_s1_q - released[g]) <= span);
+        end
         if (eval_valid[1] && (eval_group[1] == group_t'(g))) begin
           assert (psn_t'(u_repair.u_release.offset_s2_q[0]) <= span);
+          assert (u_repair.u_release.base_s2_q == released[g]);
+        end
+        if (eval_valid[2] && (eval_group[2] == group_t'(g))) begin
+          assert (u_repair.u_release.base_s3_q == released[g]);
+          assert (u_repair.u_release.base_high_next_s3_q
+              == u_repair.u_release.base_s3_q[PSN_W-1:11] + 1'b1);
         end
         if (eval_valid[2] && (eval_group[2] == group_t'(g))) begin
           assert (psn_t'(u_repair.u_release.min_s3_q) <= span);

@@ -40,5 +40,6 @@ bind sal_repair sal_repair_checker u_checker (
     .eval_valid({u_release.eval_valid_s3_q, u_release.eval_valid_s2_q, u_release.eval_valid_s1_q}),
     .eval_group({u_release.eval_group_s3_q, u_release.eval_group_s2_q, u_release.eval_group_s1_q}),
     .eval_offset_s2(u_release.offset_s2_q[0]),
-    .eval_min_s3(u_release.min_s3_q)
+    .eval_min_s3(u_release.min_s3_q),
+    .eval_base_s3(u_release.base_s3_q)
 );

@@ -41,7 +41,8 @@ module sal_repair_checker
     input logic       [          2:0] eval_valid,
     input group_t     [          2:0] eval_group,
     input logic       [         10:0] eval_offset_s2,
-    input logic       [         10:0] eval_min_s3
+    input logic       [         10:0] eval_min_s3,
+    input psn_t                       eval_base_s3
 );
 
   logic                 pop_outstanding_q;
@@ -182,6 +183,10 @@ module sal_repair_checker
       ));
     end
   end
+
+  a_release_base_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eval_valid[2] |-> eval_base_s3 == released[eval_group[2]]);
 
   a_release_groups_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

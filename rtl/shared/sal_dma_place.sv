@@ -87,18 +87,34 @@ module sal_dma_place
   place_job_t                 setup_job_q;
   // Whole records are selected here and only some of their fields are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  grp_cfg_t                   setup_cfg;
+  grp_cfg_t                   intake_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  psn_t                       intake_psn_mask;
+  psn_t                       intake_index;
+  page_t                      setup_ring_base_q;
+  record_addr_t               setup_record_base_q;
+  psn_t                       setup_index_q;
   logic                       setup_payload;
   place_job_t                 setup_entry_job;
   len_t                       setup_len;
   count_t                     setup_bursts;
   beat_t                      setup_tail_arlen;
-  psn_t                       setup_psn_mask;
-  psn_t                       setup_index;
   page_t                      setup_page;
   record_addr_t               setup_record_addr;
   ptr_t                       entry_count;
+
+  // Base plus ring index, with the bits above the index taken from the base
+  // or its increment by the carry
+  function automatic record_addr_t index_add(input record_addr_t base, input psn_t index);
+    logic [PSN_W:0] low;
+    logic [RECORD_ADDR_W-PSN_W-1:0] high;
+    low  = {1'b0, base[PSN_W-1:0]} + {1'b0, index};
+    high = base[RECORD_ADDR_W-1:PSN_W];
+    if (low[PSN_W]) begin
+      high = high + 1'b1;
+    end
+    return {high, low[PSN_W-1:0]};
+  endfunction
 
   assign entry_count = tail_q - head_q;
   assign dma_track_place_ready = running
@@ -156,19 +172,33 @@ module sal_dma_place
       .q    (setup_valid_q)
   );
 
+  // The group's ring bases and the masked ring index are taken with the job,
+  // so that the configuration select and the address adds fall in different
+  // cycles.
+  assign intake_cfg = regs_dma_grp_cfg[track_dma_place.group];
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
+      intake_psn_mask[bit_index] = intake_cfg.ring_log2 > RING_LOG2_W'(bit_index);
+    end
+  end
+
+  assign intake_index = track_dma_place.psn & intake_psn_mask;
+
   sal_reg_nr #(
-      .WIDTH($bits(place_job_t) + 1)
+      .WIDTH($bits(place_job_t) + 1 + PAGE_W + RECORD_ADDR_W + PSN_W)
   ) u_setup_job (
       .clk(clk),
-      .en (job_accept),
-      .d  ({track_dma_place, intake_stale}),
-      .q  ({setup_job_q, setup_stale_q})
+      .en(job_accept),
+      .d({
+        track_dma_place, intake_stale, intake_cfg.ring_base, intake_cfg.record_base, intake_index
+      }),
+      .q({setup_job_q, setup_stale_q, setup_ring_base_q, setup_record_base_q, setup_index_q})
   );
 
   assign setup_stale = setup_stale_q || group_event[setup_job_q.group];
 
   // Ring and record addresses are latched one cycle after the job is taken.
-  assign setup_cfg = regs_dma_grp_cfg[setup_job_q.group];
   assign setup_payload = setup_job_q.status == CPL_OK;
   assign setup_len = setup_job_q.len[LEN_W-1] ? SEG_LEN_LIMIT : setup_job_q.len;
   assign setup_bursts = setup_payload
@@ -185,19 +215,12 @@ module sal_dma_place
   end
 
   always_comb begin
-    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
-      setup_psn_mask[bit_index] = setup_cfg.ring_log2 > RING_LOG2_W'(bit_index);
-    end
-  end
-
-  always_comb begin
     setup_entry_job = setup_job_q;
     setup_entry_job.len = setup_len;
   end
 
-  assign setup_index = setup_job_q.psn & setup_psn_mask;
-  assign setup_page = setup_cfg.ring_base + page_t'(setup_index);
-  assign setup_record_addr = setup_cfg.record_base + record_addr_t'(setup_index);
+  assign setup_page = page_t'(index_add(record_addr_t'(setup_ring_base_q), setup_index_q));
+  assign setup_record_addr = index_add(setup_record_base_q, setup_index_q);
 
   // PAYLOAD ISSUE
   logic       pay_pending;

@@ -13,34 +13,80 @@ module sal_pacer
   localparam int unsigned FRACTION_W = 8;
   localparam int unsigned BUCKET_W = 22;
   localparam int unsigned FRAME_WIRE_MAX = HDR_BYTES + SEG_BYTES_MAX + WIRE_OVERHEAD_BYTES;
+  localparam int unsigned FRAME_FIXED_BYTES = HDR_BYTES + WIRE_OVERHEAD_BYTES;
   localparam logic signed [BUCKET_W-1:0] BUCKET_FULL = BUCKET_W'(FRAME_WIRE_MAX << FRACTION_W);
-  localparam logic [15:0] FRAME_FIXED_BYTES = 16'(HDR_BYTES + WIRE_OVERHEAD_BYTES);
+  localparam logic signed [BUCKET_W-1:0] FIXED_COST = BUCKET_W'(FRAME_FIXED_BYTES << FRACTION_W);
+  localparam int unsigned RATE_W = PACE_W + 2 * BUCKET_W;
 
   logic        [BUCKET_W-1:0] bucket_raw_q;
   logic signed [BUCKET_W-1:0] bucket_q;
-  logic signed [BUCKET_W-1:0] pace_rate;
   logic signed [BUCKET_W-1:0] bucket_d;
   logic signed [BUCKET_W-1:0] bucket_refill;
   logic signed [BUCKET_W-1:0] bucket_refill_spent;
   logic signed [BUCKET_W-1:0] bucket_full_spent;
-  logic signed [BUCKET_W-1:0] frame_cost;
+  logic signed [BUCKET_W-1:0] payload_cost;
+  logic                       spend_q;
+  len_t                       spend_len_q;
   logic                       refill_over;
   logic                       bucket_en;
 
-  // FRAME COST
-  assign frame_cost = signed'(BUCKET_W'({16'(frame_len) + FRAME_FIXED_BYTES, {FRACTION_W{1'b0}}}));
-  assign pace_rate = signed'(BUCKET_W'(cfg_pace_rate));
+  // RATE TERMS
+  logic        [  PACE_W-1:0] rate_q;
+  logic signed [BUCKET_W-1:0] rate;
+  logic signed [BUCKET_W-1:0] refill_limit_q;  // bucket level above which a refill caps
+  logic signed [BUCKET_W-1:0] spend_rate_q;  // refill less the fixed bytes of a frame
+  logic signed [BUCKET_W-1:0] refill_limit_d;
+  logic signed [BUCKET_W-1:0] spend_rate_d;
+
+  // The rate terms follow PACE_RATE one cycle late, so no add of the
+  // register value sits in front of the bucket update.
+  assign rate = signed'(BUCKET_W'(cfg_pace_rate));
+  assign refill_limit_d = BUCKET_FULL - rate;
+  assign spend_rate_d = rate - FIXED_COST;
+
+  sal_reg #(
+      .WIDTH      (RATE_W),
+      .RESET_VALUE({PACE_W'(0), BUCKET_FULL, -FIXED_COST})
+  ) u_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cfg_pace_rate != rate_q),
+      .d    ({cfg_pace_rate, refill_limit_d, spend_rate_d}),
+      .q    ({rate_q, refill_limit_q, spend_rate_q})
+  );
+
+  // FRAME CHARGE
+  // A frame is charged in the cycle after it starts, because the start comes
+  // late from the frame engine and would otherwise be steered in front of
+  // the adders. The next frame cannot start before the charge lands.
+  sal_reg u_spend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (frame_start || spend_q),
+      .d    (frame_start),
+      .q    (spend_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(LEN_W)
+  ) u_spend_len (
+      .clk(clk),
+      .en (frame_start),
+      .d  (frame_len),
+      .q  (spend_len_q)
+  );
 
   // REFILL AND SPEND
-  // The capped and uncapped results are formed side by side so the cap
-  // compare and the spend subtract never sit in series.
-  assign bucket_refill = bucket_q + pace_rate;
-  assign bucket_refill_spent = bucket_q + pace_rate - frame_cost;
-  assign bucket_full_spent = BUCKET_FULL - frame_cost;
-  assign refill_over = bucket_refill > BUCKET_FULL;
+  // The cap compare and the three sums are formed side by side, and only the
+  // final select depends on them.
+  assign payload_cost = signed'(BUCKET_W'({spend_len_q, {FRACTION_W{1'b0}}}));
+  assign bucket_refill = bucket_q + signed'(BUCKET_W'(rate_q));
+  assign bucket_refill_spent = bucket_q + spend_rate_q - payload_cost;
+  assign bucket_full_spent = BUCKET_FULL - FIXED_COST - payload_cost;
+  assign refill_over = bucket_q > refill_limit_q;
 
   always_comb begin
-    if (frame_start) begin
+    if (spend_q) begin
       bucket_d = refill_over ? bucket_full_spent : bucket_refill_spent;
     end else begin
       bucket_d = refill_over ? BUCKET_FULL : bucket_refill;
@@ -48,7 +94,7 @@ module sal_pacer
   end
 
   // A full bucket holds still, so an idle block moves no flop here.
-  assign bucket_en = frame_start || ((bucket_q != BUCKET_FULL) && (cfg_pace_rate != '0));
+  assign bucket_en = spend_q || ((bucket_q != BUCKET_FULL) && (rate_q != '0));
 
   sal_reg #(
       .WIDTH      (BUCKET_W),

@@ -88,7 +88,7 @@ module sal_repair
     bitmap_t   bits;
     logic      flag;
     logic      found;
-    logic      empty;
+    bitmap_t   rest;   // pop: pending bits from the start of the search
   } stage4_t;
 
   typedef struct packed {
@@ -98,6 +98,8 @@ module sal_repair
 
   localparam int unsigned EVT_W = $bits(evt_t);
   localparam int unsigned STAGE2_W = EVT_W + 1 + 2 * PSN_W;
+  localparam int unsigned REACH_W = WINDOW_W + 1;
+  localparam int unsigned PASSED_W = BLOCK_IDX_W + 1;
   localparam int unsigned STAGE3_W = 1 + $bits(stage3_t);
   localparam int unsigned STAGE4_W = 1 + $bits(stage4_t);
   localparam int unsigned STAGE5_W = 1 + $bits(stage5_t);
@@ -141,13 +143,15 @@ module sal_repair
   logic                         ack_s2;
   logic                         nack_s2;
   logic                         pop_s2;
-  psn_t                         ack_offset;
-  psn_t                         next_offset;
+  logic       [      REACH_W:0] ack_low;
+  logic       [    REACH_W-1:0] next_low;
+  logic                         ack_near;
+  logic                         ack_in_reach;
   logic                         ack_advance;
   logic                         ack_beyond;
   logic                         ack_commit;
   logic                         ack_partial;
-  block_num_t                   blocks_passed;
+  logic       [   PASSED_W-1:0] blocks_passed;
   summary_t                     passed_mask;
   logic                         nack_aligned;
   bitmap_t                      before_cumack;
@@ -160,6 +164,8 @@ module sal_repair
   summary_t                     pop_rotated;
   block_idx_t                   pop_step;
   block_idx_t                   pop_block;
+  logic       [  BLOCK_IDX_W:0] pop_block_sum;
+  block_num_t                   pop_block_num;
   logic                         pop_found_block;
   logic                         ram_read_s2;
   logic                         advance_s2;
@@ -172,6 +178,7 @@ module sal_repair
   stage3_t                      s3_q;
   bitmap_t                      ram_rdata;
   bitmap_t                      pop_candidates;
+  bitmap_t                      pop_before;
   bitmap_t                      pop_onehot;
   logic       [BLOCK_SHIFT-1:0] pop_bit;
   bitmap_t                      pop_clear;
@@ -185,6 +192,7 @@ module sal_repair
   stage4_t                      s4_q;
   logic                         ram_write_s4;
   logic                         pop_clear_s4;
+  logic                         pop_empty_s4;
 
   // STAGE 5
   logic                         valid_s5_q;
@@ -219,19 +227,42 @@ module sal_repair
   logic                         sync_taken;
   group_t                       sync_group;
 
+  // Unsigned first < second as a prefix tree of less and equal terms
+  function automatic logic below(input logic [BLOCK_NUM_W-2:0] first,
+                                 input logic [BLOCK_NUM_W-2:0] second);
+    logic [BLOCK_NUM_W-2:0] less;
+    logic [BLOCK_NUM_W-2:0] equal;
+    less  = ~first & second;
+    equal = ~(first ^ second);
+    for (int unsigned span = 1; span < BLOCK_NUM_W - 1; span = span * 2) begin
+      for (int index = BLOCK_NUM_W - 2; index >= int'(span); index--) begin
+        less[index]  = less[index] | (equal[index] & less[index-span]);
+        equal[index] = equal[index] & equal[index-span];
+      end
+    end
+    return less[BLOCK_NUM_W-2];
+  endfunction
+
   // Bits i of a block at base whose PSN base + i lies before limit. The base
   // is block aligned, so the compare splits into the block distance and the
   // limit's offset inside its block.
+  // The sign of the block distance is its top bits and the borrow out of the
+  // bits below, and the borrow is a compare of log depth instead of the
+  // carry of a subtract.
   function automatic bitmap_t before_mask(input psn_t limit, input block_num_t base_block);
-    block_num_t distance;
-    distance = limit[PSN_W-1:BLOCK_SHIFT] - base_block;
-    if (distance == '0) begin
+    block_num_t limit_block;
+    logic       borrow;
+    logic       negative;
+    limit_block = limit[PSN_W-1:BLOCK_SHIFT];
+    borrow = below(limit_block[BLOCK_NUM_W-2:0], base_block[BLOCK_NUM_W-2:0]);
+    negative = limit_block[BLOCK_NUM_W-1] ^ base_block[BLOCK_NUM_W-1] ^ borrow;
+    if (limit_block == base_block) begin
       return ~({BLOCK_PSNS{1'b1}} << limit[BLOCK_SHIFT-1:0]);
     end
-    if (!distance[BLOCK_NUM_W-1]) begin
+    if (!negative) begin
       return '1;
     end
-    if (distance == {1'b1, {(BLOCK_NUM_W - 1) {1'b0}}}) begin
+    if (limit_block == (base_block ^ {1'b1, {(BLOCK_NUM_W - 1) {1'b0}}})) begin
       return ({BLOCK_PSNS{1'b1}} << limit[BLOCK_SHIFT-1:0]) << 1;
     end
     return '0;
@@ -373,24 +404,33 @@ module sal_repair
   assign nack_s2 = valid_s2_q && (evt_s2_q.kind == EVT_NACK);
   assign pop_s2 = valid_s2_q && (evt_s2_q.kind == EVT_POP);
 
-  assign ack_offset = evt_s2_q.psn - cumack_s2_q;
-  assign next_offset = next_s2_q - cumack_s2_q;
-  assign ack_advance = (ack_offset != '0) && (ack_offset <= next_offset);
+  // Distances from the cumulative ACK are taken in ten bits. The window keeps
+  // the next PSN within 512 of it, so a further ACK is out of reach, and the
+  // high bits only need to match or be one ahead. This keeps a subtract the
+  // width of the PSN off the summary update.
+  assign ack_low = {1'b0, evt_s2_q.psn[REACH_W-1:0]} - {1'b0, cumack_s2_q[REACH_W-1:0]};
+  assign next_low = next_s2_q[REACH_W-1:0] - cumack_s2_q[REACH_W-1:0];
+  assign ack_near = ack_low[REACH_W]
+      ? (evt_s2_q.psn[PSN_W-1:REACH_W] == cumack_s2_q[PSN_W-1:REACH_W] + 1'b1)
+      : (evt_s2_q.psn[PSN_W-1:REACH_W] == cumack_s2_q[PSN_W-1:REACH_W]);
+  assign ack_in_reach = ack_near && (ack_low[REACH_W-1:0] <= next_low);
+  assign ack_advance = ack_in_reach && (ack_low[REACH_W-1:0] != '0);
   assign ack_beyond = !ack_advance && psn_before(next_s2_q, evt_s2_q.psn);
   assign ack_commit = ack_s2 && live_s2 && ack_advance;
 
   // An ACK anywhere in [c, n] carries the PARTIAL flag, so an ACK equal to the
   // cumulative ACK can still clear it.
-  assign ack_partial = ack_s2 && live_s2 && (ack_offset <= next_offset);
+  assign ack_partial = ack_s2 && live_s2 && ack_in_reach;
 
   // Blocks that the window base passes lose their pending bits here. Their
   // RAM words are left as they are and are overwritten whole by the next
-  // NACK that finds the summary bit clear.
-  assign blocks_passed = evt_s2_q.psn[PSN_W-1:BLOCK_SHIFT] - cumack_s2_q[PSN_W-1:BLOCK_SHIFT];
+  // NACK that finds the summary bit clear. A committed ACK is at most 512
+  // past the cumulative ACK, so four bits of the block distance suffice.
+  assign blocks_passed = evt_s2_q.psn[BLOCK_SHIFT+:PASSED_W] - cumack_s2_q[BLOCK_SHIFT+:PASSED_W];
 
   always_comb begin
     summary_t run;
-    run = (blocks_passed >= block_num_t'(WINDOW_BLOCKS)) ? '1
+    run = (blocks_passed >= PASSED_W'(WINDOW_BLOCKS)) ? '1
         : ~({WINDOW_BLOCKS{1'b1}} << blocks_passed[BLOCK_IDX_W-1:0]);
     for (int unsigned block = 0; block < WINDOW_BLOCKS; block++) begin
       passed_mask[block] = run[block_idx_t'(block)-block_idx(cumack_s2_q)];
@@ -444,8 +484,22 @@ module sal_repair
     end
   end
 
-  assign pop_block   = block_idx(cumack_s2_q) + pop_step;
+  assign pop_block = block_idx(cumack_s2_q) + pop_step;
   assign ram_read_s2 = pop_s2 && live_s2 && pop_found_block;
+
+  // The block number adds the step to its low bits only and selects a
+  // ready increment of the high bits, to keep a long carry behind the
+  // priority encoder off the stage.
+  assign pop_block_sum = {1'b0, block_idx(cumack_s2_q)} + {1'b0, pop_step};
+
+  always_comb begin
+    pop_block_num = cumack_s2_q[PSN_W-1:BLOCK_SHIFT];
+    if (pop_block_sum[BLOCK_IDX_W]) begin
+      pop_block_num[BLOCK_NUM_W-1:BLOCK_IDX_W] =
+          cumack_s2_q[PSN_W-1:BLOCK_SHIFT+BLOCK_IDX_W] + 1'b1;
+    end
+    pop_block_num[BLOCK_IDX_W-1:0] = pop_block_sum[BLOCK_IDX_W-1:0];
+  end
 
   always_comb begin
     stage3_d.kind   = evt_s2_q.kind;
@@ -455,9 +509,7 @@ module sal_repair
     stage3_d.bits_b = live_bits;
     stage3_d.flag   = 1'b0;
     if (evt_s2_q.kind == EVT_POP) begin
-      stage3_d.psn = {
-        cumack_s2_q[PSN_W-1:BLOCK_SHIFT] + block_num_t'(pop_step), {BLOCK_SHIFT{1'b0}}
-      };
+      stage3_d.psn = {pop_block_num, {BLOCK_SHIFT{1'b0}}};
       stage3_d.bits_a = (pop_step == '0) ? {BLOCK_PSNS{1'b1}} << cumack_s2_q[BLOCK_SHIFT-1:0] : '1;
       stage3_d.bits_b = '0;
       stage3_d.flag = pop_found_block;
@@ -489,7 +541,16 @@ module sal_repair
   // STAGE 3
   assign live_s3 = live_s3_q && !group_reset[s3_q.group];
   assign pop_candidates = ram_rdata & s3_q.bits_a & {BLOCK_PSNS{s3_q.flag}};
-  assign pop_onehot = pop_candidates & (~pop_candidates + 1'b1);
+  // The lowest candidate is found with a prefix OR of log depth, because
+  // the carry of a two's complement isolate runs through all 64 bits.
+  always_comb begin
+    pop_before = pop_candidates << 1;
+    for (int unsigned span = 1; span < BLOCK_PSNS; span = span * 2) begin
+      pop_before = pop_before | (pop_before << span);
+    end
+  end
+
+  assign pop_onehot = pop_candidates & ~pop_before;
   assign pop_bit = bit_index(pop_onehot);
   assign pop_clear = pop_onehot | (ram_rdata & ~s3_q.bits_a);
 
@@ -500,12 +561,12 @@ module sal_repair
     stage4_d.bits  = s3_q.bits_b;
     stage4_d.flag  = s3_q.flag;
     stage4_d.found = 1'b0;
-    stage4_d.empty = 1'b0;
+    stage4_d.rest  = '0;
     if (s3_q.kind == EVT_POP) begin
       stage4_d.psn   = {s3_q.psn[PSN_W-1:BLOCK_SHIFT], pop_bit};
       stage4_d.bits  = pop_clear;
       stage4_d.found = pop_candidates != '0;
-      stage4_d.empty = (ram_rdata & ~pop_clear) == '0;
+      stage4_d.rest  = ram_rdata & s3_q.bits_a;
     end
   end
 
@@ -529,10 +590,13 @@ module sal_repair
   );
 
   // STAGE 4: POP WRITE AND ANSWER
+  // The block is empty when no bit is left once the clear mask is applied.
+  // The test waits for this stage because the RAM data arrives late.
+  assign pop_empty_s4 = (s4_q.rest & ~s4_q.bits) == '0;
   assign live_s4 = live_s4_q && !group_reset[s4_q.group];
   assign ram_write_s4 = valid_s4_q && (s4_q.kind == EVT_POP) && live_s4 && s4_q.flag
       && (s4_q.bits != '0);
-  assign pop_clear_s4 = valid_s4_q && (s4_q.kind == EVT_POP) && live_s4 && s4_q.flag && s4_q.empty;
+  assign pop_clear_s4 = valid_s4_q && (s4_q.kind == EVT_POP) && live_s4 && s4_q.flag && pop_empty_s4;
 
   assign repair_sched_rsp_valid = valid_s4_q && (s4_q.kind == EVT_POP);
   assign repair_sched_rsp_found = live_s4 && s4_q.found;
@@ -664,22 +728,22 @@ module sal_repair
 
   // CONFIRMS
   // A NACK pushes its RELEASED CONFIRM from stage 3 and its live CONFIRM
-  // from stage 4. Issue spacing keeps the two stages from pushing together.
+  // from stage 4. Issue spacing keeps the two stages from holding events
+  // together, so the item is chosen by stage 3 alone and the late group
+  // reset only gates the valid.
   always_comb begin
-    push_valid = 1'b0;
     push_item.opcode = OP_CONFIRM;
     push_item.flags = '0;
-    push_item.group = s3_q.group;
-    push_item.psn = s3_q.psn;
-    push_item.bitmap = s3_q.bits_a;
-    if (valid_s3_q && (s3_q.kind == EVT_NACK) && live_s3 && (s3_q.bits_a != '0)) begin
-      push_valid = 1'b1;
+    push_item.group = s4_q.group;
+    push_item.psn = s4_q.psn;
+    push_item.bitmap = s4_q.bits;
+    push_valid = valid_s4_q && (s4_q.kind == EVT_NACK) && live_s4;
+    if (valid_s3_q && (s3_q.kind == EVT_NACK)) begin
       push_item.flags.released = 1'b1;
-    end else if (valid_s4_q && (s4_q.kind == EVT_NACK) && live_s4) begin
-      push_valid = 1'b1;
-      push_item.group = s4_q.group;
-      push_item.psn = s4_q.psn;
-      push_item.bitmap = s4_q.bits;
+      push_item.group = s3_q.group;
+      push_item.psn = s3_q.psn;
+      push_item.bitmap = s3_q.bits_a;
+      push_valid = live_s3 && (s3_q.bits_a != '0);
     end
   end
 

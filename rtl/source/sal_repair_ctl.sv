@@ -28,6 +28,13 @@ module sal_repair_ctl
   typedef tx_ctl_t [ENTRIES-1:0] queue_t;
   typedef logic [ENTRIES*CTL_W-1:0] queue_bits_t;
 
+  typedef struct packed {
+    queue_t             entry;
+    logic [ENTRIES-1:0] alive;
+    logic [COUNT_W-1:0] count;
+    logic [ENTRIES-1:0] merge_hit;
+  } queue_next_t;
+
   // QUEUE
   queue_t                      entry_q;
   queue_t                      entry_d;
@@ -37,8 +44,10 @@ module sal_repair_ctl
   logic    [      ENTRIES-1:0] alive_d;
   logic    [      COUNT_W-1:0] count_q;
   logic    [      COUNT_W-1:0] count_d;
-  logic    [      COUNT_W-1:0] count_popped;
+  // The merge of the chosen outcome is read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic    [      ENTRIES-1:0] merge_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        head_valid;
   logic                        head_live;
   logic                        head_pop;
@@ -80,52 +89,81 @@ module sal_repair_ctl
   assign head_valid = count_q != '0;
   assign head_live = head_valid && alive_q[0] && !entry_reset[0];
   assign {sync_valid, sync_group} = rr_pick(tail_ctl_sync, sync_rr_q);
-  assign load_sync = out_free && sync_valid && (prefer_sync_q || !head_live);
+
+  // A SYNC yields to a head that was alive at the start of the cycle. An
+  // open or close pulse arrives too late to steer the SYNC and the tail
+  // spacing behind it, so a head dropped in that cycle can put the SYNC
+  // behind the next CONFIRM.
+  assign load_sync = out_free && sync_valid && (prefer_sync_q || !(head_valid && alive_q[0]));
   assign load_confirm = out_free && head_live && !load_sync;
   assign head_pop = load_confirm || (head_valid && !head_live);
 
   // QUEUE UPDATE
   // The head leaves first, then a push merges into a remaining entry or takes
-  // the first free one.
-  always_comb begin
-    entry_d = entry_q;
-    alive_d = alive_q & ~entry_reset;
-    if (head_pop) begin
+  // the first free one. A push never comes from a group in its reset cycle,
+  // so the merge compare leaves the reset out.
+  function automatic queue_next_t queue_update(
+      input logic pop, input logic push_valid, input queue_t entry_now,
+      input logic [ENTRIES-1:0] alive_now, input logic [COUNT_W-1:0] count_now,
+      input logic [ENTRIES-1:0] reset_now, input tx_ctl_t push);
+    queue_next_t next;
+    logic [ENTRIES-1:0] alive_kept;
+    logic [COUNT_W-1:0] count_popped;
+    next.entry = entry_now;
+    alive_kept = alive_now;
+    next.alive = alive_now & ~reset_now;
+    if (pop) begin
       for (int unsigned entry = 0; entry + 1 < ENTRIES; entry++) begin
-        entry_d[entry] = entry_q[entry+1];
-        alive_d[entry] = alive_q[entry+1] && !entry_reset[entry+1];
+        next.entry[entry] = entry_now[entry+1];
+        alive_kept[entry] = alive_now[entry+1];
+        next.alive[entry] = alive_now[entry+1] && !reset_now[entry+1];
       end
-      alive_d[ENTRIES-1] = 1'b0;
+      alive_kept[ENTRIES-1] = 1'b0;
+      next.alive[ENTRIES-1] = 1'b0;
     end
-    count_popped = count_q - COUNT_W'(head_pop);
-    count_d = count_popped;
+    count_popped = count_now - COUNT_W'(pop);
+    next.count = count_popped;
 
-    merge_hit = '0;
+    next.merge_hit = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      merge_hit[entry] = nack_ctl_push_valid && (COUNT_W'(entry) < count_popped) && alive_d[entry]
-          && (entry_d[entry].group == nack_ctl_push.group)
-          && (entry_d[entry].psn == nack_ctl_push.psn)
-          && (entry_d[entry].flags.released == nack_ctl_push.flags.released);
+      next.merge_hit[entry] = push_valid && (COUNT_W'(entry) < count_popped) && alive_kept[entry]
+          && (next.entry[entry].group == push.group) && (next.entry[entry].psn == push.psn)
+          && (next.entry[entry].flags.released == push.flags.released);
     end
 
-    if (nack_ctl_push_valid) begin
-      if (merge_hit != '0) begin
+    if (push_valid) begin
+      if (next.merge_hit != '0) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          if (merge_hit[entry]) begin
-            entry_d[entry].bitmap = entry_d[entry].bitmap | nack_ctl_push.bitmap;
+          if (next.merge_hit[entry]) begin
+            next.entry[entry].bitmap = next.entry[entry].bitmap | push.bitmap;
           end
         end
       end else begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
           if (COUNT_W'(entry) == count_popped) begin
-            entry_d[entry]        = nack_ctl_push;
-            entry_d[entry].opcode = OP_CONFIRM;
-            alive_d[entry]        = 1'b1;
+            next.entry[entry]        = push;
+            next.entry[entry].opcode = OP_CONFIRM;
+            next.alive[entry]        = 1'b1;
           end
         end
-        count_d = count_popped + 1'b1;
+        next.count = count_popped + 1'b1;
       end
     end
+    return next;
+  endfunction
+
+  // Every outcome of the head and the push is built, and the two late
+  // decisions only select one. The head decision follows an open or close
+  // pulse from APB, and the push follows the repair pipeline's group reset.
+  always_comb begin
+    queue_next_t outcome[2][2];
+    for (int pop = 0; pop < 2; pop++) begin
+      for (int push = 0; push < 2; push++) begin
+        outcome[pop][push] =
+            queue_update(pop[0], push[0], entry_q, alive_q, count_q, entry_reset, nack_ctl_push);
+      end
+    end
+    {entry_d, alive_d, count_d, merge_hit} = outcome[head_pop][nack_ctl_push_valid];
   end
 
   sal_reg_nr #(

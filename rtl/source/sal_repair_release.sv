@@ -24,7 +24,10 @@ module sal_repair_release
   localparam int unsigned RECORD_W = $bits(group_psn_t);
   localparam logic [OFFSET_W-1:0] OFFSET_MAX = '1;
 
+  localparam int unsigned HIGH_W = PSN_W - OFFSET_W;
+
   typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [HIGH_W-1:0] high_t;
   typedef psn_hold_t [HOLDS-1:0] hold_array_t;
   typedef offset_t [TERMS-1:0] offset_array_t;
   typedef logic [TERMS*OFFSET_W-1:0] offset_bits_t;
@@ -40,8 +43,11 @@ module sal_repair_release
   group_t                    rr_next_q;
   group_t                    select_group;
   logic                      select_valid;
+  logic                      select_live;
   logic                      eval_valid_s1_q;
   group_t                    eval_group_s1_q;
+  psn_t                      base_s1_q;  // released PSN of the group
+  psn_t                      cumack_s1_q;
   logic                      eval_live_s1;
   offset_t      [ TERMS-1:0] offset_s1;
   logic                      eval_valid_s2_q;
@@ -56,6 +62,10 @@ module sal_repair_release
   logic                      eval_live_s3;
   offset_t                   min_s3_q;
   logic                      advance_s3;
+  psn_t                      base_s2_q;
+  psn_t                      base_s3_q;
+  high_t                     base_high_next_s3_q;
+  logic         [OFFSET_W:0] advance_low;
   psn_t                      released_s3;
 
   // RECORD REQUESTS
@@ -81,16 +91,53 @@ module sal_repair_release
 
   // A term before the released PSN holds it where it is. Terms are capped so
   // that the minimum stays narrow. Far terms cannot occur inside the window.
+  // The distance is split at the offset width. The high part is classed from
+  // a short subtract of the high bits and the borrow of the low bits, which
+  // gives the same result as the full subtract with half its carry.
   function automatic offset_t term_offset(input psn_t psn, input psn_t base);
-    psn_t distance;
-    distance = psn - base;
-    if (distance[PSN_W-1]) begin
+    logic  [OFFSET_W:0] low;
+    high_t              high;
+    logic               negative;
+    logic               near;
+    low  = {1'b0, psn[OFFSET_W-1:0]} - {1'b0, base[OFFSET_W-1:0]};
+    high = psn[PSN_W-1:OFFSET_W] - base[PSN_W-1:OFFSET_W];
+    if (low[OFFSET_W]) begin
+      negative = high[HIGH_W-1] ? (high[HIGH_W-2:0] != '0) : (high == '0);
+      near = high == high_t'(1);
+    end else begin
+      negative = high[HIGH_W-1];
+      near = high == '0;
+    end
+    if (negative) begin
       return '0;
     end
-    if (distance[PSN_W-2:OFFSET_W] != '0) begin
+    if (!near) begin
       return OFFSET_MAX;
     end
-    return distance[OFFSET_W-1:0];
+    return low[OFFSET_W-1:0];
+  endfunction
+
+  // Lowest of the terms. Every pair is compared at once and the lowest term
+  // with the lowest index is selected, because a tree of compares and
+  // selects is three compares deep.
+  function automatic offset_t offset_min(input offset_array_t terms);
+    logic [TERMS-1:0] wins;
+    offset_t lowest;
+    wins = '1;
+    for (int unsigned first = 0; first < TERMS; first++) begin
+      for (int unsigned second = first + 1; second < TERMS; second++) begin
+        if (terms[second] < terms[first]) begin
+          wins[first] = 1'b0;
+        end else begin
+          wins[second] = 1'b0;
+        end
+      end
+    end
+    lowest = '0;
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      lowest = lowest | (terms[term] & {OFFSET_W{wins[term]}});
+    end
+    return lowest;
   endfunction
 
   assign group_reset = regs_release_grp_open | regs_release_grp_close;
@@ -106,8 +153,11 @@ module sal_repair_release
     end
   end
 
-  assign candidate = lagging & ~in_pipe & ~group_reset;
+  // An open or close arrives late from APB, so it does not steer the choice.
+  // A group chosen in its reset cycle is dropped before stage 1.
+  assign candidate = lagging & ~in_pipe;
   assign {select_valid, select_group} = rr_pick(candidate, rr_next_q);
+  assign select_live = select_valid && !group_reset[select_group];
 
   sal_reg #(
       .WIDTH(GROUP_W)
@@ -123,28 +173,32 @@ module sal_repair_release
   sal_reg u_eval_valid_s1 (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (select_valid || eval_valid_s1_q),
-      .d    (select_valid),
+      .en   (select_live || eval_valid_s1_q),
+      .d    (select_live),
       .q    (eval_valid_s1_q)
   );
 
+  // The group's released PSN and cumulative ACK are taken at the choice, so
+  // stage 1 subtracts from flops. The released PSN cannot move while the
+  // group is chosen or in the pipe. The cumulative ACK only moves forward,
+  // and the holds are sampled a cycle after it, so the older value is safe.
   sal_reg_nr #(
-      .WIDTH(GROUP_W)
+      .WIDTH(GROUP_W + 2 * PSN_W)
   ) u_eval_group_s1 (
       .clk(clk),
       .en (select_valid),
-      .d  (select_group),
-      .q  (eval_group_s1_q)
+      .d  ({select_group, released_q[select_group], ack_release_cumack[select_group]}),
+      .q  ({eval_group_s1_q, base_s1_q, cumack_s1_q})
   );
 
   assign eval_live_s1 = eval_valid_s1_q && !group_reset[eval_group_s1_q];
 
   always_comb begin
-    offset_s1[0] = term_offset(ack_release_cumack[eval_group_s1_q], released_q[eval_group_s1_q]);
+    offset_s1[0] = term_offset(cumack_s1_q, base_s1_q);
     for (int unsigned hold = 0; hold < HOLDS; hold++) begin
       offset_s1[hold+1] = OFFSET_MAX;
       if (holds[hold].valid && (holds[hold].group == eval_group_s1_q)) begin
-        offset_s1[hold+1] = term_offset(holds[hold].psn, released_q[eval_group_s1_q]);
+        offset_s1[hold+1] = term_offset(holds[hold].psn, base_s1_q);
       end
     end
   end
@@ -158,12 +212,12 @@ module sal_repair_release
   );
 
   sal_reg_nr #(
-      .WIDTH(GROUP_W)
+      .WIDTH(GROUP_W + PSN_W)
   ) u_eval_group_s2 (
       .clk(clk),
       .en (eval_live_s1),
-      .d  (eval_group_s1_q),
-      .q  (eval_group_s2_q)
+      .d  ({eval_group_s1_q, base_s1_q}),
+      .q  ({eval_group_s2_q, base_s2_q})
   );
 
   sal_reg_nr #(
@@ -181,14 +235,7 @@ module sal_repair_release
   // STAGE 2: MINIMUM
   assign eval_live_s2 = eval_valid_s2_q && !group_reset[eval_group_s2_q];
 
-  always_comb begin
-    min_s2 = offset_s2_q[0];
-    for (int unsigned term = 1; term < TERMS; term++) begin
-      if (offset_s2_q[term] < min_s2) begin
-        min_s2 = offset_s2_q[term];
-      end
-    end
-  end
+  assign min_s2 = offset_min(offset_s2_q);
 
   sal_reg u_eval_valid_s3 (
       .clk  (clk),
@@ -199,12 +246,12 @@ module sal_repair_release
   );
 
   sal_reg_nr #(
-      .WIDTH(GROUP_W)
+      .WIDTH(GROUP_W + PSN_W + HIGH_W)
   ) u_eval_group_s3 (
       .clk(clk),
       .en (eval_live_s2),
-      .d  (eval_group_s2_q),
-      .q  (eval_group_s3_q)
+      .d  ({eval_group_s2_q, base_s2_q, base_s2_q[PSN_W-1:OFFSET_W] + 1'b1}),
+      .q  ({eval_group_s3_q, base_s3_q, base_high_next_s3_q})
   );
 
   sal_reg_nr #(
@@ -217,11 +264,17 @@ module sal_repair_release
   );
 
   // STAGE 3: ADVANCE
+  // The released PSN travels with the evaluation, and its upper part is
+  // incremented in stage 2, so the advance is a short add and a select.
   // No other evaluation of the group is in flight, so the released PSN that
   // the offsets were taken from is still current here.
   assign eval_live_s3 = eval_valid_s3_q && !group_reset[eval_group_s3_q];
-  assign advance_s3   = eval_live_s3 && (min_s3_q != '0);
-  assign released_s3  = released_q[eval_group_s3_q] + PSN_W'(min_s3_q);
+  assign advance_s3 = eval_live_s3 && (min_s3_q != '0);
+  assign advance_low = {1'b0, base_s3_q[OFFSET_W-1:0]} + {1'b0, min_s3_q};
+  assign released_s3 = {
+    advance_low[OFFSET_W] ? base_high_next_s3_q : base_s3_q[PSN_W-1:OFFSET_W],
+    advance_low[OFFSET_W-1:0]
+  };
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_released
     logic advance_group;

@@ -53,6 +53,7 @@ module sal_repair_tail
     logic     [SCALE_W-1:0] scale_max;
     spacing_t               spacing_q;
     logic                   spaced;
+    spacing_t               spacing_d;
     logic                   last_data_q;
     logic                   sync_q;
     logic                   group_reset;
@@ -79,13 +80,21 @@ module sal_repair_tail
     assign spaced = spacing_q == '0;
     assign tail_tx_last_ok[g] = spaced;
 
+    // The SYNC pick follows APB late in the cycle, so it steers the last select.
+    always_comb begin
+      spacing_d = group_reset ? '0 : spacing_q - 1'b1;
+      if ((last_taken || sync_taken) && !group_reset) begin
+        spacing_d = spacing_load;
+      end
+    end
+
     sal_reg #(
         .WIDTH(SPACING_W)
     ) u_spacing (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (group_reset || last_taken || sync_taken || (tick_us && !spaced)),
-        .d    (group_reset ? '0 : (last_taken || sync_taken) ? spacing_load : spacing_q - 1'b1),
+        .d    (spacing_d),
         .q    (spacing_q)
     );
 

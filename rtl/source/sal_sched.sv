@@ -42,9 +42,12 @@ module sal_sched
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned SHARE_W = 4;
   localparam int unsigned KEY_W = 2 + CREDIT_W + INFLIGHT_W;
+  localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
+  localparam int unsigned NEXT_SPLIT = 12;
 
   typedef logic [CREDIT_W-1:0] credit_t;  // two's complement
   typedef logic [KEY_W-1:0] key_t;
+  typedef logic [BLOCK_NUM_W-1:0] block_num_t;
 
   localparam credit_t CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
   localparam credit_t CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
@@ -74,6 +77,7 @@ module sal_sched
   typedef entry_t [QUARTERS-1:0] quarter_array_t;
   typedef logic [GROUPS*ENTRY_W-1:0] snap_bits_t;
   typedef logic [QUARTERS*ENTRY_W-1:0] quarter_bits_t;
+  typedef logic [GROUPS-1:0][SHARE_W-1:0] weight_array_t;
 
   // CONTEXT STATE
   psn_t          [  GROUPS-1:0]              next_q;
@@ -89,6 +93,7 @@ module sal_sched
   logic          [  GROUPS-1:0]              data_ready;
   logic          [  GROUPS-1:0]              parked;
   logic          [  GROUPS-1:0]              eligible;
+  logic          [  GROUPS-1:0]              last_ready;
   logic          [  GROUPS-1:0][SHARE_W-1:0] weight;
   logic                                      any_group_event;
 
@@ -103,6 +108,7 @@ module sal_sched
   entry_t        [  GROUPS-1:0]              snap_entry_q;
   snap_bits_t                                snap_entry_d_bits;
   snap_bits_t                                snap_entry_q_bits;
+  weight_array_t                             snap_weight_q;
   logic          [ TOTAL_W-1:0]              snap_total_d;
   logic          [ TOTAL_W-1:0]              snap_total_q;
   entry_t        [QUARTERS-1:0]              quarter_d;
@@ -153,8 +159,60 @@ module sal_sched
     return wide[CREDIT_W-1:0];
   endfunction
 
-  function automatic entry_t entry_max(input entry_t low, input entry_t high);
-    return (high.key > low.key) ? high : low;
+  // Same result as in_window on the PSNs' block numbers. The block distance
+  // is split at the window size, and the high part is compared with the
+  // base's high part or its increment, so no subtract runs the width of the
+  // PSN.
+  function automatic logic window_holds(input block_num_t base, input block_num_t block);
+    logic [BLOCK_IDX_W:0] low;
+    low = {1'b0, block[BLOCK_IDX_W-1:0]} - {1'b0, base[BLOCK_IDX_W-1:0]};
+    if (low[BLOCK_IDX_W]) begin
+      return block[BLOCK_NUM_W-1:BLOCK_IDX_W] == base[BLOCK_NUM_W-1:BLOCK_IDX_W] + 1'b1;
+    end
+    return block[BLOCK_NUM_W-1:BLOCK_IDX_W] == base[BLOCK_NUM_W-1:BLOCK_IDX_W];
+  endfunction
+
+  // True when value + 1 equals target. The bits that differ must be a run of
+  // ones from bit 0, with the target's 1 at the top of the run and zeros
+  // below it. Every test is local to a bit and its neighbour, so no carry
+  // runs along the PSN. The wrap from all ones to zero is taken apart.
+  function automatic logic follows(input psn_t value, input psn_t target);
+    psn_t differ;
+    logic [PSN_W:0] above;
+    logic run;
+    differ = value ^ target;
+    above = {1'b0, differ};
+    run = differ[0];
+    for (int unsigned index = 0; index < PSN_W; index++) begin
+      if (index > 0) begin
+        run = run && (!differ[index] || differ[index-1]);
+      end
+      run = run && (!differ[index] || (target[index] == !above[index+1]));
+    end
+    return run || ((value == '1) && (target == '0));
+  endfunction
+
+  // Highest key of four, the lowest place among equal keys. The six compares
+  // run side by side and drive a one-hot select, because a two-level
+  // tournament of compares and selects does not fit in a cycle.
+  function automatic entry_t entry_max4(input entry_t [3:0] entries);
+    logic [3:0] wins;
+    entry_t best;
+    wins = '1;
+    for (int unsigned low = 0; low < 4; low++) begin
+      for (int unsigned high = low + 1; high < 4; high++) begin
+        if (entries[high].key > entries[low].key) begin
+          wins[low] = 1'b0;
+        end else begin
+          wins[high] = 1'b0;
+        end
+      end
+    end
+    best = '0;
+    for (int unsigned place = 0; place < 4; place++) begin
+      best = best | (entries[place] & {ENTRY_W{wins[place]}});
+    end
+    return best;
   endfunction
 
   // CONTEXT STATUS
@@ -168,7 +226,10 @@ module sal_sched
     assign group_reset[g] = regs_sched_grp_open[g] || regs_sched_grp_close[g];
     assign weight[g] = (regs_sched_grp_ctl[g].share == '0) ? SHARE_W'(1) : regs_sched_grp_ctl[g].share;
     assign next_at_producer = next_q[g] == regs_sched_grp_ctl[g].doorbell_psn;
-    assign data_ready[g] = !next_at_producer && in_window(repair_sched_cumack[g], next_q[g]);
+    assign last_ready[g] = follows(next_q[g], regs_sched_grp_ctl[g].doorbell_psn);
+    assign data_ready[g] = !next_at_producer && window_holds(
+        repair_sched_cumack[g][PSN_W-1:BLOCK_SHIFT], next_q[g][PSN_W-1:BLOCK_SHIFT]
+    );
     assign parked[g] = (regs_sched_gcfg.park_limit != '0)
         && (waiting_q[g] >= regs_sched_gcfg.park_limit);
     assign eligible[g] = group_enabled[g] && !error_q[g] && !parked[g]
@@ -232,12 +293,13 @@ module sal_sched
   );
 
   // SNAPSHOT
+  // Every context's credit is taken with its weight added. Only eligible
+  // contexts write it back, and an ineligible key loses on its top bit, so
+  // eligibility steers no credit bit here.
   always_comb begin
-    snap_total_d = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       snap_entry_d[g].group = group_t'(g);
-      snap_entry_d[g].credit = eligible[g] ? credit_add(credit_q[g], TOTAL_W'(weight[g]), 1'b0) :
-          credit_q[g];
+      snap_entry_d[g].credit = credit_add(credit_q[g], TOTAL_W'(weight[g]), 1'b0);
       snap_entry_d[g].key = {
         eligible[g],
         eligible[g] && repair_sched_pending[g],
@@ -245,9 +307,6 @@ module sal_sched
         snap_entry_d[g].credit[CREDIT_W-2:0],
         ~dma_sched_inflight[g]
       };
-      if (eligible[g]) begin
-        snap_total_d = snap_total_d + TOTAL_W'(weight[g]);
-      end
     end
   end
 
@@ -273,10 +332,34 @@ module sal_sched
   );
 
   sal_reg_nr #(
+      .WIDTH(GROUPS * SHARE_W)
+  ) u_snap_weight (
+      .clk(clk),
+      .en (pick_start),
+      .d  (weight),
+      .q  (snap_weight_q)
+  );
+
+  // The eligible total is summed from the snapshot while the tournament
+  // runs, because it is first needed at the decision.
+  always_comb begin
+    logic [GROUPS-1:0][TOTAL_W-1:0] partial;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      partial[g] = snap_eligible_q[g] ? TOTAL_W'(snap_weight_q[g]) : '0;
+    end
+    for (int unsigned span = 1; span < GROUPS; span = span * 2) begin
+      for (int unsigned g = 0; g + span < GROUPS; g = g + 2 * span) begin
+        partial[g] = partial[g] + partial[g+span];
+      end
+    end
+    snap_total_d = partial[0];
+  end
+
+  sal_reg_nr #(
       .WIDTH(TOTAL_W)
   ) u_snap_total (
       .clk(clk),
-      .en (pick_start),
+      .en (state_q == PICK_QUARTER),
       .d  (snap_total_d),
       .q  (snap_total_q)
   );
@@ -284,16 +367,9 @@ module sal_sched
   // TOURNAMENT
   always_comb begin
     for (int unsigned quarter = 0; quarter < QUARTERS; quarter++) begin
-      quarter_d[quarter] = entry_max(
-        entry_max(
-          snap_entry_q[4*quarter], snap_entry_q[4*quarter+1]
-        ),
-        entry_max(
-          snap_entry_q[4*quarter+2], snap_entry_q[4*quarter+3])
-      );
+      quarter_d[quarter] = entry_max4(snap_entry_q[4*quarter+:4]);
     end
-    final_d =
-        entry_max(entry_max(quarter_q[0], quarter_q[1]), entry_max(quarter_q[2], quarter_q[3]));
+    final_d = entry_max4(quarter_q);
   end
 
   sal_reg_nr #(
@@ -368,7 +444,7 @@ module sal_sched
     end else begin
       job_d.psn    = next_q[winner_group];
       job_d.repair = 1'b0;
-      job_d.last   = (next_q[winner_group] + 1'b1) == regs_sched_grp_ctl[winner_group].doorbell_psn;
+      job_d.last   = last_ready[winner_group];
     end
   end
 
@@ -425,6 +501,8 @@ module sal_sched
     logic data_for_group;
     logic done_for_group;
     logic [WAIT_W-1:0] waiting_d;
+    psn_t next_d;
+    logic next_low_full_q;
     logic owned;
 
     assign job_for_group  = job_accept && (job_q.group == group_t'(g));
@@ -442,13 +520,32 @@ module sal_sched
       end
     end
 
+    // The increment is split at bit 12 with the carry of the low half kept
+    // in a flop, because a 24-bit carry chain alone fills most of a cycle
+    // in the slow corner.
+    always_comb begin
+      next_d = regs_sched_grp_ctl[g].start_psn;
+      if (!regs_sched_grp_open[g]) begin
+        next_d[NEXT_SPLIT-1:0] = next_q[g][NEXT_SPLIT-1:0] + 1'b1;
+        next_d[PSN_W-1:NEXT_SPLIT] = next_q[g][PSN_W-1:NEXT_SPLIT] + next_low_full_q;
+      end
+    end
+
+    sal_reg u_next_low_full (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (regs_sched_grp_open[g] || data_for_group),
+        .d    (next_d[NEXT_SPLIT-1:0] == '1),
+        .q    (next_low_full_q)
+    );
+
     sal_reg #(
         .WIDTH(PSN_W)
     ) u_next (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (regs_sched_grp_open[g] || data_for_group),
-        .d    (regs_sched_grp_open[g] ? regs_sched_grp_ctl[g].start_psn : next_q[g] + 1'b1),
+        .d    (next_d),
         .q    (next_q[g])
     );
 

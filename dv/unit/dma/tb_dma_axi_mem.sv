@@ -40,6 +40,7 @@ module tb_dma_axi_mem
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned ERRORS_SHOWN = 50;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -121,7 +122,11 @@ module tb_dma_axi_mem
 
   function automatic void protocol_error(string message);
     protocol_errors++;
-    $error("axi memory: %s", message);
+    if (protocol_errors <= ERRORS_SHOWN) begin
+      $error("axi memory: %s", message);
+    end else if (protocol_errors == ERRORS_SHOWN + 1) begin
+      $display("axi memory: further protocol errors are counted but not shown");
+    end
   endfunction
 
   function automatic void check_burst(string channel, logic [ADDR_W-1:0] addr,

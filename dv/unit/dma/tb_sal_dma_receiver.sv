@@ -4,6 +4,9 @@ module tb_sal_dma_receiver;
 
   parameter int unsigned SEED = 11;
   localparam int unsigned DRAIN_LIMIT = 200000;
+  localparam int unsigned ERRORS_SHOWN = 50;
+  localparam int unsigned ERRORS_FATAL = 500;  // the run stops at this many failed checks
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;  // over twice the longest passing run
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam logic [ADDR_W-1:0] RECORD_REGION = 48'hE00_0000_0000;
   // A write pushed in the cycle a close is driven reaches the AXI port two
@@ -299,7 +302,15 @@ module tb_sal_dma_receiver;
       passed++;
     end else begin
       failed++;
-      $error("%0d: %s", cycle, message);
+      if (failed <= ERRORS_SHOWN) begin
+        $error("%0d: %s", cycle, message);
+      end else if (failed == ERRORS_SHOWN + 1) begin
+        $display("%0d: further failed checks are counted but not shown", cycle);
+      end
+      if (failed >= ERRORS_FATAL) begin
+        $display("ERROR stopped after %0d failed checks (%0d passed)", failed, passed);
+        $fatal(1, "TEST FAILED");
+      end
     end
   endfunction
 
@@ -916,6 +927,23 @@ module tb_sal_dma_receiver;
     @(negedge clk);
     rst_n = 1'b1;
   endtask
+
+  // WATCHDOG
+  // The limit counts clock cycles, so a run that hangs fails here instead of
+  // at the wall-clock limit. +WATCHDOG=<cycles> sets another limit.
+  initial begin
+    string       test_name;
+    int unsigned limit;
+    test_name = "";
+    void'($value$plusargs("TEST=%s", test_name));
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = WATCHDOG_CYCLES;
+    if (test_name == "receiver") begin
+      repeat (limit) @(posedge clk);
+      $display("ERROR watchdog: no end within %0d cycles (%0d jobs made, %0d passed, %0d failed)",
+               limit, jobs_made, passed, failed);
+      $fatal(1, "TEST FAILED");
+    end
+  end
 
   // TEST SEQUENCE
   // The test runs under +TEST=receiver and otherwise holds its DUT in reset.

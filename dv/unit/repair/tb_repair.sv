@@ -7,6 +7,9 @@ module tb_repair #(
   localparam int TICK_CYCLES = 16;
   localparam int QUIET_CYCLES = 60;
   localparam int FAR = 32;  // margin kept from the moving next PSN
+  localparam int ERRORS_SHOWN = 50;
+  localparam int ERRORS_FATAL = 500;  // the run stops at this many failed checks
+  localparam int WATCHDOG_CYCLES = 200_000;  // over twice the longest passing run
 
   typedef bit [PSN_W-1:0] seq_t;
 
@@ -200,8 +203,28 @@ module tb_repair #(
 
   function automatic void fail(input string what);
     failed++;
-    $error("%s at %0t", what, $time);
+    if (failed <= ERRORS_SHOWN) begin
+      $error("%s at %0t", what, $time);
+    end else if (failed == ERRORS_SHOWN + 1) begin
+      $display("further failed checks are counted but not shown");
+    end
+    if (failed >= ERRORS_FATAL) begin
+      $display("ERROR stopped after %0d failed checks (%0d passed)", failed, passed);
+      $fatal(1, "TEST FAILED");
+    end
   endfunction
+
+  // WATCHDOG
+  // The limit counts clock cycles, so a run that hangs fails here instead of
+  // at the wall-clock limit. +WATCHDOG=<cycles> sets another limit.
+  initial begin
+    int limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = WATCHDOG_CYCLES;
+    repeat (limit) @(posedge clk);
+    $display("ERROR watchdog: the test did not end within %0d cycles (%0d passed, %0d failed)",
+             limit, passed, failed);
+    $fatal(1, "TEST FAILED");
+  end
 
   function automatic bit chance(input int unsigned percent);
     return $urandom_range(99, 0) < percent;
