@@ -31,6 +31,11 @@ bind sal_aggr sal_aggr_checker u_checker (
     .row_write            (u_table.row_write),
     .row_group            (u_table.c_event_q.group),
     .row_acks             (u_table.row_wdata),
+    .compute_valid        (u_table.c_valid_q),
+    .compute_group        (u_table.c_event_q.group),
+    .compute_acks         (u_table.c_acks),
+    .row_read             (u_table.issue_valid),
+    .row_write_back       (u_table.b_write_q),
     .table_nack_valid     (table_nack_valid),
     .table_nack_ready     (table_nack_ready),
     .table_nack           (table_nack)

@@ -5,7 +5,7 @@ module sal_aggr_checker
     // Own ACK in the top bits of the send state; alive, pending and waiting
     // in the top bits of the child table record
     parameter int unsigned SEND_STATE_W  = 75,
-    parameter int unsigned TABLE_STATE_W = 99
+    parameter int unsigned TABLE_STATE_W = 74
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -31,17 +31,22 @@ module sal_aggr_checker
     input logic       [IRQ_CAUSES-1:0] aggr_regs_irq,
 
     // Internal state, packed as the send state and child table records
-    input logic                        ack_commit,
-    input tx_ctl_t                     ack_out,
-    input logic       [    GROUPS-1:0] table_busy,
-    input logic       [    GROUPS-1:0][SEND_STATE_W-1:0] send_state,
-    input logic       [    GROUPS-1:0][TABLE_STATE_W-1:0] table_state,
-    input logic                        row_write,
-    input group_t                      row_group,
-    input psn_t       [  CHILDREN-1:0] row_acks,
-    input logic                        table_nack_valid,
-    input logic                        table_nack_ready,
-    input nack_t                       table_nack
+    input logic                                      ack_commit,
+    input tx_ctl_t                                   ack_out,
+    input logic    [  GROUPS-1:0]                    table_busy,
+    input logic    [  GROUPS-1:0][ SEND_STATE_W-1:0] send_state,
+    input logic    [  GROUPS-1:0][TABLE_STATE_W-1:0] table_state,
+    input logic                                      row_write,
+    input group_t                                    row_group,
+    input psn_t    [CHILDREN-1:0]                    row_acks,
+    input logic                                      compute_valid,
+    input logic                                      row_read,
+    input logic                                      row_write_back,
+    input group_t                                    compute_group,
+    input psn_t    [CHILDREN-1:0]                    compute_acks,
+    input logic                                      table_nack_valid,
+    input logic                                      table_nack_ready,
+    input nack_t                                     table_nack
 );
 
   // The gate may open this many microsecond ticks early, for the tick that
@@ -77,6 +82,21 @@ module sal_aggr_checker
       checks_on <= 1'b1;
     end
   end
+
+  // FAILURE COUNT
+  // The run stops at this many failed assertions, so a design that is stuck
+  // cannot flood the log.
+  localparam int unsigned FAILURES_FATAL = 100;
+
+  int unsigned failures = 0;
+
+  function automatic void failed(input string name);
+    failures++;
+    $error("%s failed", name);
+    if (failures >= FAILURES_FATAL) begin
+      $fatal(1, "sal_aggr_checker: %0d assertions failed", failures);
+    end
+  endfunction
 
   // REQUEST TRACKING
   logic rsp_owed_q;
@@ -135,59 +155,71 @@ module sal_aggr_checker
   a_nothing_before_init :
   assert property (@(posedge clk) disable iff (!checks_on)
       !aggr_init_done |-> !aggr_rx_ctl_ready && !aggr_track_nack_ready && !aggr_tx_ctl_valid
-      && !aggr_regs_rsp_valid);
+      && !aggr_regs_rsp_valid)
+  else failed("a_nothing_before_init");
 
   a_init_stays_done :
-  assert property (@(posedge clk) disable iff (!checks_on) aggr_init_done |=> aggr_init_done);
+  assert property (@(posedge clk) disable iff (!checks_on) aggr_init_done |=> aggr_init_done)
+  else failed("a_init_stays_done");
 
   // HANDSHAKES
   a_tx_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       aggr_tx_ctl_valid && !tx_aggr_ctl_ready |=> aggr_tx_ctl_valid && $stable(
       aggr_tx_ctl
-  ));
+  ))
+  else failed("a_tx_held");
 
   a_rx_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       rx_aggr_ctl_valid && !aggr_rx_ctl_ready |=> rx_aggr_ctl_valid && $stable(
       rx_aggr_ctl
-  ));
+  ))
+  else failed("a_rx_held");
 
   a_own_nack_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       track_aggr_nack_valid && !aggr_track_nack_ready |=> track_aggr_nack_valid && $stable(
       track_aggr_nack
-  ));
+  ))
+  else failed("a_own_nack_held");
 
   // SOFTWARE ACCESS
   a_rsp_answers_request :
-  assert property (@(posedge clk) disable iff (!checks_on) aggr_regs_rsp_valid |-> rsp_owed_q);
+  assert property (@(posedge clk) disable iff (!checks_on) aggr_regs_rsp_valid |-> rsp_owed_q)
+  else failed("a_rsp_answers_request");
 
   a_one_request_at_a_time :
-  assert property (@(posedge clk) disable iff (!checks_on) regs_aggr_req_valid |-> !rsp_owed_q);
+  assert property (@(posedge clk) disable iff (!checks_on) regs_aggr_req_valid |-> !rsp_owed_q)
+  else failed("a_one_request_at_a_time");
 
   // UPSTREAM FRAMES
   a_frame_opcode :
   assert property (@(posedge clk) disable iff (!checks_on)
-      aggr_tx_ctl_valid |-> aggr_tx_ctl.opcode == OP_ACK || aggr_tx_ctl.opcode == OP_NACK);
+      aggr_tx_ctl_valid |-> aggr_tx_ctl.opcode == OP_ACK || aggr_tx_ctl.opcode == OP_NACK)
+  else failed("a_frame_opcode");
 
   a_ack_fields :
   assert property (@(posedge clk) disable iff (!checks_on)
       aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK |-> aggr_tx_ctl.bitmap == '0
-      && aggr_tx_ctl.flags.reserved == '0 && !aggr_tx_ctl.flags.last && !aggr_tx_ctl.flags.released);
+      && aggr_tx_ctl.flags.reserved == '0 && !aggr_tx_ctl.flags.last && !aggr_tx_ctl.flags.released)
+  else failed("a_ack_fields");
 
   a_nack_fields :
   assert property (@(posedge clk) disable iff (!checks_on)
       aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_NACK |-> aggr_tx_ctl.psn[BLOCK_SHIFT-1:0] == '0
-      && aggr_tx_ctl.bitmap != '0 && aggr_tx_ctl.flags == '0);
+      && aggr_tx_ctl.bitmap != '0 && aggr_tx_ctl.flags == '0)
+  else failed("a_nack_fields");
 
   // COUNTERS AND INTERRUPTS
   a_own_stats_only :
-  assert property (@(posedge clk) disable iff (!checks_on) (aggr_regs_stat & ~AGGR_STATS) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (aggr_regs_stat & ~AGGR_STATS) == '0)
+  else failed("a_own_stats_only");
 
   a_child_drop_irq_only :
   assert property (@(posedge clk) disable iff (!checks_on)
-      !aggr_regs_irq[IRQ_COMPLETION] && !aggr_regs_irq[IRQ_ERROR]);
+      !aggr_regs_irq[IRQ_COMPLETION] && !aggr_regs_irq[IRQ_ERROR])
+  else failed("a_child_drop_irq_only");
 
   // CHILD ACKS AS STORED
   psn_t [GROUPS-1:0][CHILDREN-1:0] child_ack_q;
@@ -196,6 +228,25 @@ module sal_aggr_checker
     if (row_write) begin
       child_ack_q[row_group] <= row_acks;
     end
+  end
+
+  // One port for the table's reads and lane writes
+  a_port_shared :
+  assert property (@(posedge clk) disable iff (!checks_on) !(row_read && row_write_back))
+  else failed("a_port_shared");
+
+  // The row a compute stage works on holds every write back, including one
+  // that reached the RAM after the row was read
+  for (genvar c = 0; c < CHILDREN; c++) begin : g_row
+    logic known;
+
+    assign known = table_state[compute_group][TABLE_STATE_W-CHILDREN+c]
+        && !table_state[compute_group][TABLE_STATE_W-2*CHILDREN+c];
+
+    a_row_current :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        compute_valid && known |-> compute_acks[c] == child_ack_q[compute_group][c])
+    else failed("a_row_current");
   end
 
   // LAST ACK SENT
@@ -238,20 +289,29 @@ module sal_aggr_checker
     assign commit_here = ack_commit && (ack_out.group == group_t'(g));
 
     a_ack_from_settled_table :
-    assert property (@(posedge clk) disable iff (!checks_on) commit_here |-> !table_busy[g]);
+    assert property (@(posedge clk) disable iff (!checks_on) commit_here |-> !table_busy[g])
+    else failed("a_ack_from_settled_table");
 
     a_ack_within_own :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        commit_here |-> !psn_before(own_ack, ack_out.psn));
+    assert property (@(posedge clk) disable iff (!checks_on) commit_here |-> !psn_before(
+        own_ack, ack_out.psn
+    ))
+    else failed("a_ack_within_own");
 
     a_ack_not_backwards :
     assert property (@(posedge clk) disable iff (!checks_on)
-        commit_here && sent_q[g] |-> !psn_before(ack_out.psn, last_sent_q[g]));
+        commit_here && sent_q[g] |-> !psn_before(
+        ack_out.psn, last_sent_q[g]
+    ))
+    else failed("a_ack_not_backwards");
 
     for (genvar c = 0; c < CHILDREN; c++) begin : g_child
       a_ack_within_child :
       assert property (@(posedge clk) disable iff (!checks_on)
-          commit_here && counted[c] |-> !psn_before(child_ack_q[g][c], ack_out.psn));
+          commit_here && counted[c] |-> !psn_before(
+          child_ack_q[g][c], ack_out.psn
+      ))
+      else failed("a_ack_within_child");
     end
   end
 
@@ -270,18 +330,21 @@ module sal_aggr_checker
   // that never lets a frame through.
   always @(posedge clk) begin
     if (table_nack_valid && table_nack_ready) begin
-      asked_q[{table_nack.group, table_nack.base}] = asked_bits(table_nack.group, table_nack.base)
-          | table_nack.bitmap;
+      asked_q[{table_nack.group, table_nack.base}] = asked_bits(table_nack.group, table_nack.base) |
+          table_nack.bitmap;
     end else if (track_aggr_nack_valid && aggr_track_nack_ready) begin
-      asked_q[{track_aggr_nack.group, track_aggr_nack.base}] = asked_bits(
-          track_aggr_nack.group, track_aggr_nack.base) | track_aggr_nack.bitmap;
+      asked_q[{track_aggr_nack.group, track_aggr_nack.base}] =
+          asked_bits(track_aggr_nack.group, track_aggr_nack.base) | track_aggr_nack.bitmap;
     end
   end
 
   a_nack_union :
   assert property (@(posedge clk) disable iff (!checks_on)
       aggr_tx_ctl_valid && tx_aggr_ctl_ready && (aggr_tx_ctl.opcode == OP_NACK)
-      |-> (aggr_tx_ctl.bitmap & ~asked_bits(aggr_tx_ctl.group, aggr_tx_ctl.psn)) == '0);
+      |-> (aggr_tx_ctl.bitmap & ~asked_bits(
+      aggr_tx_ctl.group, aggr_tx_ctl.psn
+  )) == '0)
+  else failed("a_nack_union");
 
   // RESTART GATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate
@@ -294,12 +357,14 @@ module sal_aggr_checker
     a_no_ack_before_own_base :
     assert property (@(posedge clk) disable iff (!checks_on)
         aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK && aggr_tx_ctl.group == group_t'(g)
-        |-> !join_q[g] || own_seen_q[g]);
+        |-> !join_q[g] || own_seen_q[g])
+    else failed("a_no_ack_before_own_base");
 
     a_no_ack_while_gated :
     assert property (@(posedge clk) disable iff (!checks_on)
         aggr_tx_ctl_valid && aggr_tx_ctl.opcode == OP_ACK && aggr_tx_ctl.group == group_t'(g)
-        |-> !unreported || gate_time);
+        |-> !unreported || gate_time)
+    else failed("a_no_ack_while_gated");
   end
 
 endmodule

@@ -2,51 +2,51 @@
 module sal_aggr
   import sal_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    tick_us,
+    input logic clk,
+    input logic rst_n,
+    input logic tick_us,
 
-  // CONFIGURATION
-  input  gcfg_t                   regs_aggr_gcfg,
-  input  grp_ctl_t [GROUPS-1:0]   regs_aggr_grp_ctl,
-  input  logic     [GROUPS-1:0]   regs_aggr_grp_open,
-  input  logic     [GROUPS-1:0]   regs_aggr_grp_close,
-  output logic                    aggr_init_done,
+    // CONFIGURATION
+    input  gcfg_t                 regs_aggr_gcfg,
+    input  grp_ctl_t [GROUPS-1:0] regs_aggr_grp_ctl,
+    input  logic     [GROUPS-1:0] regs_aggr_grp_open,
+    input  logic     [GROUPS-1:0] regs_aggr_grp_close,
+    output logic                  aggr_init_done,
 
-  // CHILD FRAMES
-  input  logic                    rx_aggr_ctl_valid,
-  input  ctl_evt_t                rx_aggr_ctl,
-  output logic                    aggr_rx_ctl_ready,
+    // CHILD FRAMES
+    input  logic     rx_aggr_ctl_valid,
+    input  ctl_evt_t rx_aggr_ctl,
+    output logic     aggr_rx_ctl_ready,
 
-  // OWN TRACKER
-  input  logic                    track_aggr_ack_valid,
-  input  group_psn_t              track_aggr_ack,
-  input  logic                    track_aggr_nack_valid,
-  input  nack_t                   track_aggr_nack,
-  output logic                    aggr_track_nack_ready,
-  input  psn_t     [GROUPS-1:0]   track_aggr_highest,
-  input  logic                    track_aggr_data_valid,
-  input  group_t                  track_aggr_data_group,
-  input  logic                    track_aggr_data_last,
-  input  logic                    track_aggr_sync_valid,
-  input  group_t                  track_aggr_sync_group,
+    // OWN TRACKER
+    input  logic                    track_aggr_ack_valid,
+    input  group_psn_t              track_aggr_ack,
+    input  logic                    track_aggr_nack_valid,
+    input  nack_t                   track_aggr_nack,
+    output logic                    aggr_track_nack_ready,
+    input  psn_t       [GROUPS-1:0] track_aggr_highest,
+    input  logic                    track_aggr_data_valid,
+    input  group_t                  track_aggr_data_group,
+    input  logic                    track_aggr_data_last,
+    input  logic                    track_aggr_sync_valid,
+    input  group_t                  track_aggr_sync_group,
 
-  // UPSTREAM FRAMES
-  output logic                    aggr_tx_ctl_valid,
-  output tx_ctl_t                 aggr_tx_ctl,
-  input  logic                    tx_aggr_ctl_ready,
+    // UPSTREAM FRAMES
+    output logic    aggr_tx_ctl_valid,
+    output tx_ctl_t aggr_tx_ctl,
+    input  logic    tx_aggr_ctl_ready,
 
-  // CHILD ADDRESS REGISTERS
-  input  logic                    regs_aggr_req_valid,
-  input  logic                    regs_aggr_req_write,
-  input  logic [11:0]             regs_aggr_req_addr,
-  input  logic [APB_DATA_W-1:0]   regs_aggr_req_wdata,
-  output logic                    aggr_regs_rsp_valid,
-  output logic [APB_DATA_W-1:0]   aggr_regs_rsp_data,
+    // CHILD ADDRESS REGISTERS
+    input  logic                  regs_aggr_req_valid,
+    input  logic                  regs_aggr_req_write,
+    input  logic [          11:0] regs_aggr_req_addr,
+    input  logic [APB_DATA_W-1:0] regs_aggr_req_wdata,
+    output logic                  aggr_regs_rsp_valid,
+    output logic [APB_DATA_W-1:0] aggr_regs_rsp_data,
 
-  output psn_t     [GROUPS-1:0]   aggr_regs_reported,
-  output logic     [STATS-1:0]    aggr_regs_stat,
-  output logic [IRQ_CAUSES-1:0]   aggr_regs_irq
+    output psn_t [    GROUPS-1:0] aggr_regs_reported,
+    output logic [     STATS-1:0] aggr_regs_stat,
+    output logic [IRQ_CAUSES-1:0] aggr_regs_irq
 );
 
   localparam int unsigned NACK_QUEUE = 4;
@@ -70,26 +70,28 @@ module sal_aggr
   } held_tag_t;
 
   // CHILD TABLE
-  psn_t  [GROUPS-1:0] table_child_min;
-  logic  [GROUPS-1:0] table_child_valid;
-  logic  [GROUPS-1:0] table_gate_pending;
-  logic  [GROUPS-1:0] table_partial;
-  logic  [GROUPS-1:0] table_busy;
-  logic  [GROUPS-1:0] table_need_scan;
-  logic  [GROUPS-1:0] send_scan;
-  logic  [GROUPS-1:0] send_expire;
-  logic  [GROUPS-1:0] own_known;
-  psn_t  [GROUPS-1:0] reported;
-  logic               table_init_done;
-  logic               held_init_done;
-  logic               table_nack_valid;
-  nack_t              table_nack;
-  logic               table_nack_ready;
-  logic [STATS-1:0]   table_stat;
-  logic [IRQ_CAUSES-1:0] table_irq;
+  psn_t  [    GROUPS-1:0] table_child_min;
+  logic  [    GROUPS-1:0] table_child_valid;
+  logic  [    GROUPS-1:0] table_gate_pending;
+  logic  [    GROUPS-1:0] table_partial;
+  logic  [    GROUPS-1:0] table_busy;
+  logic  [    GROUPS-1:0] table_need_scan;
+  logic  [    GROUPS-1:0] table_child_behind;
+  logic  [    GROUPS-1:0] send_scan;
+  logic  [    GROUPS-1:0] send_expire;
+  logic  [    GROUPS-1:0] own_known;
+  psn_t  [    GROUPS-1:0] reported;
+  logic                   table_init_done;
+  logic                   held_init_done;
+  logic                   table_nack_valid;
+  nack_t                  table_nack;
+  logic                   table_nack_ready;
+  logic  [     STATS-1:0] table_stat;
+  logic  [IRQ_CAUSES-1:0] table_irq;
+  psn_t  [    GROUPS-1:0] limit_q;
   // Only the child index of the request address and part of the global
   // configuration reach this unit
-  logic unused_inputs;
+  logic                   unused_inputs;
 
   assign unused_inputs = ^{regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
                            regs_aggr_gcfg.udp_port, regs_aggr_gcfg.ip_ttl, regs_aggr_gcfg.prescale,
@@ -97,39 +99,59 @@ module sal_aggr
                            regs_aggr_gcfg.tail_interval_us, regs_aggr_gcfg.pace_rate,
                            regs_aggr_gcfg.park_limit};
 
+  // TRACKER LIMIT
+  // The next PSN to expect (h + 1) is registered here, so no compare waits on
+  // the increment or on the tracker's logic ahead of its highest PSN.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_limit
+    psn_t limit_d;
+
+    assign limit_d = track_aggr_highest[g] + 1'b1;
+
+    sal_reg #(
+        .WIDTH(PSN_W)
+    ) u_limit (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (limit_d != limit_q[g]),
+        .d    (limit_d),
+        .q    (limit_q[g])
+    );
+  end
+
   sal_aggr_table u_table (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .regs_table_grp_ctl     (regs_aggr_grp_ctl),
-    .regs_table_missed_limit(regs_aggr_gcfg.missed_limit),
-    .regs_table_grp_open    (regs_aggr_grp_open),
-    .regs_table_grp_close   (regs_aggr_grp_close),
-    .table_init_done        (table_init_done),
-    .rx_table_ctl_valid     (rx_aggr_ctl_valid),
-    .rx_table_ctl           (rx_aggr_ctl),
-    .table_rx_ctl_ready     (aggr_rx_ctl_ready),
-    .regs_table_req_valid   (regs_aggr_req_valid),
-    .regs_table_req_write   (regs_aggr_req_write),
-    .regs_table_req_index   (regs_aggr_req_addr[6:0]),
-    .regs_table_req_wdata   (regs_aggr_req_wdata),
-    .table_regs_rsp_valid   (aggr_regs_rsp_valid),
-    .table_regs_rsp_data    (aggr_regs_rsp_data),
-    .send_table_reported    (reported),
-    .send_table_own_known   (own_known),
-    .track_table_highest    (track_aggr_highest),
-    .send_table_scan        (send_scan),
-    .send_table_expire      (send_expire),
-    .table_send_child_min   (table_child_min),
-    .table_send_child_valid (table_child_valid),
-    .table_send_gate_pending(table_gate_pending),
-    .table_send_partial     (table_partial),
-    .table_send_busy        (table_busy),
-    .table_send_need_scan   (table_need_scan),
-    .table_filter_nack_valid(table_nack_valid),
-    .table_filter_nack      (table_nack),
-    .filter_table_nack_ready(table_nack_ready),
-    .table_regs_stat        (table_stat),
-    .table_regs_irq         (table_irq)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_table_grp_ctl     (regs_aggr_grp_ctl),
+      .regs_table_missed_limit(regs_aggr_gcfg.missed_limit),
+      .regs_table_grp_open    (regs_aggr_grp_open),
+      .regs_table_grp_close   (regs_aggr_grp_close),
+      .table_init_done        (table_init_done),
+      .rx_table_ctl_valid     (rx_aggr_ctl_valid),
+      .rx_table_ctl           (rx_aggr_ctl),
+      .table_rx_ctl_ready     (aggr_rx_ctl_ready),
+      .regs_table_req_valid   (regs_aggr_req_valid),
+      .regs_table_req_write   (regs_aggr_req_write),
+      .regs_table_req_index   (regs_aggr_req_addr[6:0]),
+      .regs_table_req_wdata   (regs_aggr_req_wdata),
+      .table_regs_rsp_valid   (aggr_regs_rsp_valid),
+      .table_regs_rsp_data    (aggr_regs_rsp_data),
+      .send_table_reported    (reported),
+      .send_table_own_known   (own_known),
+      .send_table_limit       (limit_q),
+      .send_table_scan        (send_scan),
+      .send_table_expire      (send_expire),
+      .table_send_child_min   (table_child_min),
+      .table_send_child_valid (table_child_valid),
+      .table_send_gate_pending(table_gate_pending),
+      .table_send_partial     (table_partial),
+      .table_send_busy        (table_busy),
+      .table_send_need_scan   (table_need_scan),
+      .table_send_child_behind(table_child_behind),
+      .table_filter_nack_valid(table_nack_valid),
+      .table_filter_nack      (table_nack),
+      .filter_table_nack_ready(table_nack_ready),
+      .table_regs_stat        (table_stat),
+      .table_regs_irq         (table_irq)
   );
 
   // ACK INTERVAL
@@ -144,13 +166,13 @@ module sal_aggr
   assign send_scan    = interval_end ? table_need_scan : '0;
 
   sal_reg #(
-    .WIDTH(LONG_TIMER_W)
+      .WIDTH(LONG_TIMER_W)
   ) u_interval (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (interval_run || ((table_need_scan == '0) && (interval_q != '0))),
-    .d    ((interval_end || (table_need_scan == '0)) ? '0 : interval_q + 1'b1),
-    .q    (interval_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (interval_run || ((table_need_scan == '0) && (interval_q != '0))),
+      .d    ((interval_end || (table_need_scan == '0)) ? '0 : interval_q + 1'b1),
+      .q    (interval_q)
   );
 
   // SEND STATE PER GROUP
@@ -166,18 +188,52 @@ module sal_aggr
   nack_t                    nack_out;
   logic                     nack_out_pop;
 
-  // Subtree minimum over the own value and the counted children. It is taken
-  // from the table as it stands, and no ACK of a group leaves while the
-  // table's stage C holds an event of that group, so the value committed
-  // always matches the table state that opened the gate.
+  // SUBTREE MINIMUM
+  // The minimum over the own value and the counted children is registered,
+  // and so is whether the own value is behind the limit. Both follow their
+  // inputs one cycle later, so a group whose own value or table has just
+  // changed sends nothing in that cycle. No ACK of a group leaves while the
+  // table holds an event of that group either, so the value committed always
+  // matches the table state that opened the gate.
+  psn_t        [GROUPS-1:0] minimum_d;
+  logic        [GROUPS-1:0] own_behind_d;
+  logic        [GROUPS-1:0] own_behind_q;
+  logic        [GROUPS-1:0] settle_d;
+  logic        [GROUPS-1:0] settle_q;
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      minimum[g] = state_q[g].own_ack;
+      minimum_d[g] = state_q[g].own_ack;
       if (table_child_valid[g] && psn_before(table_child_min[g], state_q[g].own_ack)) begin
-        minimum[g] = table_child_min[g];
+        minimum_d[g] = table_child_min[g];
       end
+      own_behind_d[g] = psn_before(state_q[g].own_ack, limit_q[g]);
+      settle_d[g] = table_busy[g] || regs_aggr_grp_open[g] || regs_aggr_grp_close[g] ||
+                    (track_aggr_ack_valid && (track_aggr_ack.group == group_t'(g)));
     end
   end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_minimum
+    sal_reg #(
+        .WIDTH(PSN_W)
+    ) u_minimum (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (settle_q[g]),
+        .d    (minimum_d[g]),
+        .q    (minimum[g])
+    );
+  end
+
+  sal_reg #(
+      .WIDTH(2 * GROUPS)
+  ) u_settle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((settle_d != settle_q) || (own_behind_d != own_behind_q)),
+      .d    ({settle_d, own_behind_d}),
+      .q    ({settle_q, own_behind_q})
+  );
 
   // Send triggers
   always_comb begin
@@ -188,15 +244,14 @@ module sal_aggr
       logic outstanding;
 
       interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
-      quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
-      changed       = minimum[g] != state_q[g].reported;
-      outstanding   = psn_before(minimum[g], track_aggr_highest[g] + 1'b1);
+      quiet_done = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
+      changed = minimum[g] != state_q[g].reported;
+      outstanding = own_behind_q[g] || table_child_behind[g];
       want_ack[g] = regs_aggr_grp_ctl[g].enable && state_q[g].own_known && !table_gate_pending[g] &&
-                    !table_busy[g] &&
+                    !table_busy[g] && !settle_q[g] &&
                     ((changed && ((block_base(minimum[g]) != block_base(state_q[g].reported)) ||
-                                  interval_done || (state_q[g].last_seen && quiet_done))) ||
-                     (outstanding && interval_done) ||
-                     state_q[g].sync_pending);
+          interval_done || (state_q[g].last_seen && quiet_done))) ||
+          (outstanding && interval_done) || state_q[g].sync_pending);
     end
   end
 
@@ -215,20 +270,20 @@ module sal_aggr
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      logic        interval_done;
-      logic        quiet_done;
-      logic        gate_running;
-      logic        data_here;
-      logic        sync_here;
-      logic        own_here;
+      logic interval_done;
+      logic quiet_done;
+      logic gate_running;
+      logic data_here;
+      logic sync_here;
+      logic own_here;
 
       interval_done = state_q[g].since_ack >= regs_aggr_gcfg.ack_interval_us;
-      quiet_done    = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
+      quiet_done = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
       gate_running  = table_gate_pending[g] && (regs_aggr_gcfg.missed_limit != '0) &&
                       (state_q[g].gate_intervals < regs_aggr_gcfg.missed_limit);
-      data_here     = track_aggr_data_valid && (track_aggr_data_group == group_t'(g));
-      sync_here     = track_aggr_sync_valid && (track_aggr_sync_group == group_t'(g));
-      own_here      = track_aggr_ack_valid && (track_aggr_ack.group == group_t'(g));
+      data_here = track_aggr_data_valid && (track_aggr_data_group == group_t'(g));
+      sync_here = track_aggr_sync_valid && (track_aggr_sync_group == group_t'(g));
+      own_here = track_aggr_ack_valid && (track_aggr_ack.group == group_t'(g));
 
       state_d[g] = state_q[g];
       if (tick_us && gate_running &&
@@ -281,13 +336,13 @@ module sal_aggr
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_state
     sal_reg #(
-      .WIDTH($bits(send_state_t))
+        .WIDTH($bits(send_state_t))
     ) u_state (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (state_en[g]),
-      .d    (state_d[g]),
-      .q    (state_q[g])
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (state_en[g]),
+        .d    (state_d[g]),
+        .q    (state_q[g])
     );
 
     assign own_known[g]          = state_q[g].own_known;
@@ -335,89 +390,89 @@ module sal_aggr
   end
 
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_out_valid (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (out_load || (out_valid_q && tx_aggr_ctl_ready)),
-    .d    (out_load),
-    .q    (out_valid_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (out_load || (out_valid_q && tx_aggr_ctl_ready)),
+      .d    (out_load),
+      .q    (out_valid_q)
   );
 
   sal_reg_nr #(
-    .WIDTH($bits(tx_ctl_t))
+      .WIDTH($bits(tx_ctl_t))
   ) u_out (
-    .clk(clk),
-    .en (out_load),
-    .d  (out_d),
-    .q  (out_q)
+      .clk(clk),
+      .en (out_load),
+      .d  (out_d),
+      .q  (out_q)
   );
 
   assign aggr_tx_ctl_valid = out_valid_q;
   assign aggr_tx_ctl       = out_q;
 
   // NACK FILTER
-  logic                    held_req_valid;
-  logic                    held_req_ready;
-  nack_t                   held_req;
-  logic                    held_req_child;
-  logic                    held_rsp_valid;
-  bitmap_t                 held_rsp_fresh;
-  bitmap_t                 held_rsp_held;
-  logic                    tag_out_valid;
-  held_tag_t               tag_out;
-  logic [1:0]              tag_count;
-  logic [2:0]              nack_queue_count;
-  logic                    queue_room;
-  logic                    nack_push;
-  nack_t                   nack_push_data;
-  logic                    nack_push_ready;
-  logic                    tag_in_ready;
-  logic unused_held;
-  logic unused_tag;
+  logic            held_req_valid;
+  logic            held_req_ready;
+  nack_t           held_req;
+  logic            held_req_child;
+  logic            held_rsp_valid;
+  bitmap_t         held_rsp_fresh;
+  bitmap_t         held_rsp_held;
+  logic            tag_out_valid;
+  held_tag_t       tag_out;
+  logic      [1:0] tag_count;
+  logic      [2:0] nack_queue_count;
+  logic            queue_room;
+  logic            nack_push;
+  nack_t           nack_push_data;
+  logic            nack_push_ready;
+  logic            tag_in_ready;
+  logic            unused_held;
+  logic            unused_tag;
 
-  assign unused_held = ^held_rsp_held;
-  assign unused_tag  = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
+  assign unused_held           = ^held_rsp_held;
+  assign unused_tag            = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
 
   // Every request in flight keeps a place in the upstream NACK queue
-  assign queue_room     = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
-  assign held_req_valid = queue_room && (table_nack_valid || track_aggr_nack_valid);
-  assign held_req_child = table_nack_valid;
-  assign held_req       = table_nack_valid ? table_nack : track_aggr_nack;
+  assign queue_room            = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
+  assign held_req_valid        = queue_room && (table_nack_valid || track_aggr_nack_valid);
+  assign held_req_child        = table_nack_valid;
+  assign held_req              = table_nack_valid ? table_nack : track_aggr_nack;
   assign table_nack_ready      = queue_room && held_req_ready;
   assign aggr_track_nack_ready = queue_room && held_req_ready && !table_nack_valid;
 
   sal_held #(
-    .GROUPS(GROUPS)
+      .GROUPS(GROUPS)
   ) u_filter (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tick_us       (tick_us),
-    .cfg_holdoff_us(regs_aggr_gcfg.holdoff_us),
-    .init_done     (held_init_done),
-    .req_valid     (held_req_valid),
-    .req_ready     (held_req_ready),
-    .req_group     (held_req.group),
-    .req_base      (held_req.base),
-    .req_bitmap    (held_req.bitmap),
-    .rsp_valid     (held_rsp_valid),
-    .rsp_fresh     (held_rsp_fresh),
-    .rsp_held      (held_rsp_held)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick_us       (tick_us),
+      .cfg_holdoff_us(regs_aggr_gcfg.holdoff_us),
+      .init_done     (held_init_done),
+      .req_valid     (held_req_valid),
+      .req_ready     (held_req_ready),
+      .req_group     (held_req.group),
+      .req_base      (held_req.base),
+      .req_bitmap    (held_req.bitmap),
+      .rsp_valid     (held_rsp_valid),
+      .rsp_fresh     (held_rsp_fresh),
+      .rsp_held      (held_rsp_held)
   );
 
   sal_fifo #(
-    .WIDTH($bits(held_tag_t)),
-    .DEPTH(HELD_INFLIGHT)
+      .WIDTH($bits(held_tag_t)),
+      .DEPTH(HELD_INFLIGHT)
   ) u_tags (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (held_req_valid && held_req_ready),
-    .in_ready (tag_in_ready),
-    .in_data  ({held_req.group, held_req.base, held_req_child}),
-    .out_valid(tag_out_valid),
-    .out_ready(held_rsp_valid),
-    .out_data (tag_out),
-    .count    (tag_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (held_req_valid && held_req_ready),
+      .in_ready (tag_in_ready),
+      .in_data  ({held_req.group, held_req.base, held_req_child}),
+      .out_valid(tag_out_valid),
+      .out_ready(held_rsp_valid),
+      .out_data (tag_out),
+      .count    (tag_count)
   );
 
   assign nack_push             = held_rsp_valid && (held_rsp_fresh != '0);
@@ -426,29 +481,44 @@ module sal_aggr
   assign nack_push_data.bitmap = held_rsp_fresh;
 
   sal_fifo #(
-    .WIDTH($bits(nack_t)),
-    .DEPTH(NACK_QUEUE)
+      .WIDTH($bits(nack_t)),
+      .DEPTH(NACK_QUEUE)
   ) u_nack_queue (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (nack_push),
-    .in_ready (nack_push_ready),
-    .in_data  (nack_push_data),
-    .out_valid(nack_out_valid),
-    .out_ready(nack_out_pop),
-    .out_data (nack_out),
-    .count    (nack_queue_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nack_push),
+      .in_ready (nack_push_ready),
+      .in_data  (nack_push_data),
+      .out_valid(nack_out_valid),
+      .out_ready(nack_out_pop),
+      .out_data (nack_out),
+      .count    (nack_queue_count)
   );
 
   assign aggr_init_done = table_init_done && held_init_done;
 
   // STATISTICS
+  // Pulses and the interrupt cause leave through a register, so the
+  // register block sees no logic of this unit ahead of its counters.
+  logic [     STATS-1:0] stat_d;
+  logic [IRQ_CAUSES-1:0] irq_d;
+
   always_comb begin
-    aggr_regs_stat = table_stat;
-    aggr_regs_stat[ST_NACK_SENT]      = nack_out_pop;
-    aggr_regs_stat[ST_NACK_FORWARDED] = nack_push && tag_out.from_child;
-    aggr_regs_stat[ST_NACK_ABSORBED]  = held_rsp_valid && (held_rsp_fresh == '0);
-    aggr_regs_irq = table_irq;
+    stat_d                    = table_stat;
+    stat_d[ST_NACK_SENT]      = nack_out_pop;
+    stat_d[ST_NACK_FORWARDED] = nack_push && tag_out.from_child;
+    stat_d[ST_NACK_ABSORBED]  = held_rsp_valid && (held_rsp_fresh == '0);
+    irq_d                     = table_irq;
   end
+
+  sal_reg #(
+      .WIDTH(STATS + IRQ_CAUSES)
+  ) u_stat (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((stat_d != '0) || (irq_d != '0) || (aggr_regs_stat != '0) || (aggr_regs_irq != '0)),
+      .d    ({stat_d, irq_d}),
+      .q    ({aggr_regs_stat, aggr_regs_irq})
+  );
 
 endmodule

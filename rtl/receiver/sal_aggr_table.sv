@@ -2,48 +2,49 @@
 module sal_aggr_table
   import sal_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // CONFIGURATION
-  input  grp_ctl_t [GROUPS-1:0]   regs_table_grp_ctl,
-  input  logic [3:0]              regs_table_missed_limit,
-  input  logic     [GROUPS-1:0]   regs_table_grp_open,
-  input  logic     [GROUPS-1:0]   regs_table_grp_close,
-  output logic                    table_init_done,
+    // CONFIGURATION
+    input  grp_ctl_t [GROUPS-1:0] regs_table_grp_ctl,
+    input  logic     [       3:0] regs_table_missed_limit,
+    input  logic     [GROUPS-1:0] regs_table_grp_open,
+    input  logic     [GROUPS-1:0] regs_table_grp_close,
+    output logic                  table_init_done,
 
-  // CHILD FRAMES
-  input  logic                    rx_table_ctl_valid,
-  input  ctl_evt_t                rx_table_ctl,
-  output logic                    table_rx_ctl_ready,
+    // CHILD FRAMES
+    input  logic     rx_table_ctl_valid,
+    input  ctl_evt_t rx_table_ctl,
+    output logic     table_rx_ctl_ready,
 
-  // SOFTWARE ACCESS TO CHILD ADDRESSES
-  input  logic                    regs_table_req_valid,
-  input  logic                    regs_table_req_write,
-  input  logic [6:0]              regs_table_req_index,
-  input  logic [APB_DATA_W-1:0]   regs_table_req_wdata,
-  output logic                    table_regs_rsp_valid,
-  output logic [APB_DATA_W-1:0]   table_regs_rsp_data,
+    // SOFTWARE ACCESS TO CHILD ADDRESSES
+    input  logic                  regs_table_req_valid,
+    input  logic                  regs_table_req_write,
+    input  logic [           6:0] regs_table_req_index,
+    input  logic [APB_DATA_W-1:0] regs_table_req_wdata,
+    output logic                  table_regs_rsp_valid,
+    output logic [APB_DATA_W-1:0] table_regs_rsp_data,
 
-  // GROUP STATE OF THE SENDER
-  input  psn_t     [GROUPS-1:0]   send_table_reported,
-  input  logic     [GROUPS-1:0]   send_table_own_known,
-  input  psn_t     [GROUPS-1:0]   track_table_highest,
-  input  logic     [GROUPS-1:0]   send_table_scan,
-  input  logic     [GROUPS-1:0]   send_table_expire,
+    // GROUP STATE OF THE SENDER
+    input psn_t [GROUPS-1:0] send_table_reported,
+    input logic [GROUPS-1:0] send_table_own_known,
+    input psn_t [GROUPS-1:0] send_table_limit,
+    input logic [GROUPS-1:0] send_table_scan,
+    input logic [GROUPS-1:0] send_table_expire,
 
-  // RESULTS
-  output psn_t     [GROUPS-1:0]   table_send_child_min,
-  output logic     [GROUPS-1:0]   table_send_child_valid,
-  output logic     [GROUPS-1:0]   table_send_gate_pending,
-  output logic     [GROUPS-1:0]   table_send_partial,
-  output logic     [GROUPS-1:0]   table_send_busy,
-  output logic     [GROUPS-1:0]   table_send_need_scan,
-  output logic                    table_filter_nack_valid,
-  output nack_t                   table_filter_nack,
-  input  logic                    filter_table_nack_ready,
-  output logic     [STATS-1:0]    table_regs_stat,
-  output logic [IRQ_CAUSES-1:0]   table_regs_irq
+    // RESULTS
+    output psn_t  [    GROUPS-1:0] table_send_child_min,
+    output logic  [    GROUPS-1:0] table_send_child_valid,
+    output logic  [    GROUPS-1:0] table_send_gate_pending,
+    output logic  [    GROUPS-1:0] table_send_partial,
+    output logic  [    GROUPS-1:0] table_send_busy,
+    output logic  [    GROUPS-1:0] table_send_need_scan,
+    output logic  [    GROUPS-1:0] table_send_child_behind,
+    output logic                   table_filter_nack_valid,
+    output nack_t                  table_filter_nack,
+    input  logic                   filter_table_nack_ready,
+    output logic  [     STATS-1:0] table_regs_stat,
+    output logic  [IRQ_CAUSES-1:0] table_regs_irq
 );
 
   localparam int unsigned ADDR_WORDS = GROUPS * CHILDREN;
@@ -51,18 +52,52 @@ module sal_aggr_table
   localparam int unsigned MISS_W = 4;
   localparam int unsigned ROW_W = CHILDREN * PSN_W;
   localparam psn_t FIRST_REACH = psn_t'(WINDOW_PSNS);
+  localparam int unsigned HALF_W = PSN_W / 2;
+
+  // PSN ARITHMETIC
+  // The upper half of a difference is formed for both borrows of the lower
+  // half and picked by the borrow, because a 24-bit carry chain alone takes
+  // most of a cycle in the slow corner.
+  function automatic psn_t psn_diff(input psn_t later, input psn_t earlier);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_borrow;
+    low         = {1'b0, later[HALF_W-1:0]} - {1'b0, earlier[HALF_W-1:0]};
+    high        = later[PSN_W-1:HALF_W] - earlier[PSN_W-1:HALF_W];
+    high_borrow = later[PSN_W-1:HALF_W] + ~earlier[PSN_W-1:HALF_W];
+    return {low[HALF_W] ? high_borrow : high, low[HALF_W-1:0]};
+  endfunction
+
+  // True when two or more bits are set. It stands in for the candidates left
+  // after the drop pick, so it does not wait for the pick.
+  function automatic logic more_than_one(input logic [CHILDREN-1:0] bits);
+    logic any;
+    logic two;
+    any = 1'b0;
+    two = 1'b0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      two = two || (any && bits[c]);
+      any = any || bits[c];
+    end
+    return two;
+  endfunction
+
+  // Same result as psn_before
+  function automatic logic psn_earlier(input psn_t a, input psn_t b);
+    psn_t diff;
+    diff = psn_diff(b, a);
+    return (a != b) && !diff[PSN_W-1];
+  endfunction
 
   typedef struct packed {
-    logic [CHILDREN-1:0]             alive;    // not dropped
-    logic [CHILDREN-1:0]             pending;  // no report since the enable
-    logic [CHILDREN-1:0]             waiting;  // readmitted, still behind the reported value
-    logic [CHILDREN-1:0]             partial;  // last ACK carried PARTIAL
+    logic [CHILDREN-1:0]             alive;         // not dropped
+    logic [CHILDREN-1:0]             pending;       // no report since the enable
+    logic [CHILDREN-1:0]             waiting;       // readmitted, still behind the reported value
+    logic [CHILDREN-1:0]             partial;       // last ACK carried PARTIAL
     logic [CHILDREN-1:0]             heard;
     logic [CHILDREN-1:0][MISS_W-1:0] miss;
-    psn_t                            child_min;
-    logic                            child_valid;
     logic                            drop_pending;
-    logic                            expired;  // gate time passed
+    logic                            expired;       // gate time passed
   } child_state_t;
 
   typedef enum logic [1:0] {
@@ -80,48 +115,49 @@ module sal_aggr_table
   } table_event_t;
 
   // INIT SWEEP
-  logic                    init_active;
-  logic [ADDR_INDEX_W:0]   init_count_q;
+  logic                  init_active;
+  logic [ADDR_INDEX_W:0] init_count_q;
 
   assign init_active     = !init_count_q[ADDR_INDEX_W];
   assign table_init_done = !init_active;
 
   sal_reg #(
-    .WIDTH(ADDR_INDEX_W + 1)
+      .WIDTH(ADDR_INDEX_W + 1)
   ) u_init_count (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (init_active),
-    .d    (init_count_q + 1'b1),
-    .q    (init_count_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (init_active),
+      .d    (init_count_q + 1'b1),
+      .q    (init_count_q)
   );
 
   // FRAME STAGES
   // Stage one reads the child's configured address, stage two holds the
-  // checked frame until its consumer takes it. A new frame enters only when
-  // both are empty, which still keeps up with one frame every 6.76 cycles.
-  logic                    frame_accept;
-  logic                    s1_valid_q;
-  ctl_evt_t                s1_event_q;
-  logic                    s2_valid_q;
-  ctl_evt_t                s2_event_q;
-  logic                    s2_address_ok_q;
-  logic                    s2_take;
-  logic                    s2_is_ack;
-  logic                    s2_drop;
-  logic                    s2_to_table;
-  logic                    s2_heard;
-  logic                    address_ok_s1;
-  logic [APB_DATA_W-1:0]   address_rdata;
+  // checked frame until its consumer takes it. A new frame enters when stage
+  // one is empty and stage two is empty or taken in the same cycle, so frames
+  // can follow every second cycle.
+  logic                      frame_accept;
+  logic                      s1_valid_q;
+  ctl_evt_t                  s1_event_q;
+  logic                      s2_valid_q;
+  ctl_evt_t                  s2_event_q;
+  logic                      s2_address_ok_q;
+  logic                      s2_take;
+  logic                      s2_is_ack;
+  logic                      s2_drop;
+  logic                      s2_to_table;
+  logic                      s2_heard;
+  logic                      address_ok_s1;
+  logic     [APB_DATA_W-1:0] address_rdata;
 
-  logic                    sw_pending_q;
-  logic                    sw_write_q;
-  logic [6:0]              sw_index_q;
-  logic [APB_DATA_W-1:0]   sw_wdata_q;
-  logic                    sw_grant;
-  logic                    sw_read_done_q;
+  logic                      sw_pending_q;
+  logic                      sw_write_q;
+  logic     [           6:0] sw_index_q;
+  logic     [APB_DATA_W-1:0] sw_wdata_q;
+  logic                      sw_grant;
+  logic                      sw_read_done_q;
 
-  assign table_rx_ctl_ready = table_init_done && !s1_valid_q && !s2_valid_q;
+  assign table_rx_ctl_ready = table_init_done && !s1_valid_q && (!s2_valid_q || s2_take);
   assign frame_accept       = rx_table_ctl_valid && table_rx_ctl_ready;
   assign sw_grant           = sw_pending_q && table_init_done && !frame_accept;
 
@@ -129,7 +165,7 @@ module sal_aggr_table
   logic                    address_req;
   logic                    address_we;
   logic [ADDR_INDEX_W-1:0] address_index;
-  logic [APB_DATA_W-1:0]   address_wdata;
+  logic [  APB_DATA_W-1:0] address_wdata;
 
   always_comb begin
     address_req   = 1'b0;
@@ -151,47 +187,47 @@ module sal_aggr_table
   end
 
   sal_ram_1p #(
-    .WORDS(ADDR_WORDS),
-    .WIDTH(APB_DATA_W),
-    .MACRO(1'b1)
+      .WORDS(ADDR_WORDS),
+      .WIDTH(APB_DATA_W),
+      .MACRO(1'b1)
   ) u_address_ram (
-    .clk  (clk),
-    .req  (address_req),
-    .we   (address_we),
-    .addr (address_index),
-    .wdata(address_wdata),
-    .wmask('1),
-    .rdata(address_rdata)
+      .clk  (clk),
+      .req  (address_req),
+      .we   (address_we),
+      .addr (address_index),
+      .wdata(address_wdata),
+      .wmask('1),
+      .rdata(address_rdata)
   );
 
   // SOFTWARE REQUEST
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_sw_pending (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (regs_table_req_valid || sw_grant),
-    .d    (regs_table_req_valid),
-    .q    (sw_pending_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (regs_table_req_valid || sw_grant),
+      .d    (regs_table_req_valid),
+      .q    (sw_pending_q)
   );
 
   sal_reg_nr #(
-    .WIDTH(1 + 7 + APB_DATA_W)
+      .WIDTH(1 + 7 + APB_DATA_W)
   ) u_sw_request (
-    .clk(clk),
-    .en (regs_table_req_valid),
-    .d  ({regs_table_req_write, regs_table_req_index, regs_table_req_wdata}),
-    .q  ({sw_write_q, sw_index_q, sw_wdata_q})
+      .clk(clk),
+      .en (regs_table_req_valid),
+      .d  ({regs_table_req_write, regs_table_req_index, regs_table_req_wdata}),
+      .q  ({sw_write_q, sw_index_q, sw_wdata_q})
   );
 
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_sw_done (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (sw_grant || sw_read_done_q),
-    .d    (sw_grant),
-    .q    (sw_read_done_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sw_grant || sw_read_done_q),
+      .d    (sw_grant),
+      .q    (sw_read_done_q)
   );
 
   assign table_regs_rsp_valid = sw_read_done_q;
@@ -199,22 +235,22 @@ module sal_aggr_table
 
   // STAGE ONE
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_s1_valid (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (frame_accept || s1_valid_q),
-    .d    (frame_accept),
-    .q    (s1_valid_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (frame_accept || s1_valid_q),
+      .d    (frame_accept),
+      .q    (s1_valid_q)
   );
 
   sal_reg_nr #(
-    .WIDTH($bits(ctl_evt_t))
+      .WIDTH($bits(ctl_evt_t))
   ) u_s1_event (
-    .clk(clk),
-    .en (frame_accept),
-    .d  (rx_table_ctl),
-    .q  (s1_event_q)
+      .clk(clk),
+      .en (frame_accept),
+      .d  (rx_table_ctl),
+      .q  (s1_event_q)
   );
 
   // Level, source address and the other flags are not needed past the
@@ -228,22 +264,22 @@ module sal_aggr_table
 
   // STAGE TWO
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_s2_valid (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (s1_valid_q || s2_take),
-    .d    (s1_valid_q),
-    .q    (s2_valid_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (s1_valid_q || s2_take),
+      .d    (s1_valid_q),
+      .q    (s2_valid_q)
   );
 
   sal_reg_nr #(
-    .WIDTH($bits(ctl_evt_t) + 1)
+      .WIDTH($bits(ctl_evt_t) + 1)
   ) u_s2_event (
-    .clk(clk),
-    .en (s1_valid_q),
-    .d  ({s1_event_q, address_ok_s1}),
-    .q  ({s2_event_q, s2_address_ok_q})
+      .clk(clk),
+      .en (s1_valid_q),
+      .d  ({s1_event_q, address_ok_s1}),
+      .q  ({s2_event_q, s2_address_ok_q})
   );
 
   // An ACK that arrives before the node has a base of its own cannot be
@@ -254,9 +290,9 @@ module sal_aggr_table
                      (s2_is_ack && !send_table_own_known[s2_event_q.group]) ||
                      (!s2_is_ack && (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0));
 
-  assign table_filter_nack_valid  = s2_valid_q && !s2_drop && !s2_is_ack;
-  assign table_filter_nack.group  = s2_event_q.group;
-  assign table_filter_nack.base   = s2_event_q.psn;
+  assign table_filter_nack_valid = s2_valid_q && !s2_drop && !s2_is_ack;
+  assign table_filter_nack.group = s2_event_q.group;
+  assign table_filter_nack.base = s2_event_q.psn;
   assign table_filter_nack.bitmap = s2_event_q.bitmap;
 
   // A NACK from the configured address shows the child is there
@@ -268,20 +304,39 @@ module sal_aggr_table
   logic         [GROUPS-1:0] state_en;
   logic         [GROUPS-1:0] scan_pending_q;
   logic         [GROUPS-1:0] scan_pending_d;
+  logic         [GROUPS-1:0] group_reset;
+  logic         [GROUPS-1:0] drop_ready;
   logic                      issue_busy_q;
   logic                      issue_valid;
   table_event_t              issue_event;
-  logic                      c_valid_q;
-  table_event_t              c_event_q;
-  logic [ROW_W-1:0]          row_rdata;
-  logic [ROW_W-1:0]          row_wdata;
+  logic         [ ROW_W-1:0] row_rdata;
   logic                      row_write;
+  logic         [ ROW_W-1:0] row_wdata;
+  logic         [ ROW_W-1:0] row_wmask;
   group_t                    drop_group;
   logic                      drop_found;
   group_t                    scan_group;
   logic                      scan_found;
+  logic                      r_valid_q;
+  table_event_t              r_event_q;
+  logic                      c_valid_q;
+  table_event_t              c_event_q;
+  logic                      b_write_q;
+  logic                      b_held_q;
+  group_t                    b_group_q;
+  child_t                    b_child_q;
+  psn_t                      b_psn_q;
 
   assign s2_to_table = s2_valid_q && !s2_drop && s2_is_ack;
+  assign group_reset = regs_table_grp_open | regs_table_grp_close;
+
+  // The group in stage C writes its state at the end of this cycle, so its
+  // stale drop flag must not issue a second drop event.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      drop_ready[g] = state_q[g].drop_pending && !(c_valid_q && (c_event_q.group == group_t'(g)));
+    end
+  end
 
   always_comb begin
     drop_found = 1'b0;
@@ -289,7 +344,7 @@ module sal_aggr_table
     scan_found = 1'b0;
     scan_group = '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (state_q[g].drop_pending) begin
+      if (drop_ready[g]) begin
         drop_found = 1'b1;
         drop_group = group_t'(g);
       end
@@ -300,12 +355,13 @@ module sal_aggr_table
     end
   end
 
-  // Issue once every two cycles: the write back of the event in stage C
-  // takes the RAM port in the cycle after its read.
+  // Issue at most every second cycle, and never in the cycle the write back
+  // takes the RAM port. Write backs land three cycles after their read, so
+  // the odd cycles left by a steady issue stay free for them.
   always_comb begin
     issue_valid = 1'b0;
     issue_event = '0;
-    if (table_init_done && !issue_busy_q) begin
+    if (table_init_done && !issue_busy_q && !b_write_q) begin
       if (s2_to_table) begin
         issue_valid         = 1'b1;
         issue_event.opcode  = EV_ACK;
@@ -329,84 +385,181 @@ module sal_aggr_table
                                                          : filter_table_nack_ready));
 
   sal_reg #(
-    .WIDTH(2)
-  ) u_issue_state (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (issue_valid || issue_busy_q),
-    .d    ({issue_valid, issue_valid}),
-    .q    ({issue_busy_q, c_valid_q})
+      .WIDTH(1)
+  ) u_issue_busy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (issue_valid || issue_busy_q),
+      .d    (issue_valid),
+      .q    (issue_busy_q)
+  );
+
+  // The write back stores only the event's own lane
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      row_wmask[c*PSN_W+:PSN_W] = (b_child_q == child_t'(c)) ? '1 : '0;
+    end
+  end
+
+  sal_ram_1p #(
+      .WORDS(GROUPS),
+      .WIDTH(ROW_W),
+      .MACRO(1'b1)
+  ) u_child_ram (
+      .clk  (clk),
+      .req  (issue_valid || b_write_q),
+      .we   (b_write_q),
+      .addr (b_write_q ? b_group_q : issue_event.group),
+      .wdata({CHILDREN{b_psn_q}}),
+      .wmask(row_wmask),
+      .rdata(row_rdata)
+  );
+
+  // STAGE R: READ
+  // The macro's read data arrives late in the cycle, so it goes straight
+  // into a register. The checks that need only the event are done here.
+  psn_t                r_reported;
+  psn_t                r_limit;
+  logic                r_before_reported;
+  logic                r_beyond;
+  logic                r_lag_far;
+  logic [CHILDREN-1:0] r_forward;
+  logic                r_forward_event_behind;
+  logic                r_forward_lane_behind;
+
+  sal_reg #(
+      .WIDTH(1)
+  ) u_r_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (issue_valid || r_valid_q),
+      .d    (issue_valid),
+      .q    (r_valid_q)
   );
 
   sal_reg_nr #(
-    .WIDTH($bits(table_event_t))
-  ) u_c_event (
-    .clk(clk),
-    .en (issue_valid),
-    .d  (issue_event),
-    .q  (c_event_q)
+      .WIDTH($bits(table_event_t))
+  ) u_r_event (
+      .clk(clk),
+      .en (issue_valid),
+      .d  (issue_event),
+      .q  (r_event_q)
   );
 
-  sal_ram_1p #(
-    .WORDS(GROUPS),
-    .WIDTH(ROW_W),
-    .MACRO(1'b1)
-  ) u_child_ram (
-    .clk  (clk),
-    .req  (issue_valid || row_write),
-    .we   (row_write),
-    .addr (row_write ? c_event_q.group : issue_event.group),
-    .wdata(row_wdata),
-    .wmask('1),
-    .rdata(row_rdata)
-  );
+  assign r_reported        = send_table_reported[r_event_q.group];
+  assign r_limit           = send_table_limit[r_event_q.group];
+  assign r_before_reported = psn_earlier(r_event_q.psn, r_reported);
+  assign r_beyond          = (r_event_q.psn != r_limit) && !psn_earlier(r_event_q.psn, r_limit);
+  assign r_lag_far         = psn_diff(r_reported, r_event_q.psn) > FIRST_REACH;
+
+  // The event before this one may have read its row ahead of the last write
+  // back. The write back register holds that write until this event leaves
+  // stage C, so its lane is taken from there.
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      r_forward[c] = b_held_q && (b_group_q == r_event_q.group) && (b_child_q == child_t'(c));
+    end
+  end
+
+  assign r_forward_event_behind = psn_earlier(r_event_q.psn, b_psn_q);
+  assign r_forward_lane_behind  = psn_earlier(b_psn_q, r_limit);
 
   // STAGE C: EVENT RESULT
-  child_state_t          c_state;
-  child_state_t          c_update;
-  child_state_t          c_next;
-  child_t                c_child;
-  psn_t [CHILDREN-1:0]   c_acks;
-  psn_t [CHILDREN-1:0]   c_acks_next;
-  psn_t                  c_reported;
-  psn_t                  c_limit;
-  psn_t                  c_lag;
-  logic                  c_is_ack;
-  logic                  c_live;
-  logic                  c_first;
-  logic                  c_known;
-  logic                  c_before_reported;
-  logic                  c_beyond;
-  logic                  c_behind_stored;
-  logic                  c_too_far;
-  logic                  c_ignored;
-  logic                  c_readmit;
-  logic                  c_dropped;
-  logic [CHILDREN-1:0]   c_drop_candidates;
-  logic [CHILDREN-1:0]   c_drop_one;
-  logic [CHILDREN-1:0]   c_counted;
-  psn_t [CHILDREN-1:0]   c_offsets;
-  psn_t                  c_min_offset;
-  child_t                c_min_child;
+  logic         [   ROW_W-1:0] c_row_q;
+  logic         [CHILDREN-1:0] c_forward;
+  logic                        c_before_reported;
+  logic                        c_beyond;
+  logic                        c_lag_far;
+  child_state_t                c_state;
+  child_state_t                c_update;
+  child_t                      c_child;
+  psn_t         [CHILDREN-1:0] c_acks;
+  psn_t         [CHILDREN-1:0] c_acks_next;
+  psn_t                        c_limit;
+  logic                        c_is_ack;
+  logic                        c_live;
+  logic                        c_first;
+  logic                        c_known;
+  logic                        c_behind_stored;
+  logic                        c_forward_event_behind;
+  logic                        c_forward_lane_behind;
+  logic         [CHILDREN-1:0] c_event_behind;
+  logic         [CHILDREN-1:0] c_lane_behind;
+  logic                        c_too_far;
+  logic                        c_ignored;
+  logic                        c_readmit;
+  logic                        c_dropped;
+  logic         [CHILDREN-1:0] c_drop_candidates;
+  logic         [CHILDREN-1:0] c_candidates_before;
+  logic         [CHILDREN-1:0] c_ack_lane;
+  logic         [CHILDREN-1:0] c_scan_raise;
+  logic         [CHILDREN-1:0] c_drop_one;
+  logic         [CHILDREN-1:0] c_counted;
 
-  assign c_state    = state_q[c_event_q.group];
-  assign c_child    = c_event_q.child;
-  assign c_acks     = row_rdata;
-  assign c_reported = send_table_reported[c_event_q.group];
-  assign c_limit    = track_table_highest[c_event_q.group] + 1'b1;
-  assign c_lag      = c_reported - c_event_q.psn;
-  assign c_is_ack   = c_event_q.opcode == EV_ACK;
-  assign c_live     = c_valid_q && regs_table_grp_ctl[c_event_q.group].enable &&
-                      !regs_table_grp_close[c_event_q.group];
-  assign c_first    = c_state.pending[c_child];
-  assign c_known    = c_state.alive[c_child] && !c_state.pending[c_child];
+  sal_reg #(
+      .WIDTH(1)
+  ) u_c_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (r_valid_q || c_valid_q),
+      .d    (r_valid_q && !group_reset[r_event_q.group]),
+      .q    (c_valid_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH($bits(table_event_t) + ROW_W + 5 + CHILDREN + PSN_W)
+  ) u_c_event (
+      .clk(clk),
+      .en(r_valid_q),
+      .d({
+        r_event_q,
+        row_rdata,
+        r_before_reported,
+        r_beyond,
+        r_lag_far,
+        r_forward,
+        r_forward_event_behind,
+        r_forward_lane_behind,
+        r_limit
+      }),
+      .q({
+        c_event_q,
+        c_row_q,
+        c_before_reported,
+        c_beyond,
+        c_lag_far,
+        c_forward,
+        c_forward_event_behind,
+        c_forward_lane_behind,
+        c_limit
+      })
+  );
+
+  // Every lane is compared before the child's result is picked, so the child
+  // select does not wait for the compare. A forwarded lane takes the compares
+  // made in stage R.
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      c_acks[c] = c_forward[c] ? b_psn_q : c_row_q[c*PSN_W+:PSN_W];
+      c_event_behind[c] = c_forward[c] ? c_forward_event_behind :
+          psn_earlier(c_event_q.psn, c_row_q[c*PSN_W+:PSN_W]);
+      c_lane_behind[c] = c_forward[c] ? c_forward_lane_behind :
+          psn_earlier(c_row_q[c*PSN_W+:PSN_W], c_limit);
+    end
+  end
+
+  assign c_state = state_q[c_event_q.group];
+  assign c_child = c_event_q.child;
+  assign c_is_ack = c_event_q.opcode == EV_ACK;
+  assign c_live   = c_valid_q && regs_table_grp_ctl[c_event_q.group].enable &&
+                    !regs_table_grp_close[c_event_q.group];
+  assign c_first = c_state.pending[c_child];
+  assign c_known = c_state.alive[c_child] && !c_state.pending[c_child];
 
   // Child ACK acceptance
-  assign c_before_reported = psn_before(c_event_q.psn, c_reported);
-  assign c_beyond          = (c_event_q.psn != c_limit) && !psn_before(c_event_q.psn, c_limit);
-  assign c_behind_stored   = c_known && psn_before(c_event_q.psn, c_acks[c_child]);
-  assign c_too_far         = c_first && c_before_reported && (c_lag > FIRST_REACH);
-  assign c_ignored         = c_is_ack && (c_beyond || c_behind_stored || c_too_far);
+  assign c_behind_stored = c_known && c_event_behind[c_child];
+  assign c_too_far = c_first && c_before_reported && c_lag_far;
+  assign c_ignored = c_is_ack && (c_beyond || c_behind_stored || c_too_far);
 
   always_comb begin
     c_update    = c_state;
@@ -439,7 +592,7 @@ module sal_aggr_table
             if (c_state.heard[c]) begin
               c_update.heard[c] = 1'b0;
               c_update.miss[c]  = '0;
-            end else if (psn_before(c_acks[c], c_limit) && (c_state.miss[c] != '1)) begin
+            end else if (c_lane_behind[c] && (c_state.miss[c] != '1)) begin
               c_update.miss[c] = c_state.miss[c] + 1'b1;
             end
           end
@@ -450,12 +603,22 @@ module sal_aggr_table
     endcase
 
     // Drops: one child per scan or drop event, the rest follow in drop
-    // events. An ACK event keeps the candidates waiting.
+    // events. An ACK event keeps the candidates waiting. Candidacy is formed
+    // from the state before the event for both outcomes of the scan compare,
+    // which then only picks one.
     for (int c = 0; c < CHILDREN; c++) begin
-      c_drop_candidates[c] = c_update.alive[c] &&
-                             (c_update.pending[c] ? c_update.expired
-                                                  : ((regs_table_missed_limit != '0) &&
-                                                     (c_update.miss[c] >= regs_table_missed_limit)));
+      c_candidates_before[c] = c_state.alive[c] &&
+                               (c_state.pending[c] ? c_state.expired
+                                                   : ((regs_table_missed_limit != '0) &&
+                                                      (c_state.miss[c] >= regs_table_missed_limit)));
+      c_scan_raise[c] = (regs_table_missed_limit != '0) &&
+                        (((c_state.miss[c] != '1) ? c_state.miss[c] + 1'b1 : c_state.miss[c]) >=
+                         regs_table_missed_limit);
+      c_drop_candidates[c] = c_candidates_before[c];
+      if ((c_event_q.opcode == EV_SCAN) && c_state.alive[c] && !c_state.pending[c]) begin
+        c_drop_candidates[c] = !c_state.heard[c] && (c_lane_behind[c] ? c_scan_raise[c]
+                                                                     : c_candidates_before[c]);
+      end
     end
     if (!c_is_ack) begin
       for (int c = CHILDREN - 1; c >= 0; c--) begin
@@ -464,39 +627,74 @@ module sal_aggr_table
         end
       end
     end
-    c_update.alive        = c_update.alive & ~c_drop_one;
-    c_update.pending      = c_update.pending & ~c_drop_one;
-    c_update.waiting      = c_update.waiting & ~c_drop_one;
-    c_update.partial      = c_update.partial & ~c_drop_one;
-    c_update.heard        = c_update.heard & ~c_drop_one;
-    c_update.drop_pending = (c_drop_candidates & ~c_drop_one) != '0;
+    c_update.alive   = c_update.alive & ~c_drop_one;
+    c_update.pending = c_update.pending & ~c_drop_one;
+    c_update.waiting = c_update.waiting & ~c_drop_one;
+    c_update.partial = c_update.partial & ~c_drop_one;
+    c_update.heard   = c_update.heard & ~c_drop_one;
+
+    // An ACK event leaves every other child's candidacy as it was and clears
+    // the candidacy of a child whose ACK it takes, so the flag does not wait
+    // for the ACK compare.
+    c_ack_lane       = CHILDREN'(1) << c_child;
+    if (c_is_ack) begin
+      c_update.drop_pending = ((c_candidates_before & ~c_ack_lane) != '0) ||
+                              (c_ignored && ((c_candidates_before & c_ack_lane) != '0));
+    end else begin
+      c_update.drop_pending = more_than_one(c_drop_candidates);
+    end
   end
 
   assign c_dropped = c_drop_one != '0;
-
-  // Subtree minimum of the counted children. Counted values are at or after
-  // the reported value, except first reports since the enable, which are at
-  // most FIRST_REACH behind it, so offsets from FIRST_REACH before the
-  // reported value order them without wrapping. The minimum is the value of
-  // the child with the least offset.
-  always_comb begin
-    c_next       = c_update;
-    c_counted    = c_update.alive & ~c_update.pending & ~c_update.waiting;
-    c_min_offset = '1;
-    c_min_child  = '0;
-    for (int c = 0; c < CHILDREN; c++) begin
-      c_offsets[c] = c_counted[c] ? c_acks_next[c] - c_reported + FIRST_REACH : '1;
-      if (c_offsets[c] < c_min_offset) begin
-        c_min_offset = c_offsets[c];
-        c_min_child  = child_t'(c);
-      end
-    end
-    c_next.child_valid = c_counted != '0;
-    c_next.child_min   = c_acks_next[c_min_child];
-  end
-
+  assign c_counted = c_update.alive & ~c_update.pending & ~c_update.waiting;
   assign row_write = c_valid_q && c_is_ack && !c_ignored;
   assign row_wdata = c_acks_next;
+
+  // STAGE B: WRITE BACK
+  sal_reg #(
+      .WIDTH(2)
+  ) u_b_write (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (row_write || b_write_q),
+      .d    ({row_write, 1'b1}),
+      .q    ({b_write_q, b_held_q})
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W + CHILD_W + PSN_W)
+  ) u_b_lane (
+      .clk(clk),
+      .en (row_write),
+      .d  ({c_event_q.group, c_child, c_event_q.psn}),
+      .q  ({b_group_q, b_child_q, b_psn_q})
+  );
+
+  // CHILD MINIMUM
+  // The subtree minimum of the counted children is taken in two stages after
+  // the event's result, by pairs. Counted values are at or after the reported
+  // value r, except first reports since the enable, which are at most
+  // FIRST_REACH behind it, so every pair within 2^23 - FIRST_REACH ahead of
+  // r is ordered by its difference.
+  psn_t [GROUPS-1:0] child_min;
+  logic [GROUPS-1:0] child_valid;
+  logic [GROUPS-1:0] child_behind;
+  logic [GROUPS-1:0] min_busy;
+
+  sal_aggr_min u_min (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_min_grp_reset    (group_reset),
+      .send_min_limit        (send_table_limit),
+      .table_min_valid       (c_valid_q),
+      .table_min_group       (c_event_q.group),
+      .table_min_counted     (c_counted),
+      .table_min_acks        (row_wdata),
+      .min_table_child_min   (child_min),
+      .min_table_child_valid (child_valid),
+      .min_table_child_behind(child_behind),
+      .min_table_busy        (min_busy)
+  );
 
   // GROUP STATE
   always_comb begin
@@ -505,7 +703,7 @@ module sal_aggr_table
       scan_pending_d[g] = (scan_pending_q[g] || send_table_scan[g]) &&
                           !(issue_valid && issue_event.opcode == EV_SCAN && issue_event.group == group_t'(g));
       if (c_valid_q && c_event_q.group == group_t'(g)) begin
-        state_d[g] = c_next;
+        state_d[g] = c_update;
       end
       if (s2_heard && (s2_event_q.group == group_t'(g))) begin
         state_d[g].heard[s2_event_q.child] = 1'b1;
@@ -523,7 +721,9 @@ module sal_aggr_table
         state_d[g]        = '0;
         scan_pending_d[g] = 1'b0;
       end
-      state_en[g] = state_d[g] != state_q[g];
+      state_en[g] = (c_valid_q && (c_event_q.group == group_t'(g))) ||
+                    (s2_heard && (s2_event_q.group == group_t'(g))) || send_table_expire[g] ||
+                    group_reset[g];
     end
   end
 
@@ -531,52 +731,52 @@ module sal_aggr_table
     logic [CHILDREN-1:0] dropped;
 
     sal_reg #(
-      .WIDTH($bits(child_state_t))
+        .WIDTH($bits(child_state_t))
     ) u_state (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (state_en[g]),
-      .d    (state_d[g]),
-      .q    (state_q[g])
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (state_en[g]),
+        .d    (state_d[g]),
+        .q    (state_q[g])
     );
 
     assign dropped = regs_table_grp_ctl[g].child_mask & ~state_q[g].alive;
 
-    assign table_send_child_min[g]    = state_q[g].child_min;
-    assign table_send_child_valid[g]  = state_q[g].child_valid;
+    assign table_send_child_min[g] = child_min[g];
+    assign table_send_child_valid[g] = child_valid[g];
+    assign table_send_child_behind[g] = child_behind[g];
     assign table_send_gate_pending[g] = state_q[g].pending != '0;
-    assign table_send_busy[g]         = c_valid_q && (c_event_q.group == group_t'(g));
+    assign table_send_busy[g]         = (r_valid_q && (r_event_q.group == group_t'(g))) ||
+                                        (c_valid_q && (c_event_q.group == group_t'(g))) || min_busy[g];
     assign table_send_partial[g]      = (dropped != '0) || (state_q[g].waiting != '0) ||
                                         ((state_q[g].partial & state_q[g].alive) != '0);
     assign table_send_need_scan[g]    = regs_table_grp_ctl[g].enable &&
-                                        ((state_q[g].waiting != '0) ||
-                                         (state_q[g].child_valid &&
-                                          psn_before(state_q[g].child_min, track_table_highest[g] + 1'b1)));
+                                        ((state_q[g].waiting != '0) || child_behind[g]);
   end
 
   sal_reg #(
-    .WIDTH(GROUPS)
+      .WIDTH(GROUPS)
   ) u_scan_pending (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (scan_pending_d != scan_pending_q),
-    .d    (scan_pending_d),
-    .q    (scan_pending_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (scan_pending_d != scan_pending_q),
+      .d    (scan_pending_d),
+      .q    (scan_pending_q)
   );
 
   // STATISTICS
   // An event of a group that closed while it was in flight counts nothing
   always_comb begin
     table_regs_stat = '0;
-    table_regs_irq  = '0;
-    table_regs_stat[ST_CHILD_BAD_IP]  = s2_take && !s2_address_ok_q;
+    table_regs_irq = '0;
+    table_regs_stat[ST_CHILD_BAD_IP] = s2_take && !s2_address_ok_q;
     table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack &&
                                         (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0);
     table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop) ||
                                         (c_live && c_ignored);
     table_regs_stat[ST_CHILD_READMIT] = c_live && c_readmit;
-    table_regs_stat[ST_CHILD_DROP]    = c_live && c_dropped;
-    table_regs_irq[IRQ_CHILD_DROP]    = c_live && c_dropped;
+    table_regs_stat[ST_CHILD_DROP] = c_live && c_dropped;
+    table_regs_irq[IRQ_CHILD_DROP] = c_live && c_dropped;
   end
 
 endmodule

@@ -8,6 +8,7 @@ rtl/common/sal_fifo.sv
 rtl/common/sal_skid.sv
 rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
+rtl/receiver/sal_aggr_min.sv
 rtl/receiver/sal_aggr_table.sv
 rtl/receiver/sal_aggr.sv
 dv/checkers/sal_fifo_checker.sv
@@ -20,5 +21,7 @@ dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_aggr_checker.sv
 dv/checkers/sal_aggr_bind.sv
+dv/checkers/sal_aggr_cover.sv
+dv/checkers/sal_aggr_cover_bind.sv
 dv/unit/aggr/tb_aggr.sv
 dv/unit/aggr/tb_aggr_tops.sv

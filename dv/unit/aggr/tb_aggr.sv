@@ -19,6 +19,8 @@ module tb_aggr_bench;
   localparam int PORT_OWN = 0;
   localparam int PORT_CHILD = 1;
   localparam int ERRORS_SHOWN = 60;
+  localparam int ERRORS_FATAL = 200;  // the run stops at this many failed checks
+  localparam int WATCHDOG_CYCLES = 400_000;  // over twice the longest passing run
   localparam int PIPE_CYCLES = 8;  // a child report reaches the minimum within this many cycles
   localparam int NEVER = -1_000_000;
 
@@ -230,6 +232,11 @@ module tb_aggr_bench;
   int active[$];  // groups that random steps pick from
   seq_t alias_base[GROUPS][WINDOW_BLOCKS];
 
+  // TRACE
+  group_t traced_group;
+  logic [CHILDREN-1:0] traced_drops;
+  logic [CHILDREN-1:0] traced_child;
+
   // RESULTS
   int unsigned passed;
   int unsigned failed;
@@ -289,8 +296,24 @@ module tb_aggr_bench;
     end else begin
       failed++;
       if (failed <= ERRORS_SHOWN) $display("ERROR %s (cycle %0d, tick %0d)", what, cycle, now_tick);
+      if (failed >= ERRORS_FATAL) begin
+        $display("ERROR stopped after %0d failed checks (%0d passed)", failed, passed);
+        $fatal(1, "TEST FAILED");
+      end
     end
   endfunction
+
+  // WATCHDOG
+  // The limit counts clock cycles, so a run that hangs fails here instead of
+  // at the wall-clock limit. +WATCHDOG=<cycles> sets another limit.
+  initial begin
+    int limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = WATCHDOG_CYCLES;
+    repeat (limit) @(posedge clk);
+    $display("ERROR watchdog: the test did not end within %0d cycles (cycle %0d, tick %0d)", limit,
+             cycle, now_tick);
+    $fatal(1, "TEST FAILED");
+  end
 
   function automatic bit chance(input int percent);
     return $urandom_range(99, 0) < percent;
@@ -875,14 +898,15 @@ module tb_aggr_bench;
     g = int'(frame.group);
     acks_seen++;
     seen.cycle = cycle;
-    seen.tick  = now_tick;
-    seen.psn   = seq_t'(frame.psn);
+    seen.tick = now_tick;
+    seen.psn = seq_t'(frame.psn);
     seen.partial = frame.flags.partial;
     ack_log[g].push_back(seen);
     if (!m_open[g]) begin
       // An ACK loaded before the close still leaves, as the handshake rules
       // keep an offered frame until it is taken.
-      check(tx_load_cycle <= m_close_cycle[g] + 1, $sformatf("ACK %06h for closed group %0d", frame.psn, g));
+      check(tx_load_cycle <= m_close_cycle[g] + 1, $sformatf(
+            "ACK %06h for closed group %0d", frame.psn, g));
       return;
     end
     check(m_own_known[g], $sformatf("ACK %06h of group %0d before its own base", frame.psn, g));
@@ -918,8 +942,12 @@ module tb_aggr_bench;
           "ACK %06h of group %0d carries flags %02h", frame.psn, g, frame.flags));
     if (cycle - m_flag_cycle[g] > LAT_CYCLES && !group_uncertain(g)) begin
       check(frame.flags.partial == m_flag[g], $sformatf(
-            "ACK %06h of group %0d with PARTIAL %0d, expected %0d", frame.psn, g,
-            frame.flags.partial, m_flag[g]));
+            "ACK %06h of group %0d with PARTIAL %0d, expected %0d",
+            frame.psn,
+            g,
+            frame.flags.partial,
+            m_flag[g]
+            ));
     end
     if (m_sync_owed[g].size() != 0) begin
       void'(m_sync_owed[g].pop_front());
@@ -1295,11 +1323,16 @@ module tb_aggr_bench;
       if (stat[index]) seen_stat[index]++;
       if (stat[index] && trace) $display("trace %0d/%0d: statistic %0d", cycle, now_tick, index);
     end
+    // Counter pulses leave the node one cycle after the table event that
+    // caused them, so the event is traced from the cycle before.
     if (trace && (stat[ST_CHILD_DROP] || stat[ST_CHILD_READMIT])) begin
       $display("trace %0d/%0d: node %s group %0d children %02h", cycle, now_tick,
-               stat[ST_CHILD_DROP] ? "drops in" : "readmits in", u_dut.u_table.c_event_q.group,
-               stat[ST_CHILD_DROP] ? u_dut.u_table.c_drop_one : 8'(1 << u_dut.u_table.c_event_q.child));
+               stat[ST_CHILD_DROP] ? "drops in" : "readmits in", traced_group,
+               stat[ST_CHILD_DROP] ? traced_drops : traced_child);
     end
+    traced_group = u_dut.u_table.c_event_q.group;
+    traced_drops = u_dut.u_table.c_drop_one;
+    traced_child = CHILDREN'(1 << u_dut.u_table.c_event_q.child);
     for (int index = 0; index < irq_count; index++) begin
       if (irq[index]) seen_irq[index]++;
     end
@@ -2003,7 +2036,8 @@ module tb_aggr_bench;
     chatty[14][1] = 1'b1;
     settle();
     next_ack(14, (interval() + 2 * TOL_TICKS + 2) * TICK_CYCLES + DUE_CYCLES, value, tick);
-    check(value >= 0 && seq_t'(value) == start + 24'h10, $sformatf("acceptance: first ACK %06h", value));
+    check(value >= 0 && seq_t'(value) == start + 24'h10, $sformatf(
+          "acceptance: first ACK %06h", value));
     sync_flag(14, flag);
     check(flag == 0, $sformatf("acceptance: no PARTIAL with every input counted, flag %0d", flag));
 
@@ -2014,7 +2048,8 @@ module tb_aggr_bench;
     sent = 0;
     while (now_tick + interval() / 3 < last_heard + gate_ticks() - 2 * TOL_TICKS) begin
       run_ticks(interval() / 3);
-      push_frame(14, 2, OP_ACK, (sent % 2 == 0) ? start + 24'h08 : start + 24'h100, '0, m_ip[14][2], 0);
+      push_frame(14, 2, OP_ACK, (sent % 2 == 0) ? start + 24'h08 : start + 24'h100, '0, m_ip[14][2],
+                 0);
       sent++;
     end
     settle();
@@ -2022,13 +2057,14 @@ module tb_aggr_bench;
     check(seen_stat[ST_ACK_IGNORED] == ignored + sent, $sformatf(
           "acceptance: %0d ACKs ignored, %0d sent", seen_stat[ST_ACK_IGNORED] - ignored, sent));
     run_until_tick(last_heard + (limit() + 1) * interval() + TOL_TICKS + 2);
-    check(seen_stat[ST_CHILD_DROP] == drops + 1, "acceptance: a child heard only through ignored ACKs is dropped");
+    check(seen_stat[ST_CHILD_DROP] == drops + 1,
+          "acceptance: a child heard only through ignored ACKs is dropped");
     sync_flag(14, flag);
     check(flag == 1, $sformatf("acceptance: PARTIAL while child 2 is dropped, flag %0d", flag));
 
     // Its stored value is unknown now, so an ACK behind it readmits it.
     readmits = seen_stat[ST_CHILD_READMIT];
-    ignored = seen_stat[ST_ACK_IGNORED];
+    ignored  = seen_stat[ST_ACK_IGNORED];
     child_ack(14, 2, start + 24'h08);
     settle();
     check(seen_stat[ST_CHILD_READMIT] == readmits + 1 && seen_stat[ST_ACK_IGNORED] == ignored,
@@ -2069,7 +2105,7 @@ module tb_aggr_bench;
     check(m_r[14] == level, $sformatf("acceptance: reported %06h, expected %06h", m_r[14], level));
     push_data(14, level + 24'h3FF, 1'b0);
     readmits = seen_stat[ST_CHILD_READMIT];
-    ignored = seen_stat[ST_ACK_IGNORED];
+    ignored  = seen_stat[ST_ACK_IGNORED];
     child_ack(14, 1, level + 24'd600);
     chatty[14][1] = 1'b1;
     settle();
@@ -2082,7 +2118,10 @@ module tb_aggr_bench;
     child_ack(14, 2, level + 24'd800);
     next_ack(14, 6 * TICK_CYCLES + DUE_CYCLES, value, tick);
     check(value >= 0 && seq_t'(value) == level + 24'd600, $sformatf(
-          "acceptance: the returned subtree holds the minimum at %06h, sent %06h", level + 24'd600, value));
+          "acceptance: the returned subtree holds the minimum at %06h, sent %06h",
+          level + 24'd600,
+          value
+          ));
     check_rest("acceptance");
     close_group(14);
     settle();
@@ -2780,7 +2819,7 @@ module tb_aggr_bench;
 
     case (test_name)
       "directed": test_directed();
-      "random": test_random();
+      "random":   test_random();
       default: begin
         $display("ERROR no test named '%s': give +TEST=directed or +TEST=random", test_name);
         $fatal(1, "TEST FAILED");
@@ -2792,7 +2831,7 @@ module tb_aggr_bench;
     $display("drops %0d, readmits %0d, ignored %0d, bad address %0d, absorbed %0d",
              seen_stat[ST_CHILD_DROP], seen_stat[ST_CHILD_READMIT], seen_stat[ST_ACK_IGNORED],
              seen_stat[ST_CHILD_BAD_IP], seen_stat[ST_NACK_ABSORBED]);
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed in %0d cycles", passed, failed, cycle);
     if (failed != 0) begin
       $fatal(1, "TEST FAILED");
     end
