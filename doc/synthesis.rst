@@ -64,14 +64,14 @@ the RTL as it stood for this trial. The figures move with each RTL change.
      - Source build
      - Receiver build
    * - Cells
-     - 94,404
-     - 154,975
+     - 98,598
+     - 160,841
    * - Registers
-     - 14,794
-     - 24,365
+     - 15,058
+     - 27,202
    * - Area (um2)
-     - 2,880,087
-     - 4,298,201
+     - 2,933,340
+     - 4,450,779
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -82,17 +82,17 @@ the RTL as it stood for this trial. The figures move with each RTL change.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.103
-     - -3.028
+     - +0.325
+     - +0.281
    * - Worst setup slack, netlist as written (ns)
-     - -1.872
-     - -3.856
+     - +0.272
+     - -0.910
    * - Total negative slack, netlist as written (ns)
-     - -63.0
-     - -6,239.6
+     - 0.0
+     - -16.6
    * - Failing endpoints, netlist as written
-     - 155
-     - 3,082
+     - 0
+     - 51
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -103,10 +103,11 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-The receiver's layout estimate is negative in this run, so synthesis did not
-reach the clock in that build. Its log notes that it then builds towards the
-paths within reach, so other receiver paths can miss by as much as the worst
-one, and the receiver figures move more than usual with small changes.
+Results of this synthesis move from run to run by a few tenths of a
+nanosecond on a path, because synthesis trades spare time for area where the
+clock looks loose. Runs of the same receiver RTL with other RTL of the tree
+still in change gave between +0.115 ns and -0.910 ns in the netlist as
+written.
 
 Flops by unit
 -------------
@@ -121,38 +122,38 @@ that holds them (``registers.tsv`` of each build).
      - Source build
      - Receiver build
    * - ``u_regs`` (``sal_regs``)
-     - 6,495
+     - 6,295
      - 6,333
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 7,393
+     - 8,700
    * - ``u_aggr`` (``sal_aggr``)
      - \
-     - 3,816
+     - 5,234
    * - ``u_repair`` (``sal_repair``)
-     - 2,937
+     - 3,182
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
      - 2,971
    * - ``u_host_dma`` (``sal_host_dma``)
      - 1,530
-     - 2,435
+     - 2,539
    * - ``u_sched`` (``sal_sched``)
-     - 1,164
+     - 1,251
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
-     - 1,085
+     - 1,217
      - 995
    * - ``u_wheel`` (``sal_wheel``)
      - \
-     - 412
+     - 420
    * - ``u_timebase`` and ``u_reset_sync``
      - 10
      - 10
    * - Total
-     - 14,794
-     - 24,365
+     - 15,058
+     - 27,202
 
 These units hold more than 2,000 flops (counts from the same ``make synth``):
 
@@ -160,21 +161,23 @@ These units hold more than 2,000 flops (counts from the same ``make synth``):
   their pulse and carry flops (1,598) and the global registers (425 in the
   source build, 225 in the receiver build). Every counter is kept in both
   builds, including those that the build never moves.
-- ``u_tracker``: the pipeline stages (1,056), the per-range timer slots
-  (1,024) and states (384), the per-block complete counts (896), the own ACK
-  state of every group (1,152), the window base and highest PSN of every
-  group (768), the ring limits (464) and the done, placement, LOST and NACK
-  queues (836).
-- ``u_aggr``: the per-group state of the child table (1,584) and of the
-  ACK logic (1,200), the NACK queue (344) and the pipeline registers.
-- ``u_repair``: the cumulative ACK and the released PSN of every group (384
-  each), the CONFIRM queue (372), the tail timers (592) and the pipeline
-  stages (497).
+- ``u_tracker``: the per-group window base, highest PSN, block counts and
+  ring state (1,904), the pending ranges with their timer slots (1,408), the
+  own ACK state (1,200) and ring limits (848) of every group, the four
+  pipeline stages (1,911, of which the fetch stage's copy of the group state
+  is most), and the done, placement, LOST and NACK queues.
+- ``u_aggr``: the per-group ACK state (1,200) and child-table state
+  (1,184), the minimum's two stages (676), the registered subtree minimum
+  and own limit of every group (768), the NACK queue (368) and the table's
+  pipeline registers (504).
+- ``u_repair``: the tail timers (624), the CONFIRM queue (432), the released
+  PSN (400) and cumulative ACK (384) of every group, and the pipeline stages
+  (465).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
   eight events each (1,088 and 816), the header capture (382), the segment
   queue (212), the check stage (182) and the input beat (147).
-- ``u_host_dma`` (receiver): the placement entries (1,160), the W beat queue
-  (576) and the descriptor queue (212).
+- ``u_host_dma`` (receiver): the placement entries (1,216), the write data
+  path with its W beat queue (875) and the job setup stage (161).
 
 Memories
 --------
@@ -245,36 +248,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.872
-     - ``u_regs.g_global[17].g_rw.u_reg.q[1]`` (``sal_regs``)
-     - ``u_frame_tx.g_pacer.u_pacer.u_bucket.q[21]`` (``sal_pacer``)
-   * - -1.787
-     - ``u_regs.g_global[17].g_rw.u_reg.q[1]`` (``sal_regs``)
-     - ``u_frame_tx.g_pacer.u_pacer.u_bucket.q[20]`` (``sal_pacer``)
-   * - -1.505
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[2]`` (``sal_repair_release``)
-   * - -1.505
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[3]`` (``sal_repair_release``)
-   * - -1.505
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[6]`` (``sal_repair_release``)
-   * - -1.505
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[8]`` (``sal_repair_release``)
-   * - -1.505
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[9]`` (``sal_repair_release``)
-   * - -1.468
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[7]`` (``sal_repair_release``)
-   * - -1.468
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[1]`` (``sal_repair_release``)
-   * - -1.457
-     - ``u_repair.u_release.u_offset_s2.q[12]`` (``sal_repair_release``)
-     - ``u_repair.u_release.u_min_s3.q[0]`` (``sal_repair_release``)
+   * - +0.272
+     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
+     - ``u_repair.u_stage4.q[133]`` (``sal_repair``)
+   * - +0.276
+     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
+     - ``u_repair.u_stage4.q[130]`` (``sal_repair``)
+   * - +0.304
+     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
+     - ``u_repair.u_stage4.q[135]`` (``sal_repair``)
+   * - +0.305
+     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
+     - ``u_repair.u_stage4.q[134]`` (``sal_repair``)
+   * - +0.352
+     - ``apb_sal_penable`` (``sal_source_top``)
+     - ``u_repair.u_ctl.u_entry.q[234]`` (``sal_repair_ctl``)
+   * - +0.381
+     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
+     - ``u_repair.u_stage4.q[132]`` (``sal_repair``)
+   * - +0.383
+     - ``u_host_dma.g_source.u_read.u_setup_slot.q[1]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[3].u_data.q[0]`` (``sal_fifo``)
+   * - +0.383
+     - ``u_host_dma.g_source.u_read.u_setup_slot.q[1]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[3].u_data.q[1]`` (``sal_fifo``)
+   * - +0.412
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[2].u_spacing.q[10]`` (``sal_repair_tail``)
+   * - +0.416
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[2].u_spacing.q[12]`` (``sal_repair_tail``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -282,36 +285,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -3.856
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[14].u_state.q[26]`` (``sal_aggr_table``)
-   * - -3.856
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[4].u_state.q[26]`` (``sal_aggr_table``)
-   * - -3.847
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[9].u_state.q[21]`` (``sal_aggr_table``)
-   * - -3.844
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[2].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.844
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[3].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.843
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[6].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.843
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[4].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.835
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[13].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.835
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[1].u_state.q[11]`` (``sal_aggr_table``)
-   * - -3.834
-     - ``u_aggr.u_table.u_child_ram.g_macros.g_tile[0].g_64.u_macro`` (``sal_ram_1p``)
-     - ``u_aggr.u_table.g_state[12].u_state.q[11]`` (``sal_aggr_table``)
+   * - -0.910
+     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
+     - ``u_aggr.u_table.g_state[14].u_state.q[1]`` (``sal_aggr_table``)
+   * - -0.880
+     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
+     - ``u_aggr.u_table.g_state[15].u_state.q[1]`` (``sal_aggr_table``)
+   * - -0.730
+     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[310]`` (``sal_tracker_pipe``)
+   * - -0.702
+     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
+     - ``u_aggr.u_table.g_state[6].u_state.q[1]`` (``sal_aggr_table``)
+   * - -0.696
+     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
+     - ``u_aggr.u_table.g_state[7].u_state.q[1]`` (``sal_aggr_table``)
+   * - -0.678
+     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
+     - ``u_aggr.u_table.g_state[5].u_state.q[1]`` (``sal_aggr_table``)
+   * - -0.397
+     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[347]`` (``sal_tracker_pipe``)
+   * - -0.394
+     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[353]`` (``sal_tracker_pipe``)
+   * - -0.385
+     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[352]`` (``sal_tracker_pipe``)
+   * - -0.385
+     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[297]`` (``sal_tracker_pipe``)
 
 Ten endpoints often share one register word, so ``summary.txt`` also groups
 every failing endpoint by register word, with the worst slack and the number
@@ -329,18 +332,24 @@ The slacks and counts in these notes come from the same ``make synth`` run.
   runs from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``, or to the
   group open and close pulses. Interrupt causes are registered before the
   status merge.
-- Every failing path that touches ``sal_regs`` has its logic in another
-  unit: the pacer's bucket update from PACE_RATE (-1.872 ns), the CONFIRM
-  queue of the repair engine after the group open and close pulses
-  (-0.215 ns, from ``penable``), the tracker's ring limit from RING_LOG2
-  (-0.298 ns), and the aggregator's statistics pulses and interrupt cause,
-  which leave it straight from its child table (-0.561 ns and -0.438 ns).
-- The worst logic paths of the receiver build run from the aggregator's child
-  table RAM to its per-group state (-3.856 ns), and from the tracker's
-  highest PSN into the aggregator (-3.833 ns).
-- Synthesis warns that unreset FIFO slots in ``sal_fifo`` can carry an
-  unknown value into a decision while the FIFO is empty (240 places in the
-  receiver build). Simulations from a random start state cover this.
+- No failing path touches ``sal_regs``. The pacer registers its rate terms
+  when PACE_RATE changes, and the aggregator's statistics pulses and
+  interrupt cause leave it from flops.
+- The source build meets the clock in both figures. Its worst paths run
+  from the repair-pending macro into the repair engine's fourth stage
+  (+0.272 ns).
+- The receiver build meets the clock in the layout estimate (+0.281 ns) and
+  misses it in the netlist as written on 51 endpoints in three groups: the
+  aggregator's compute stage into the per-group drop flags (-0.910 ns, 31
+  endpoints, and -0.127 ns into the minimum's first stage), the tracker's
+  decide stage into the write-back register (-0.730 ns, 17 endpoints), and
+  the range delay's partial product (-0.251 ns, 2 endpoints). Before this
+  pipelining the receiver missed by 3.856 ns on 3,082 endpoints.
+- Synthesis warns once, in the receiver build, that an unknown value can
+  reach the slots of a ``sal_fifo`` by way of the tracker's decide stage and
+  248 further places, where simulation and the netlist could then differ.
+  This was not traced further. The simulations start from a random state in
+  both simulators, which would show a decision taken on such a value.
 
 Layout settings
 ---------------
