@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -39,6 +40,43 @@ def read_info(path):
     return files
 
 
+def read_cover_points(path):
+    """{unit.name: hits} of the cover properties, summed over instances."""
+    points = {}
+    for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not raw.startswith("C '"):
+            continue
+        key, _, count = raw[3:].rpartition("' ")
+        fields = dict(field.split("\x02", 1) for field in key.split("\x01") if "\x02" in field)
+        if fields.get("t") != "user":
+            continue
+        module = fields.get("page", "").rpartition("/")[2]
+        hierarchy = fields.get("h", "")
+        if module.startswith("sal_") and module.endswith("_cover") and ".u_cover." in hierarchy:
+            name = f"{module[len('sal_'):-len('_cover')]}.{hierarchy.partition('.u_cover.')[2]}"
+        else:
+            name = f"{module}.{fields.get('o', number)}"
+        points[name] = points.get(name, 0) + int(count)
+    return points
+
+
+def read_plan(path):
+    """Cover points named in the plan's table, as unit.name."""
+    points = []
+    rows = path.read_text().splitlines()
+    for number, raw in enumerate(rows):
+        match = re.match(r"\s*\* - ``(c_\w+)``\s*$", raw)
+        if not match:
+            continue
+        unit = re.match(r"\s*- (\w+)\s*$", rows[number + 1]) if number + 1 < len(rows) else None
+        if not unit:
+            raise ValueError(f"{path}:{number + 2}: the unit of {match.group(1)} is not understood")
+        points.append(f"{unit.group(1)}.{match.group(1)}")
+    if not points:
+        raise ValueError(f"{path}: no cover point found in the plan")
+    return points
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -52,6 +90,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--misses", type=Path, help="file for the uncovered lines and branches")
     parser.add_argument("--enforce", action="store_true", help="fail when a figure is under the target")
+    parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"),
+                        help="test plan whose table names the cover points")
     parser.add_argument("--lists", nargs="*", type=Path, default=[],
                         help="file lists whose RTL files are named when they hold no coverage point")
     args = parser.parse_args()
@@ -67,9 +107,14 @@ def main():
     try:
         waivers = read_waivers(args.waivers)
         files = read_info(args.info)
+        cover_points = read_cover_points(args.data)
+        plan = read_plan(args.plan)
     except (OSError, ValueError) as error:
         print(f"coverage: {error}")
         return 1
+    # Rows of the waiver list whose file is "cover" name a cover point of the plan.
+    cover_waivers = [waiver for waiver in waivers if waiver["file"] == "cover"]
+    waivers = [waiver for waiver in waivers if waiver["file"] != "cover"]
 
     rtl = {name: data for name, data in files.items() if name.startswith(args.prefix)}
     if not rtl:
@@ -123,10 +168,42 @@ def main():
     branch_share = percent(totals[2], totals[3])
     print(f"{'total':<{width}}  {totals[0]:>5}/{totals[1]:<5} {line_share:5.1f}%"
           f"  {totals[2]:>5}/{totals[3]:<5} {branch_share:5.1f}%  {totals[4]}")
+    # COVER POINTS
+    status = 0
+    waived_points = {waiver["text"]: waiver for waiver in cover_waivers}
+    missed_points = []
+    print()
+    width = max(len(name) for name in set(plan) | set(cover_points))
+    print(f"{'cover point':<{width}}  {'hits':>9}")
+    for name in plan + sorted(set(cover_points) - set(plan)):
+        if name not in cover_points:
+            print(f"{name:<{width}}  {'absent':>9}")
+            print(f"coverage: cover point {name} of the plan is not in {args.data}")
+            status = 1
+            continue
+        hits = cover_points[name]
+        note = "" if name in plan else "  not in the plan"
+        if name in waived_points:
+            waived_points[name]["used"] += 1
+            note = "  waived: " + waived_points[name]["reason"]
+            if hits > 0:
+                print(f"coverage: cover point {name} is waived but was hit")
+                status = 1
+        elif hits == 0 and name in plan:
+            missed_points.append(name)
+            misses.append(f"{name}: cover point never hit")
+        print(f"{name:<{width}}  {hits:>9}{note}")
+    hit_points = sum(1 for name in plan if cover_points.get(name, 0) > 0)
+    print(f"{'total':<{width}}  {hit_points:>4}/{len(plan):<4} of the plan hit, {len(waived_points)} waived")
     if args.misses:
         args.misses.write_text("".join(miss + "\n" for miss in misses))
+    for waiver in cover_waivers:
+        if waiver["text"] not in plan:
+            print(f"coverage: waiver row {waiver['row']} names {waiver['text']}, which is not in the plan")
+            status = 1
+    if missed_points:
+        print(f"coverage: {len(missed_points)} cover points of the plan were never hit: {' '.join(missed_points)}")
 
-    status = 0
     for waiver in waivers:
         if waiver["used"] == 0:
             print(f"coverage: waiver row {waiver['row']} matches no covered line of {waiver['file']}")
@@ -138,7 +215,7 @@ def main():
             below = True
     if not below:
         print(f"coverage: line {line_share:.1f}% and branch {branch_share:.1f}% meet the target of {args.target:.0f}%")
-    if below and args.enforce:
+    if (below or missed_points) and args.enforce:
         status = 1
     return status
 

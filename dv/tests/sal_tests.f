@@ -32,6 +32,23 @@ dv/checkers/sal_repair_bind.sv
 dv/checkers/sal_sched_bind.sv
 dv/checkers/sal_tracker_bind.sv
 dv/checkers/sal_wheel_bind.sv
+dv/checkers/sal_aggr_cover.sv
+dv/checkers/sal_dma_cover.sv
+dv/checkers/sal_frame_rx_cover.sv
+dv/checkers/sal_frame_tx_cover.sv
+dv/checkers/sal_regs_cover.sv
+dv/checkers/sal_repair_cover.sv
+dv/checkers/sal_sched_cover.sv
+dv/checkers/sal_tracker_cover.sv
+dv/checkers/sal_wheel_cover.sv
+dv/checkers/sal_aggr_cover_bind.sv
+dv/checkers/sal_dma_cover_bind.sv
+dv/checkers/sal_frame_cover_bind.sv
+dv/checkers/sal_regs_cover_bind.sv
+dv/checkers/sal_repair_cover_bind.sv
+dv/checkers/sal_sched_cover_bind.sv
+dv/checkers/sal_tracker_cover_bind.sv
+dv/checkers/sal_wheel_cover_bind.sv
 dv/tb/sal_tb_pkg.sv
 dv/tb/sal_tb_mac.sv
 dv/tb/sal_tb_mem.sv

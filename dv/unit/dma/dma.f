@@ -25,6 +25,8 @@ dv/checkers/sal_dma_checker.sv
 dv/checkers/sal_dma_read_checker.sv
 dv/checkers/sal_dma_place_checker.sv
 dv/checkers/sal_dma_bind.sv
+dv/checkers/sal_dma_cover.sv
+dv/checkers/sal_dma_cover_bind.sv
 dv/unit/dma/tb_dma_axi_mem.sv
 dv/unit/dma/tb_sal_dma_source.sv
 dv/unit/dma/tb_sal_dma_receiver.sv

@@ -23,6 +23,9 @@ dv/checkers/sal_common_bind.sv
 dv/checkers/sal_frame_tx_checker.sv
 dv/checkers/sal_frame_rx_checker.sv
 dv/checkers/sal_frame_bind.sv
+dv/checkers/sal_frame_rx_cover.sv
+dv/checkers/sal_frame_tx_cover.sv
+dv/checkers/sal_frame_cover_bind.sv
 dv/unit/frame/tb_frame_pkg.sv
 dv/unit/frame/tb_frame_tx.sv
 dv/unit/frame/tb_frame_rx.sv

@@ -22,4 +22,6 @@ dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_repair_checker.sv
 dv/checkers/sal_repair_bind.sv
+dv/checkers/sal_repair_cover.sv
+dv/checkers/sal_repair_cover_bind.sv
 dv/unit/repair/tb_repair.sv

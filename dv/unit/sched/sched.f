@@ -19,4 +19,6 @@ dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_sched_checker.sv
 dv/checkers/sal_sched_bind.sv
+dv/checkers/sal_sched_cover.sv
+dv/checkers/sal_sched_cover_bind.sv
 dv/unit/sched/tb_sched.sv

@@ -28,4 +28,6 @@ dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_tracker_checker.sv
 dv/checkers/sal_tracker_bind.sv
+dv/checkers/sal_tracker_cover.sv
+dv/checkers/sal_tracker_cover_bind.sv
 dv/unit/tracker/tb_sal_tracker.sv

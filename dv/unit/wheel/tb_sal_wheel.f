@@ -19,4 +19,6 @@ dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_wheel_checker.sv
 dv/checkers/sal_wheel_bind.sv
+dv/checkers/sal_wheel_cover.sv
+dv/checkers/sal_wheel_cover_bind.sv
 dv/unit/wheel/tb_sal_wheel.sv

@@ -1,0 +1,557 @@
+Test plan
+=========
+
+Cover points
+------------
+
+Line and branch coverage shows that every statement of the RTL ran, but not
+that the cases which are easy to miss happened: two requests meeting in one
+cycle, a queue or pipeline holding an event back, a limit reached, and each
+outcome of the specification's error table. The cover points below name those
+cases. Each unit has a cover module in ``dv/checkers``, bound to the unit's
+module beside its checker, that reads the unit's ports and internal signals.
+Every point is a ``cover property`` named ``c_<case>`` and is disabled while
+the unit is in reset.
+
+The points are reached by the unit tests, because the top-level bench does
+not build in Verilator yet. The simulator runs the top-level tests with the
+same cover modules bound, but its runs are not counted.
+
+Counting and checking
+---------------------
+
+Every Verilator bench is built with user coverage, so each run counts the hits
+of every point. The configuration that keeps line and branch coverage to the
+RTL turns coverage off for ``dv/*``. We checked that Verilator 5.052 still
+counts the cover properties of those files, so line and branch figures are
+taken over ``rtl/`` only while the cover points are counted as well.
+
+``make coverage`` merges the runs of the passing unit tests, and the coverage
+report lists every point of the table with its hit count, summed over the
+instances of the unit (the DMA and frame benches hold both builds). The report
+reads the table from this document, so a point is added to the plan by adding
+its row here:
+
+- A point of the table that is missing from the coverage data fails the report
+  in every mode, because the check could not run.
+- With ``--enforce`` (``make coverage-check`` in CI), a point of the table that
+  was never hit fails the report, as a line or branch figure under the target
+  does.
+- A point that the unit tests cannot reach is marked "not reached" in the
+  table, with its reason, and has a row ``cover | unit.c_case | reason`` in
+  the coverage waiver list. A waived point that is hit fails the report, so
+  the waiver is removed once a test reaches it.
+
+The target for lines and branches is 90 % each, and every point of the table
+must be hit or waived.
+
+Results
+-------
+
+The figures below come from ``make coverage`` over the 29 unit tests, which
+all passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - RTL lines
+     - 1,620 of 1,657 (97.8 %)
+     - 90 %
+   * - RTL branches
+     - 2,299 of 2,341 (98.2 %)
+     - 90 %
+   * - Cover points
+     - 88 of 92 hit, 4 waived
+     - every point hit or waived
+
+Four points are not reached by any unit test and are waived. Each needs a
+directed case in its unit bench:
+
+- ``aggr.c_readmit_partial`` needs a dropped child that comes back with an ACK
+  carrying PARTIAL, as a child aggregator with a silent input of its own would
+  send.
+- ``dma.c_stale_segment_dropped`` needs a group closed while its fetched
+  segments wait for the transmitter (``tx_dma_seg_ready`` held low).
+- ``regs.c_count_carry`` needs 65,536 events of one counter before it is read.
+- ``repair.c_release_held_by_pop`` needs an ACK past a pending REPAIR in the
+  cycle the scheduler pops that REPAIR.
+
+Points
+------
+
+The rule column names a row of the design review, or a case of the
+specification's sections Errors and their outcome and Requests that meet.
+The test column names the unit tests that hit the point in the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 38 17 15
+
+   * - Point
+     - Unit
+     - Case
+     - Row or rule
+     - Test
+   * - ``c_same_group_stall``
+     - tracker
+     - A segment waits at its queue head while an event of its own group is in the pipeline
+     - R8; Requests that meet (two events of one group)
+     - ``tracker``, ``tracker_pipeline_gaps``
+   * - ``c_slipped_issue``
+     - tracker
+     - An issue meets the state RAM write back and slips by one cycle
+     - R8
+     - ``tracker``, ``tracker_pipeline_gaps``
+   * - ``c_back_to_back_issue``
+     - tracker
+     - Events issue in consecutive cycles, which only events of different groups can do
+     - R8
+     - ``tracker``, ``tracker_pipeline_gaps``
+   * - ``c_segment_meets_expiry``
+     - tracker
+     - A segment and an expiry arrive in the same cycle, and the segment goes first
+     - Requests that meet (REPAIR arriving as its range expires)
+     - ``tracker``
+   * - ``c_segment_waits_sweep``
+     - tracker
+     - A segment beyond the window starts the out-of-window sweep and waits at its queue head
+     - S4, P1
+     - ``tracker``
+   * - ``c_control_waits_sweep``
+     - tracker
+     - A SYNC beyond the window waits for its sweep
+     - P3
+     - ``tracker``
+   * - ``c_sweep_step``
+     - tracker
+     - The sweep issues one of its block events
+     - S4, P1
+     - ``tracker``
+   * - ``c_sweep_marks_lost``
+     - tracker
+     - A sweep event completes missing PSNs as LOST
+     - S4; Errors (segment beyond the window)
+     - ``tracker``
+   * - ``c_segment_resumed``
+     - tracker
+     - A segment that waited for a sweep is classified again and retires
+     - S4
+     - ``tracker``
+   * - ``c_ring_limit_refusal``
+     - tracker
+     - A segment at or beyond the ring limit is refused and counted RING_FULL
+     - S3, P1; Errors (segment at the consumer limit)
+     - ``tracker``
+   * - ``c_released_confirm_lost``
+     - tracker
+     - A CONFIRM with RELEASED completes missing PSNs as LOST
+     - P3; Requests that meet (placement done and a RELEASED CONFIRM)
+     - ``tracker``, ``tracker_pipeline_gaps``
+   * - ``c_expiry_nack``
+     - tracker
+     - An expiry of a WAIT range sends a NACK
+     - R5
+     - ``tracker``, ``tracker_pipeline_gaps``
+   * - ``c_duplicate_segment``
+     - tracker
+     - A segment for a PSN already received is discarded as DUPLICATE
+     - Errors and their outcome (duplicate or old segment)
+     - ``tracker``
+   * - ``c_tick_during_drain``
+     - wheel
+     - A tick arrives while a slot is still being drained
+     - R5
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_drain_across_ticks``
+     - wheel
+     - The pointer falls more than two ticks behind, so a drain is carried across ticks
+     - R5
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_advance_starved``
+     - wheel
+     - A command holds the pointer back, and the pointer then goes ahead of the next command
+     - R5
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_arm_next_slot``
+     - wheel
+     - A zero delay draw arms slot now + 1
+     - R5
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_arm_shared_slot``
+     - wheel
+     - An arm writes into a slot that already holds other ranges
+     - R5
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_cancel_meets_drain``
+     - wheel
+     - A cancel names a range of the slot being drained
+     - Requests that meet (timer cancel and expiry)
+     - ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_cancel_meets_expiry``
+     - wheel
+     - A cancel names the range whose expiry is being offered
+     - Requests that meet (timer cancel and expiry)
+     - ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_expiry_held``
+     - wheel
+     - An expiry is offered and the tracker does not take it
+     - R8
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+   * - ``c_gate_held_child_ack``
+     - aggr
+     - A child ACK arrives while the restart gate of its group is held
+     - R4
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_gate_held_own_ack``
+     - aggr
+     - The node's own ACK arrives while the restart gate is held
+     - R4
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_gate_expired``
+     - aggr
+     - The restart gate times out and drops the children that never reported
+     - R4
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_child_drop``
+     - aggr
+     - A silent child is dropped
+     - R4, P2
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_readmit_partial``
+     - aggr
+     - A dropped child is readmitted by an ACK that carries PARTIAL
+     - P2, P4
+     - Not reached. No aggregator test readmits a child whose own subtree still has a dropped input.
+   * - ``c_readmit_behind_reported``
+     - aggr
+     - A child is readmitted behind the reported minimum
+     - R4, P2
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_ack_up_partial``
+     - aggr
+     - An upstream ACK carries PARTIAL
+     - P2, P4
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_nack_absorbed``
+     - aggr
+     - A NACK is absorbed by the NACK filter
+     - R9
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_nack_forward_held``
+     - aggr
+     - A forwarded NACK waits for the transmitter
+     - R6
+     - ``aggr_directed``, ``aggr_random``
+   * - ``c_confirm_merge``
+     - repair
+     - A CONFIRM merges into a queued CONFIRM with the same RELEASED flag
+     - R11; Requests that meet (CONFIRM and REPAIR for the same block)
+     - ``repair_directed``, ``repair_random``
+   * - ``c_released_confirm``
+     - repair
+     - A CONFIRM with RELEASED is queued
+     - R11; Errors (NACK for a released PSN)
+     - ``repair_directed``, ``repair_random``
+   * - ``c_nack_released_and_live``
+     - repair
+     - One NACK names both released and live PSNs
+     - R11
+     - ``repair_directed``, ``repair_random``
+   * - ``c_repair_holdoff``
+     - repair
+     - The holdoff keeps a repeated NACK from sending a second REPAIR
+     - R9
+     - ``repair_directed``, ``repair_random``
+   * - ``c_release_held_by_fetch``
+     - repair
+     - The released PSN is held back by a REPAIR being fetched or buffered
+     - S2
+     - ``repair_directed``, ``repair_random``
+   * - ``c_release_held_by_pop``
+     - repair
+     - The released PSN is held back by a REPAIR just popped for the scheduler
+     - S2
+     - Not reached. No repair test moves the cumulative ACK past a REPAIR in the cycle the scheduler pops it.
+   * - ``c_release_record_stalled``
+     - repair
+     - A release record waits for the DMA
+     - S2
+     - ``repair_directed``, ``repair_random``
+   * - ``c_tail_probe``
+     - repair
+     - The tail timer sends a SYNC probe
+     - R1, S1
+     - ``repair_directed``, ``repair_random``
+   * - ``c_tail_backoff_max``
+     - repair
+     - The tail timer expires with its back-off already at its maximum
+     - R1, P4
+     - ``repair_directed``
+   * - ``c_ack_beyond_next``
+     - repair
+     - An ACK beyond the next PSN is counted ACK_ERROR
+     - Errors and their outcome (ACK beyond the next PSN)
+     - ``repair_directed``, ``repair_random``
+   * - ``c_unaligned_nack``
+     - repair
+     - A NACK with an unaligned base is counted UNALIGNED
+     - Errors and their outcome (NACK or CONFIRM with an unaligned base)
+     - ``repair_directed``, ``repair_random``
+   * - ``c_repair_ahead_of_data``
+     - sched
+     - A group with a repair pending wins while data groups are eligible
+     - R7
+     - ``sched_directed``, ``sched_random``
+   * - ``c_pick_aborted``
+     - sched
+     - A group event between the snapshot and the decision throws the pick away
+     - Requests that meet (group disable with jobs queued)
+     - ``sched_directed``, ``sched_random``
+   * - ``c_repair_pop_dropped``
+     - sched
+     - A repair pop is dropped because its epoch changed or nothing was found
+     - R3
+     - ``sched_random``
+   * - ``c_job_offer_held``
+     - sched
+     - A job is offered and the DMA is not ready
+     - R6
+     - ``sched_directed``, ``sched_random``, ``sched_shares``
+   * - ``c_job_last``
+     - sched
+     - A job leaves with LAST
+     - S6, P5
+     - ``sched_directed``, ``sched_random``
+   * - ``c_group_parked``
+     - sched
+     - An enabled group is parked at its limit of jobs in flight
+     - R7
+     - ``sched_directed``, ``sched_random``
+   * - ``c_parked_beside_eligible``
+     - sched
+     - A parked group waits while another group is eligible
+     - R7
+     - ``sched_directed``, ``sched_random``
+   * - ``c_error_stops_group``
+     - sched
+     - An AXI error stops one group
+     - R3; Errors (AXI error response)
+     - ``sched_directed``, ``sched_random``
+   * - ``c_stopped_beside_running``
+     - sched
+     - A group stopped by an error waits while another group runs on
+     - R3; Errors (AXI error response)
+     - ``sched_random``
+   * - ``c_stale_job_cut``
+     - dma
+     - A job of an old epoch stops reading after some of its bursts were issued
+     - R3
+     - ``dma_source``
+   * - ``c_stale_job_retired``
+     - dma
+     - A canceled job holds its slot until its reads return and then retires
+     - R3; Requests that meet (group disable with reads in flight)
+     - ``dma_source``
+   * - ``c_stale_segment_dropped``
+     - dma
+     - A segment of an old epoch is dropped at the queue head and never sent
+     - R3
+     - Not reached. The source tests close a group only while its segments leave at once, so no stale segment waits at the head of the ready queue.
+   * - ``c_error_beat``
+     - dma
+     - A read beat returns an error response
+     - R3; Errors (AXI error response)
+     - ``dma_source``
+   * - ``c_error_job_cut``
+     - dma
+     - A job with a failed burst stops reading
+     - R3; Errors (AXI error response)
+     - ``dma_source``
+   * - ``c_error_reported``
+     - dma
+     - The read error is reported for its group
+     - Errors and their outcome (AXI error response)
+     - ``dma_source``
+   * - ``c_tags_exhausted``
+     - dma
+     - A burst waits because every read tag is in flight
+     - R3
+     - ``dma_source``
+   * - ``c_job_held``
+     - dma
+     - The scheduler offers a job that the DMA cannot take yet
+     - R6
+     - ``dma_source``
+   * - ``c_drop_mac_status``
+     - frame_rx
+     - A frame is dropped for DROP_MAC_STATUS
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_runt``
+     - frame_rx
+     - A frame is dropped for DROP_RUNT
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_oversize``
+     - frame_rx
+     - A frame is dropped for DROP_OVERSIZE
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_ethertype``
+     - frame_rx
+     - A frame is dropped for DROP_ETHERTYPE
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_ip_version``
+     - frame_rx
+     - A frame is dropped for DROP_IP_VERSION
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_fragment``
+     - frame_rx
+     - A frame is dropped for DROP_FRAGMENT
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_ip_checksum``
+     - frame_rx
+     - A frame is dropped for DROP_IP_CHECKSUM
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_protocol``
+     - frame_rx
+     - A frame is dropped for DROP_PROTOCOL
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_length``
+     - frame_rx
+     - A frame is dropped for DROP_LENGTH
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_udp_port``
+     - frame_rx
+     - A frame is dropped for DROP_UDP_PORT
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_dst_mac``
+     - frame_rx
+     - A frame is dropped for DROP_DST_MAC
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_dst_ip``
+     - frame_rx
+     - A frame is dropped for DROP_DST_IP
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_group``
+     - frame_rx
+     - A frame is dropped for DROP_GROUP
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_opcode``
+     - frame_rx
+     - A frame is dropped for DROP_OPCODE
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_bad_len``
+     - frame_rx
+     - A frame is dropped for DROP_BAD_LEN
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_no_buffer``
+     - frame_rx
+     - A frame is dropped for DROP_NO_BUFFER
+     - Errors and their outcome (DATA with no free receive-buffer slot)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_drop_two_reasons``
+     - frame_rx
+     - A frame fails two checks at once
+     - Errors and their outcome (received frame fails validation)
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_up_queue_full``
+     - frame_rx
+     - The upstream control queue is full
+     - R8
+     - ``frame_rx_receiver``, ``frame_rx_source``
+   * - ``c_down_queue_full``
+     - frame_rx
+     - The downstream control queue is full
+     - R8
+     - ``frame_rx_receiver``
+   * - ``c_pacer_holds_data``
+     - frame_tx
+     - The pacer holds a ready segment
+     - R6
+     - ``frame_loop``, ``frame_tx_source``
+   * - ``c_control_beside_data``
+     - frame_tx
+     - A control frame and a segment are offered in the same cycle
+     - Requests that meet (CONFIRM and REPAIR for the same block)
+     - ``frame_loop``, ``frame_tx_source``
+   * - ``c_last_spacing_held``
+     - frame_tx
+     - A segment is offered while the LAST spacing of a group runs
+     - P5
+     - ``frame_tx_source``
+   * - ``c_stopped_segment_dropped``
+     - frame_tx
+     - A prepared segment of a stopped group is dropped
+     - R3
+     - ``frame_tx_source``
+   * - ``c_group_stopped``
+     - frame_tx
+     - A group stop reaches the transmitter
+     - R3
+     - ``frame_tx_source``
+   * - ``c_mac_backpressure``
+     - frame_tx
+     - The MAC holds tready low during a frame
+     - R6
+     - ``frame_loop``, ``frame_tx_receiver``, ``frame_tx_source``
+   * - ``c_read_meets_count``
+     - regs
+     - An APB read meets a counter update
+     - Requests that meet (APB read of a statistics counter)
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_clear_meets_count``
+     - regs
+     - A statistics clear meets a counter update
+     - Requests that meet (APB read of a statistics counter)
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_count_carry``
+     - regs
+     - A count carries into the upper half of a counter
+     - Registers
+     - Not reached. No register test counts past 65,535 events of one counter.
+   * - ``c_access_wait``
+     - regs
+     - An APB access waits for pready
+     - Registers
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_access_refused``
+     - regs
+     - An APB access is refused with pslverr
+     - Errors and their outcome (APB access to an unmapped address)
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_unit_request``
+     - regs
+     - A register access is passed to a unit
+     - Registers
+     - ``regs_receiver``
+   * - ``c_group_open``
+     - regs
+     - A group enable opens the group
+     - Reset, initialisation and group disable
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_group_close``
+     - regs
+     - A group disable closes the group
+     - Reset, initialisation and group disable
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_interrupt``
+     - regs
+     - The host interrupt is asserted
+     - Interrupts
+     - ``regs_receiver``, ``regs_source``
