@@ -244,7 +244,7 @@ model:
 	  dir=$(BUILD)/model/$$name; \
 	  mkdir -p $$dir; \
 	  status=0; \
-	  timeout $(MODEL_TIMEOUT) rumur $$model --output $$dir/$$name.c >$$dir/log 2>&1 \
+	  timeout $(MODEL_TIMEOUT) rumur --threads $(NPROC) $$model --output $$dir/$$name.c >$$dir/log 2>&1 \
 	    && timeout $(MODEL_TIMEOUT) gcc -O2 -mcx16 -o $$dir/$$name $$dir/$$name.c -lpthread >>$$dir/log 2>&1 \
 	    && timeout $(MODEL_TIMEOUT) $$dir/$$name >>$$dir/log 2>&1 </dev/null || status=$$?; \
 	  if [ $$status -eq 0 ]; then \
@@ -301,12 +301,10 @@ $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 # MUTANTS
 # dv/mutants.tsv holds every row. The rows of a unit run only when every test of
 # its list passed in this build's test results, which are made first if missing.
-# The scheduler and register rows wait for tests or proofs of their survivors,
-# and the wheel and tracker rows for their failing tests. Rows 5, 8 and 13
-# run until the wall-clock limit, because their benches have no cycle
-# watchdog that ends a hung run, so they wait for one.
-MUTANT_UNITS ?= frame dma repair aggr
-MUTANT_IDS ?= 1 2 3 4 6 7 15 16 21 24 26 29 33
+# Rows 30, 31 and 32 are proved equivalent (scripts/mutants.py prove), so a
+# test run could only show them surviving, and they are left out.
+MUTANT_UNITS ?= frame dma repair aggr sched regs tracker wheel
+MUTANT_IDS ?= 1 2 3 4 5 6 8 10 13 15 16 17 18 19 20 21 22 23 24 25 28 29 33 34 36 39 40
 
 .PHONY: mutants
 

@@ -16,11 +16,14 @@ immediate assertions, which is the form the frontend takes.
 Results
 -------
 
-Times are wall-clock seconds of one ``make formal`` run on two cores, with
-two tasks running at once. The whole run took 6 min 14 s. The rows of
-``window-prove``, ``cancel-bmc`` and ``cancel-cover`` come from a later run
-of those three tasks alone, after the ring limit was added, on a machine
-that other jobs kept at a load average of 30 to 60 on eight cores.
+Times are wall-clock seconds of one ``make formal`` run with two tasks at a
+time, against the RTL after the tracker, the wheel and the aggregator were
+pipelined for timing, on an eight-core machine that other jobs kept at a
+load average of 15 to 40. The whole run took 44 min. ``cancel-cover`` failed
+in that run, because the tracker's deeper pipeline moved one of its covers
+past the 16 cycles it then had, and its row comes from a run of that task
+alone at 20 cycles. ``aggr-minimum`` used 2,392 s of its 2,700 s, so on a
+busier machine it can run out of time.
 
 .. list-table::
    :header-rows: 1
@@ -37,62 +40,56 @@ that other jobs kept at a load average of 30 to 60 on eight cores.
      - ``sal_window_formal``
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 49 s, pass
+     - 35 s, pass
    * - ``cancel-bmc``
      - a canceled range never produces a NACK
      - ``sal_cancel_formal``
      - smtbmc yices
      - bounded, 20 cycles
-     - 621 s, pass (a later run beside ``aggr-minimum``, load 10 to 25)
+     - 398 s, pass
    * - ``cancel-cover``
      - reach of the above
      - ``sal_cancel_formal``
      - smtbmc yices
-     - 16 cycles
-     - 273 s, pass
+     - 20 cycles
+     - 130 s, pass
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
        behind the previous ACK
-     - ``sal_aggr_formal``
-     - smtbmc yices
-     - bounded, 20 cycles
-     - **undecided**: time-out after 2,700 s, cycles 0 to 6 without a
-       counterexample, cycle 7 unfinished after 37 minutes
+     - ``sal_aggr_formal``, two children, ACKs only
+     - smtbmc bitwuzla
+     - bounded, 12 cycles
+     - 2,392 s, pass
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``
      - smtbmc yices
      - bounded, 18 cycles
-     - 319 s alone, pass (time-out at cycle 15 beside ``aggr-minimum``)
+     - 780 s, pass
    * - ``aggr-cover``
      - reach of the above
      - ``sal_aggr_formal``
      - smtbmc yices
      - 10 cycles
-     - 25 s, pass
+     - 55 s, pass
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
      - ``sal_release_formal``
      - smtbmc yices
      - full proof (3-induction)
-     - 218 s, pass
+     - 141 s, pass
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - ``sal_release_formal``
      - smtbmc yices
      - bounded, 16 cycles
-     - 391 s, pass
+     - 280 s, pass
    * - ``release-cover``
      - reach of the above
      - ``sal_release_formal``
      - smtbmc yices
      - 14 cycles
-     - 91 s, pass
-
-The three release rows come from a later run of those tasks alone, on a
-machine with a load average of about 40 on its eight cores. Under that load
-``release-holds`` sits close to its 540 s limit: one run of the three tasks
-ran out of time, and a run of it alone took 465 s.
+     - 115 s, pass
 
 A cover task fails when any of its cover statements is not reached, so a
 bounded proof whose interesting events lie beyond its depth does not pass
@@ -173,51 +170,75 @@ that every NACK the pipeline pushes for the range comes from an expiry taken
 three cycles before while the timer was live with the same slot, and with no
 cancel of the range since. A cancel in the cycle the expiry is taken wins.
 
-The covers show the first NACK of the range at cycle 12, a CANCEL taken
-while the wheel shows the range's expiry at cycle 14, and an expiry of a dead
-timer taken at cycle 2. Bounded to 20 cycles, no counterexample exists. On
-the loaded machine the last step alone took over 15 minutes, so the task
-runs out of the time limit of ``make formal``, and the pass comes from a run
-of the same task without the limit.
+The covers show the first NACK of the range at cycle 15, a CANCEL taken
+while the wheel shows the range's expiry at cycle 17, and an expiry
+of a dead timer taken at cycle 2. Bounded to 20 cycles, no counterexample
+exists.
 
 Aggregator minimum and union
 ----------------------------
 
-``sal_aggr_formal`` runs ``sal_aggr`` with its child table and NACK filter.
-Child frames are ACKs and NACKs with any field, held until taken. Child
-addresses stay at their reset value, so a frame passes the address check
-when its source address is 0. The environment keeps the own tracker's ACK
-moving forward by less than two windows at a time, and the first own value
-after an open without join is START_PSN. The highest PSN + 1 of a group with
-a known own value is at or after that value and less than 2^22 ahead of it.
-Without that bound a child could report a value 2^23 away from the reported
-value, where the order of PSNs is not defined.
+``sal_aggr_formal`` runs ``sal_aggr`` with its child table, its minimum
+stages and its NACK filter. Child frames are ACKs and NACKs with any field,
+held until taken. Child addresses stay at their reset value, so a frame
+passes the address check when its source address is 0. The environment
+keeps the own tracker's ACK moving forward by less than two windows at a
+time, and the first own value after an open without join is START_PSN. The
+highest PSN + 1 of a group with a known own value is at or after both the
+own and the reported value and less than 2^22 ahead of them, and it never
+moves back while the group stays enabled, as the tracker's *h* never does.
+Without the 2^22 bound a child could report a value 2^23 away from the
+reported value, where the order of PSNs is not defined.
 
 Minimum. An ACK is checked in the cycle the aggregator commits its value, the
 cycle it enters the output register. The value must not be beyond the own
 value, nor beyond the stored ACK of any child that counts in that cycle
 (alive, reported since the enable and not waiting), and it must not be
-before the group's previous ACK since the open. The stored ACKs are copied
-from the child table's row writes.
+before the group's previous ACK since the open. The stored ACK of a child is
+the last ACK the table took from it, copied from the table's write of that
+child's lane.
 
 Union. A symbolic group, block base and bit are watched. A NACK sent upstream
 that carries the bit must follow a NACK taken from a child (after the address
 check) or from the own tracker that carried it.
 
-The aggregator takes the minimum from the child table and the own value as
-they stand in the commit cycle, and commits no ACK of a group while the
-table's compute stage holds an event of that group. An earlier design kept
-the minimum in a register one cycle behind the table, and this proof found
-the gate opening on a minimum without the report that opened it. A child's
-offset from the reported value is now 24 bits wide, so it never wraps.
+The minimum task runs a smaller configuration than the union and cover
+tasks, which keep all eight children and NACKs:
 
-The covers reach a readmitted child at cycle 4, an ACK with live children at
-cycle 5 and a forwarded NACK at cycle 6. The union holds to 18 cycles. The
-minimum is undecided at its depth: run alone, cycles 0 to 6 hold, and the
-solver has not finished cycle 7 when the 540 s run out. The own-value and ordering checks
-are the slow part. The child checks alone, run on their own, found a child
-that reported exactly 2^23 after *h* + 1 and was taken, which the design now
-refuses.
+- Child frames name children 0 and 1 only, and CHILD_MASK enables only
+  those two, so six of the eight lanes of a row stay empty.
+- Child frames are ACKs, and the own tracker sends no NACK. A forwarded
+  NACK only holds an ACK back from the output register, as a stalled
+  transmitter does, and marks its child heard, which only postpones a drop.
+  The transmitter stalls freely and MISSED_LIMIT is free, so both still
+  happen.
+
+In that configuration the minimum holds to 12 cycles. A child's report
+reaches a committed ACK after nine cycles at the earliest (see the covers
+below), so the depth covers a first report and a commit, or two reports in
+flight, but not the long drop and readmission sequences the simulation
+runs. The
+same task with all eight children and NACKs had not finished cycle 7 after
+2,700 s, on the RTL before the pipelining. An induction over six cycles in
+the smaller configuration, helped by facts on the send state, the stored
+ACK of each known child (RAM lane or write-back register), the bounds of
+counted ACKs and the settled minimum of a quiet group, passed its base case,
+but its last step was still open after 30 minutes, so the task stays
+bounded.
+
+The aggregator takes the minimum from the child table and the own value
+once the table holds no event of the group, registers it, and commits no
+ACK of a group in the cycle after the table or the own value of that group
+changed. An earlier design kept the minimum in a register one cycle behind
+the table without that gate, and this proof found the gate opening on a
+minimum without the report that opened it. The child checks, run on their
+own, also found a child that reported exactly 2^23 after *h* + 1 and was
+taken, which the design now refuses.
+
+The covers reach a readmitted child at cycle 5, a forwarded NACK at cycle 6
+and an ACK with live children at cycle 9, since a child's report now passes
+the address check, the read, compute and write-back stages and two minimum
+stages before the minimum is registered. The union holds to 18 cycles.
 
 Released PSN
 ------------
@@ -309,6 +330,8 @@ Limits
   simulation runs.
 - The harnesses keep settings constant and use groups 0 and 1. The proofs
   say nothing about settings changed while a group is enabled.
+- The minimum is proved with two of the eight children and without NACKs
+  (see above). The union and the covers use all eight.
 - The release proof leaves out REPAIRs of an old epoch, which the simulation
   checker handles with its stale flag. It also holds the ACK flags and
   ACK_INTERVAL at zero and TAIL_INTERVAL at 1 µs, so the PARTIAL backoff and

@@ -38,31 +38,39 @@ passes and the faulty run fails. A time-out or a missing result is
 undecided and fails the target, as does a survivor without a waiver.
 
 A survivor needs a new test or an equivalence proof,
-``scripts/mutants.py prove <id>``, which runs eqy on the unit with and
-without the fault. At most two survivors may be waived, each with its
-reason in the table's ``waiver`` column.
+``scripts/mutants.py prove <id>``. The proof reads the unit with and without
+the fault into Yosys, matches nets and flops by name, proves every matched
+net over the last five cycles (``equiv_simple -seq 5``) and closes the rest
+by induction (``equiv_induct``). It passes only when every net is proved.
+eqy, which runs the same passes on one partition per net, was still
+partitioning ``sal_regs`` after 14 minutes, so the whole unit goes to one
+Yosys run. At most two survivors may be waived, each with its reason in the
+table's ``waiver`` column.
+
+A row proved equivalent is decided but can only survive a test run, so
+``make ci`` leaves it out of ``MUTANT_IDS``.
 
 Results
 -------
 
-Every row was run against the RTL as it stood at the end of the unit work,
-with ``scripts/mutants.py run --all --jobs 2``.
+Every row was run in the simulator with ``scripts/mutants.py run --all
+--jobs 1`` against the RTL after the tracker, the wheel, the aggregator and
+the DMA placement were pipelined for timing, and after the scheduler bench
+gained the case of note 1. The line numbers are those of the draw, and the
+runner found every line by its text.
 
-===  =======  ===============================  =======  =================  ==============
+===  =======  ===============================  =======  =================  ==========
 Id   Unit     Line                             Class    Test               Outcome
-===  =======  ===============================  =======  =================  ==============
+===  =======  ===============================  =======  =================  ==========
 1    frame    ``sal_frame_tx.sv`` 165          control  frame_tx_source    killed
 2    frame    ``sal_frame_rx.sv`` 205          control  frame_rx_receiver  killed
 3    frame    ``sal_frame_tx.sv`` 264          data     frame_tx_source    killed
 4    frame    ``sal_frame_rx_check.sv`` 94     data     frame_rx_receiver  killed
-5    dma      ``sal_dma_read.sv`` 135          control  dma_source         undecided (1, 2)
+5    dma      ``sal_dma_read.sv`` 135          control  dma_source         killed
 6    dma      ``sal_dma_read.sv`` 519          control  dma_source         killed
-7    dma      ``sal_dma_place.sv`` 149         data     dma_receiver       killed
-8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       undecided (2, 3)
-9    tracker  ``sal_tracker_pipe.sv`` 672      control  tracker            killed
+8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       killed
 10   tracker  ``sal_tracker_range.sv`` 100     control  tracker            killed
-12   tracker  ``sal_tracker_pipe.sv`` 529      data     tracker            killed
-13   aggr     ``sal_aggr_table.sv`` 82         control  aggr_random        undecided (2)
+13   aggr     ``sal_aggr_table.sv`` 82         control  aggr_random        killed
 15   aggr     ``sal_aggr_table.sv`` 523        data     aggr_random        killed
 16   aggr     ``sal_aggr_table.sv`` 281        data     aggr_random        killed
 17   wheel    ``sal_wheel.sv`` 90              control  wheel_lag          killed
@@ -71,45 +79,37 @@ Id   Unit     Line                             Class    Test               Outco
 20   sched    ``sal_sched.sv`` 176             control  sched_random       killed
 21   repair   ``sal_repair.sv`` 342            control  repair_random      killed
 22   regs     ``sal_regs.sv`` 211              control  regs_receiver      killed
-23   sched    ``sal_sched.sv`` 161             control  sched_random       survived (4)
+23   sched    ``sal_sched.sv`` 161             control  sched_random       killed (1)
 24   repair   ``sal_repair.sv`` 407            control  repair_random      killed
 25   sched    ``sal_sched.sv`` 370             data     sched_random       killed
-26   repair   ``sal_repair_ctl.sv`` 106        data     repair_random      killed
 28   sched    ``sal_sched.sv`` 441             data     sched_random       killed
 29   repair   ``sal_repair_tail.sv`` 74        data     repair_directed    killed
-30   regs     ``sal_regs.sv`` 409              data     regs_receiver      survived (5)
-31   sched    ``sal_sched.sv`` 150             data     sched_random       survived (5)
-32   regs     ``sal_regs.sv`` 399              data     regs_receiver      survived (5)
+30   regs     ``sal_regs.sv`` 409              data     regs_receiver      equivalent (2)
+31   sched    ``sal_sched.sv`` 150             data     sched_random       equivalent (2)
+32   regs     ``sal_regs.sv`` 399              data     regs_receiver      equivalent (2)
 33   aggr     ``sal_aggr.sv`` 268              control  aggr_random        killed
-===  =======  ===============================  =======  =================  ==============
+34   tracker  ``sal_tracker.sv`` 370           control  tracker            killed
+36   dma      ``sal_dma_place.sv`` 190         data     dma_receiver       killed
+39   tracker  ``sal_tracker_place.sv`` 102     data     tracker            killed
+40   repair   ``sal_repair_tail.sv`` 80        data     repair_directed    killed
+===  =======  ===============================  =======  =================  ==========
 
-Of the 30 rows, 23 were killed, four survived and three are undecided.
+Of the 30 rows, 27 were killed and three are proved equivalent. No row is
+waived. The hangs of rows 5, 8 and 13 now end at the cycle watchdogs of the
+DMA and aggregator benches, and the checks that fired in those runs fail the
+test first.
 
-1. The fault makes the DMA checker and the test's read count fail from the
-   first read on. The run was stopped by hand when its log passed 5 GB, so
-   its exit status comes from the stop. The runner now cuts a log at
-   100 MB and fails the test.
-2. The test's checks fire (row 8: a receive job never retires, row 13:
-   the aggregator checker's assertion at its line 136 fails from the
-   start), but the runs were stopped by hand when their logs passed 5 GB
-   and 31 GB, before the test ended, so no result was written.
-   With the log cut at 100 MB, a later run of rows 5, 8 and 13 still ran
-   on to the 1,800 s wall-clock limit: the faulty design loops without
-   ending the run, and the DMA and aggregator benches have no cycle
-   watchdog that would. A wall-clock time-out is not a kill, so the three
-   rows count as undecided and ``make ci`` leaves them out (``MUTANT_IDS``)
-   until those benches get a watchdog.
-3. Row 8 was first reported gone because Verible had realigned the line.
-   The runner now ignores spacing and the row is back.
-4. ``any_group_event`` with ``&&`` in place of the first ``||``: a group
-   that opens or closes alone no longer counts as a group event.
-   ``sched_random`` does not see the difference, so the scheduler's unit
-   test needs a case that checks the pick in flight when one group opens
-   or closes. An eqy run on the row was stopped before it finished.
-5. The bound of a clamp moves by one (``>`` to ``>=`` or ``<`` to ``<=``).
-   If the clamp writes the bound itself, the faults are equivalent. The
-   eqy runs on rows 30, 31 and 32 had not finished, so the rows count as
-   survivors.
+1. ``any_group_event`` with ``&&`` in place of the first ``||`` stops a group
+   that opens or closes alone from counting as a group event, so a pick in
+   flight is not thrown away. ``sched_random`` now opens or closes one group
+   in the snapshot, tournament or decision cycle of a pick in about one
+   iteration in twenty, and expects nothing to be offered from that pick
+   and the next pick to follow the model.
+2. Proved with ``scripts/mutants.py prove``, which took 2 min (row 31), 24 min
+   (row 30) and 22 min (row 32) on a loaded machine. In rows 30 and 32 the written value is
+   masked to the field (``GROUP_WMASK``), so a value equal to the bound is
+   the bound itself. In row 31 a sum equal to the lower bound has that bound
+   in its low bits.
 
 Removed rows:
 
@@ -119,11 +119,16 @@ Removed rows:
   replace row 27.
 - Row 14 (``sal_aggr_table.sv`` 403) is gone, because the line it changed
   is no longer in the file. Row 33 was drawn to replace it.
+- Rows 7 (``sal_dma_place.sv`` 149), 9 and 12 (``sal_tracker_pipe.sv`` 672
+  and 529) and 26 (``sal_repair_ctl.sv`` 106) are gone, because the
+  pipelining rewrote their lines. Rows 34 to 37 were drawn to replace them.
+  Rows 35 (``sal_tracker_range.sv`` 238) and 37 (``sal_repair.sv`` 668)
+  widen a generate loop and do not build, so rows 39 and 40 were drawn in
+  their place.
 
 Mutant 17 (``sal_wheel.sv`` 90) inverts the lag test of the blocked slot
 advance and survived the original wheel test, which never sends commands
 while the pointer catches up. ``wheel_lag`` builds a lag of several ticks
 with a slow drain of 96 ranges into one slot and keeps arming ranges, with
 one or two idle cycles between commands, while the pointer catches up. It
-kills the row. ``wheel_lag_busy`` sends the commands back-to-back and
-fails on the RTL as it stands (see the known issues).
+kills the row. ``wheel_lag_busy`` sends the same commands back-to-back.

@@ -70,8 +70,17 @@ The model contains:
   PSNs of the window and the IDLE, ARMED and WAIT pending ranges
 - per aggregator the restart gate, the child table (alive, known, ACK), the
   reported minimum and the NACK filter
+- the child ACK checks: an ACK beyond the node's own *h* + 1, or taken while
+  the node has no base, is ignored, a first report may lie up to one window
+  behind the reported minimum, and a dropped child's stored ACK is forgotten,
+  so its next ACK readmits it whatever its value
 - CONFIRMs with and without RELEASED, join mode by DATA or SYNC, the receive
-  ring limit and the completion of PSNs beyond the window as LOST
+  ring limit *L*, the completion of PSNs beyond the window as LOST up to the
+  lesser of the released point and *L*, and a SYNC at *s* that first sweeps
+  as a segment at *s* - 1 and then marks PSNs as seen up to the first of
+  *s* - 1, the window end and *L* - 1
+- the source's PARTIAL flag, taken from every root ACK in [*c*, *n*], which
+  keeps the tail timer running while *c* equals *n*
 
 Timing is abstract. We reduced it as follows to keep the run within five
 minutes.
@@ -83,7 +92,12 @@ minutes.
   are lost. The two aggregator hops (second node to root, root to source)
   hold one ACK and one NACK in flight. A newer ACK replaces the one in flight.
 - ACKs are sent on every change, which covers the block, interval and quiet
-  triggers, and are repeated on SYNC. The LAST flag is therefore not carried.
+  triggers, and are repeated on SYNC. The LAST flag is therefore not carried,
+  and neither is the LAST spacing of one per ACK_INTERVAL or the probe
+  spacing that follows from it.
+- The tail timer may fire whenever its condition holds and nothing is in
+  flight. Its back-off (up to 8 or 256 x TAIL_INTERVAL) only spaces the
+  probes in time, so it is not modelled.
 - A CONFIRM leaves in the step in which the source takes the NACK, ahead of
   any data.
 - A first NACK timer (ARMED) may fire at any time. Retries (WAIT), holdoff
@@ -203,9 +217,14 @@ and flops of that group with the reference.
 Results
 -------
 
-The figures come from one ``make model`` run on an eight-core machine, which
-took two and a half minutes with generation and compilation. The same models
-run in 100 s and 61 s when the checker is limited to two cores.
+The message model was run again after the specification's protocol rules
+changed (ring limit and the sweep before it, SYNC as a segment at *s* - 1
+bounded by the window and *L*, child ACKs bounded by the own *h* + 1 and
+forgotten after a drop, PARTIAL from every root ACK in [*c*, *n*]). The
+pipeline model did not change. The figures come from one
+``make NPROC=2 model`` run, with the checker on two threads
+(``rumur --threads 2``) and the generated C compiled with ``-O2 -mcx16``, on
+an eight-core machine that other jobs kept at a load average of about 16.
 
 .. list-table::
    :header-rows: 1
@@ -216,21 +235,36 @@ run in 100 s and 61 s when the checker is limited to two cores.
      - Run time
      - Result
    * - ``sal_protocol``
-     - 492,126
-     - 2,421,298
-     - 62 s
+     - 491,035
+     - 2,421,209
+     - 141 s
      - pass
    * - ``sal_tracker_pipe``
      - 1,244,282
      - 2,866,471
-     - 51 s
+     - 76 s
      - pass
+
+The run times depend on the load. An earlier run of the same message model
+at a load average of 20 to 40 took 569 s, and ``make model`` then fails at
+its 300 s limit. A message model with four segments instead of five takes
+95 s at that load, but it never fills the receive ring of the stalled node
+and so loses the ring limit cases, and we kept five.
+
+The first run of the changed message model found no error, but a new cover
+statement for a SYNC clipped at *L* - 1 was never reached. A node in the
+minimum limits the source window to its own *L* - 512, so *s* - 1 stays
+below *L* for every counted node. The clip only acts for a node outside the
+minimum whose software lags, which the model does not reach with one stall.
+The cover was removed and the clip kept. There is no new counterexample, and
+so no new directed test.
 
 The cover statements confirm that each scenario of interest is reached. In
 the message model these include a repair fetch that outlives the cumulative
 ACK, a NACK for a released PSN, a held PSN confirmed but not repaired, a
 segment beyond the window, the receive ring limit, SYNC giving a joining node
-its base, the restart gate opening and the tail probe with a closed window.
+its base, the restart gate opening, the tail probe with a closed window, and
+child ACKs ignored beyond the node's *h* + 1 or before the node has a base.
 In the pipeline model they include an expiry meeting its repair at issue, a
 new gap re-arming a WAIT range, a CONFIRM that leaves a range ARMED, the base
 entering a block it has not read and an issue held back by a write back.
@@ -250,8 +284,9 @@ What the models leave out
   slot arithmetic and the draw of delays, join mode, segments beyond the
   window (the message model covers them) and more than one placement in
   flight.
-- The aggregator's pipeline. It follows the same issue and stall rules, so we
-  expect the same result, but it is not modelled.
+- The aggregator's pipeline (read, compute and write-back stages with a
+  forwarded lane, then two minimum stages). The formal minimum proof covers
+  it instead.
 
 What we had to decide
 ---------------------
@@ -266,9 +301,13 @@ What we had to decide
 - Completions beyond the ring limit are never written. A segment beyond the
   window therefore completes released PSNs as LOST only as far as the ring
   allows, and is dropped when the base cannot reach the point it proves.
-- "Beyond the reported minimum plus the window" means strictly beyond. An ACK
-  exactly one window ahead of the reported minimum must be accepted (see
+- A child ACK is bounded by the node's own *h* + 1, not by the reported
+  minimum plus the window. An ACK exactly one window ahead of the reported
+  minimum is accepted when the own tracker has seen the PSN before it (see
   below).
+- A first report is counted when it lies at most one window behind the
+  reported minimum, and the check is skipped while the node has reported
+  nothing since its restart.
 - In the pipeline, a SYNC works on the block of its PSN minus one, and an
   event whose block has left the window does not touch the RAM word.
 - An advance that reaches a block that is not full and was not read is
@@ -348,18 +387,21 @@ A first version of the message model ignored a child ACK at the reported
 minimum plus the window and deadlocked. A leaf that misses only the PSN at
 an aligned reported minimum *r* lets the source fill the window to
 *r* + 511. When the repair arrives, the leaf's ACK jumps to *r* + 512. The
-rule as written ignores only ACKs beyond that, and the model passes with it.
+child ACK is now bounded by the node's own *h* + 1 instead, which is
+*r* + 512 once the own tracker has seen *r* + 511, and the model passes
+with it.
 
 Directed test. Hold the cumulative ACK at an aligned PSN *r* by dropping *r*
 at one leaf, let the source send up to *r* + 511, then deliver the repair.
 We expect that the aggregator accepts the ACK *r* + 512 and the source's
 cumulative ACK moves to *r* + 512.
 
-A related case is legal and harmless. An own tracker that rejoined ahead of
-a stalled leaf can be more than a window ahead of its node's reported
-minimum while the node is outside its parent's minimum. That ACK is ignored,
-and the model shows the group still completes because later ACKs and SYNC
-repeats resend it.
+A related case is legal and harmless. A child whose ACK runs ahead of the
+node's own *h* + 1, because the own tracker lost the frame the child took,
+or that reports while a restarted node has no base yet, is ignored. The
+covers reach both cases, and the liveness property shows the group still
+completes, because the child's later ACKs and the ACKs repeated on SYNC
+resend the value once the node has caught up.
 
 Rules removed one at a time
 ---------------------------

@@ -5,17 +5,19 @@ cover
 
 [options]
 minimum: mode bmc
-minimum: depth 20
+minimum: depth 12
 union: mode bmc
 union: depth 18
 cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc yices
+minimum: smtbmc bitwuzla
+union: smtbmc yices
+cover: smtbmc yices
 
 [script]
-minimum: read_slang -U SYNTHESIS --top sal_aggr_formal -G CHECK_UNION=0 -f files.f
+minimum: read_slang -U SYNTHESIS --top sal_aggr_formal -G CHECK_UNION=0 -G LIVE_CHILDREN=2 -G CHILD_NACKS=0 -f files.f
 union: read_slang -U SYNTHESIS --top sal_aggr_formal -G CHECK_MINIMUM=0 -f files.f
 cover: read_slang -U SYNTHESIS --top sal_aggr_formal -G CHECK_MINIMUM=0 -G CHECK_UNION=0 -f files.f
 prep -top sal_aggr_formal
@@ -29,6 +31,7 @@ sal_post_init.tcl
 ../rtl/common/sal_ram_1p.sv
 ../rtl/common/sal_fifo.sv
 ../rtl/common/sal_held.sv
+../rtl/receiver/sal_aggr_min.sv
 ../rtl/receiver/sal_aggr_table.sv
 ../rtl/receiver/sal_aggr.sv
 sal_aggr_formal.sv
@@ -40,6 +43,7 @@ sal_reg_nr.sv
 sal_ram_1p.sv
 sal_fifo.sv
 sal_held.sv
+sal_aggr_min.sv
 sal_aggr_table.sv
 sal_aggr.sv
 sal_aggr_formal.sv

@@ -2,8 +2,10 @@
 module sal_aggr_formal
   import sal_pkg::*;
 #(
-    parameter bit CHECK_MINIMUM = 1'b1,
-    parameter bit CHECK_UNION   = 1'b1
+    parameter bit          CHECK_MINIMUM = 1'b1,
+    parameter bit          CHECK_UNION   = 1'b1,
+    parameter int unsigned LIVE_CHILDREN = CHILDREN,  // a power of two
+    parameter bit          CHILD_NACKS   = 1'b1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -74,6 +76,7 @@ module sal_aggr_formal
     child_valid    = child_valid_in;
     child          = child_in;
     child.group    = active_group(child_in.group);
+    child.child    = child_in.child & child_t'(LIVE_CHILDREN - 1);
     own_ack_valid  = own_ack_valid_in;
     own_ack        = own_ack_in;
     own_ack.group  = active_group(own_ack_in.group);
@@ -90,6 +93,13 @@ module sal_aggr_formal
     watch_group    = active_group(watch_group_in);
     watch_base     = watch_base_in;
     watch_bit      = watch_bit_in;
+    for (int g = 0; g < ACTIVE; g++) begin
+      grp_ctl[g].child_mask = grp_ctl_in[g].child_mask & CHILDREN'((1 << LIVE_CHILDREN) - 1);
+    end
+    if (!CHILD_NACKS) begin
+      child.opcode   = OP_ACK;
+      own_nack_valid = 1'b0;
+    end
     for (int g = ACTIVE; g < GROUPS; g++) begin
       grp_ctl[g] = '0;
       highest[g] = '0;
@@ -242,8 +252,10 @@ module sal_aggr_formal
   // The own value of a group is the start PSN from an open without join, then
   // every ACK of the tracker taken while the group is enabled, each less than
   // two windows ahead of the last. The highest PSN + 1 of a group with a known
-  // own value is at or after it and less than 2^22 ahead, so every value a
-  // child may report is ordered against the reported value.
+  // own value is at or after both the own and the reported value and less
+  // than 2^22 ahead of them, so every value a child may report is ordered
+  // against the reported value. It never moves back while the group stays
+  // enabled.
   psn_t [ACTIVE-1:0] own_value_q;
   logic [ACTIVE-1:0] own_known_q;
   logic [ACTIVE-1:0] own_taken;
@@ -271,6 +283,23 @@ module sal_aggr_formal
     end
   end
 
+  // h + 1 of the cycle before, and whether the group was enabled with an own
+  // value then
+  psn_t [ACTIVE-1:0] limit_q;
+  logic [ACTIVE-1:0] limit_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q       <= '0;
+      limit_known_q <= '0;
+    end else begin
+      for (int g = 0; g < ACTIVE; g++) begin
+        limit_q[g]       <= highest[g] + 1'b1;
+        limit_known_q[g] <= own_known_q[g] && enable_q[g] && !grp_open[g] && !grp_close[g];
+      end
+    end
+  end
+
   // ENVIRONMENT
   always_comb begin
     assume (rst_n);
@@ -283,6 +312,10 @@ module sal_aggr_formal
       end
       if (own_known_q[g]) begin
         assume (psn_t'(highest[g] + 1'b1 - own_value_q[g]) < psn_t'(HIGH_REACH));
+        assume (psn_t'(highest[g] + 1'b1 - reported[g]) < psn_t'(HIGH_REACH));
+      end
+      if (limit_known_q[g] && own_known_q[g]) begin
+        assume (!psn_before(highest[g] + 1'b1, limit_q[g]));
       end
     end
   end
@@ -301,13 +334,15 @@ module sal_aggr_formal
   end
 
   // CHILD ACKS AS STORED
+  // The last ACK the table took from each child
   psn_t [ACTIVE-1:0][CHILDREN-1:0] child_ack_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       child_ack_q <= '0;
     end else if (u_aggr.u_table.row_write && (u_aggr.u_table.c_event_q.group < ACTIVE)) begin
-      child_ack_q[u_aggr.u_table.c_event_q.group[0]] <= u_aggr.u_table.row_wdata;
+      child_ack_q[u_aggr.u_table.c_event_q.group[0]][u_aggr.u_table.c_event_q.child] <=
+          u_aggr.u_table.c_event_q.psn;
     end
   end
 

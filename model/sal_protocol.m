@@ -526,6 +526,9 @@ begin
     if offset(h, block_of(r.base)) >= WINDOW then
       limit := wrap(block_of(r.base) + WINDOW - 1);
     end;
+    if offset(limit, r.consumer) >= RING then
+      limit := wrap(r.consumer + RING - 1);
+    end;
     if offset(limit, r.highest) > 0 then
       cover "SYNC opens a gap" true;
       see(t, limit, true);
@@ -645,6 +648,18 @@ begin
     return;
   end;
 
+  -- a child ACK counts only against the node's own base and highest PSN
+  if i != OWN_INPUT then
+    if tracker[2 * a].mode != RUN then
+      cover "child ACK ignored before the node has a base" true;
+      return;
+    end;
+    if offset(v, wrap(tracker[2 * a].highest + 1)) > 0 then
+      cover "child ACK beyond the node's h + 1 ignored" true;
+      return;
+    end;
+  end;
+
   alias g: aggregator[a] do
     alias c: g.child[i] do
       if !c.alive then
@@ -659,20 +674,15 @@ begin
           c.alive := true;
         end;
       elsif !c.known then
-        c.known := true;
+        -- a first report may lie up to one window behind the reported minimum
+        if isundefined(g.reported) | offset(v, g.reported) >= -WINDOW then
+          c.known := true;
+          c.ack := v;
+          c.partial := flagged;
+        end;
+      elsif offset(v, c.ack) >= 0 then
         c.ack := v;
         c.partial := flagged;
-      elsif offset(v, c.ack) >= 0 then
-        -- an ACK beyond the reported minimum plus the window is dropped
-        if isundefined(g.reported) then
-          c.ack := v;
-          c.partial := flagged;
-        elsif offset(v, g.reported) <= WINDOW then
-          c.ack := v;
-          c.partial := flagged;
-        else
-          cover "ACK beyond the reported minimum plus the window dropped" true;
-        end;
       end;
     end;
   end;

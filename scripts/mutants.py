@@ -324,7 +324,11 @@ def run(args):
 
 
 def prove(args):
-    # Sequential equivalence of the unit with and without the fault, by eqy
+    # Sequential equivalence of the unit with and without the fault. The Yosys
+    # equiv passes match nets and flops by name, prove each matched net over
+    # the last --depth cycles and close the rest by induction. eqy splits the
+    # unit into one partition per net first, which did not finish for
+    # sal_regs, so the whole unit goes to one run.
     rows = {row["id"]: row for row in read_table()}
     status = 0
     for number in args.ids:
@@ -335,7 +339,7 @@ def prove(args):
         sources = sorted(glob.glob("rtl/common/*.sv"), key=lambda path: not path.endswith("_pkg.sv"))
         sources += [path for path in glob.glob(os.path.join(os.path.dirname(row["file"]), "*_pkg.sv"))]
         sources.append(row["file"])
-        config = ""
+        script = ""
         for side in ("gold", "gate"):
             for path in sources:
                 os.makedirs(os.path.join(work, side, os.path.dirname(path)), exist_ok=True)
@@ -344,19 +348,24 @@ def prove(args):
                 print(f"mutant {number}: line gone")
                 status = 1
                 break
-            config += (f"[{side}]\nread_slang --top {top} " + " ".join(f"{side}/{path}" for path in sources) +
-                       f"\nprep -top {top}\nmemory_map\nopt_clean\n\n")
+            script += (f"read_slang --top {top} " + " ".join(f"{side}/{path}" for path in sources) +
+                       f"\nprep -flatten -top {top}\nmemory_map\nopt_clean\nrename {top} {side}\n"
+                       f"design -stash {side}\n")
         else:
-            config += f"[strategy sat]\nuse sat\ndepth {args.depth}\n"
-            with open(os.path.join(work, "mutant.eqy"), "w") as handle:
-                handle.write(config)
-            result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", "mutant.eqy"], cwd=work,
-                                    capture_output=True, text=True)
-            with open(os.path.join(work, "eqy.log"), "w") as handle:
-                handle.write(result.stdout + result.stderr)
-            verdict = "equivalent" if result.returncode == 0 and "PASS" in result.stdout else "not proved"
-            print(f"mutant {number}: {verdict} ({work}/eqy.log)")
-            status |= verdict != "equivalent"
+            script += ("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+                       "equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n"
+                       f"equiv_simple -seq {args.depth}\nequiv_induct -seq {args.depth}\nequiv_status -assert\n")
+            with open(os.path.join(work, "mutant.ys"), "w") as handle:
+                handle.write(script)
+            try:
+                result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "mutant.ys"], cwd=work,
+                                        capture_output=True, text=True, timeout=args.timeout)
+                proved = result.returncode == 0
+            except subprocess.TimeoutExpired:
+                proved = False
+            verdict = "equivalent" if proved else "not proved"
+            print(f"mutant {number}: {verdict} ({work}/equiv.log)")
+            status |= not proved
     return status
 
 
@@ -380,8 +389,8 @@ def main():
     run_parser.add_argument("--ids", nargs="+", help="only these rows")
     run_parser.add_argument("units", nargs="*")
     prove_parser = sub.add_parser("prove")
-    prove_parser.add_argument("--jobs", type=int, default=2)
     prove_parser.add_argument("--depth", type=int, default=5)
+    prove_parser.add_argument("--timeout", type=int, default=3600)
     prove_parser.add_argument("--work", default="build/mutants")
     prove_parser.add_argument("ids", nargs="+")
     args = parser.parse_args()

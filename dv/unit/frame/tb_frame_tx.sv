@@ -36,6 +36,8 @@ module tb_frame_tx #(
   logic                          ctl_valid;
   tx_ctl_t                       ctl;
   logic                          ctl_ready;
+  logic         [    GROUPS-1:0] last_ok;
+  logic         [    GROUPS-1:0] grp_stop;
   logic                          seg_valid;
   tx_seg_t                       seg;
   logic                          seg_ready;
@@ -55,24 +57,27 @@ module tb_frame_tx #(
   int unsigned                   passed;
   int unsigned                   failed;
   int unsigned                   cycle;
-  tx_frame                       expected       [        $];
-  int                            sent_opcodes   [        $];
-  int                            frame_starts   [        $];
+  tx_frame                       expected         [        $];
+  int                            sent_opcodes     [        $];
+  int                            frame_starts     [        $];
   bytes_t                        current;
-  tx_ctl_t                       ctl_requests   [        $];
-  seg_request_t                  seg_requests   [        $];
+  tx_ctl_t                       ctl_requests     [        $];
+  seg_request_t                  seg_requests     [        $];
   int                            ctl_gap_max;
   int                            seg_gap_max;
   int                            ctl_wait;
   int                            seg_wait;
   int                            ready_mode;
-  bit                            slot_busy      [BUF_SLOTS];
-  int                            slot_reads     [BUF_SLOTS];
-  int                            slot_len       [BUF_SLOTS];
-  int                            slots_in_order [        $];
-  logic         [    DATA_W-1:0] buffer         [BUF_WORDS];
+  bit                            slot_busy        [BUF_SLOTS];
+  int                            slot_reads       [BUF_SLOTS];
+  int                            slot_len         [BUF_SLOTS];
+  bit                            slot_withdrawn   [BUF_SLOTS];
+  bit                            last_ok_random;
+  int                            slots_in_order   [        $];
+  logic         [    DATA_W-1:0] buffer           [BUF_WORDS];
   bit                            in_frame;
   int unsigned                   frames_checked;
+  int unsigned                   frames_with_last;
 
   always #(CLOCK_NS / 2) if (run) clk = ~clk;
 
@@ -86,6 +91,8 @@ module tb_frame_tx #(
       .unit_tx_ctl_valid(ctl_valid),
       .unit_tx_ctl      (ctl),
       .tx_unit_ctl_ready(ctl_ready),
+      .unit_tx_last_ok  (last_ok),
+      .unit_tx_grp_stop (grp_stop),
       .dma_tx_seg_valid (seg_valid),
       .dma_tx_seg       (seg),
       .tx_dma_seg_ready (seg_ready),
@@ -247,8 +254,9 @@ module tb_frame_tx #(
       seg_wait = 0;
       slots_in_order = {};
       for (int s = 0; s < BUF_SLOTS; s++) begin
-        slot_busy[s]  = 1'b0;
-        slot_reads[s] = 0;
+        slot_busy[s]      = 1'b0;
+        slot_reads[s]     = 0;
+        slot_withdrawn[s] = 1'b0;
       end
     end else begin
       // Buffer reads stay inside a segment that was handed over, in order.
@@ -264,16 +272,19 @@ module tb_frame_tx #(
       if (free_valid) begin
         check((slots_in_order.size() > 0) && (slots_in_order[0] == int'(free_slot)), $sformatf(
               "slot %0d freed out of order", free_slot));
-        check(slot_reads[free_slot] == (slot_len[free_slot] + 15) / 16, $sformatf(
-              "slot %0d freed after %0d of %0d reads",
-              free_slot,
-              slot_reads[free_slot],
-              (slot_len[free_slot] + 15) / 16
-              ));
+        check(
+            slot_reads[free_slot] == (slot_withdrawn[free_slot] ? 0 : (slot_len[free_slot] + 15) / 16),
+            $sformatf(
+            "slot %0d freed after %0d of %0d reads",
+            free_slot,
+            slot_reads[free_slot],
+            slot_withdrawn[free_slot] ? 0 : (slot_len[free_slot] + 15) / 16
+            ));
         if (slots_in_order.size() > 0) begin
           void'(slots_in_order.pop_front());
         end
         slot_busy[free_slot] = 1'b0;
+        slot_withdrawn[free_slot] = 1'b0;
       end
 
       if (seg_valid && seg_ready) begin
@@ -287,7 +298,7 @@ module tb_frame_tx #(
                 int'(seg.group),
                 seg.psn,
                 int'(seg.len),
-                seg.last,
+                seg.last && last_ok[seg.group],
                 1'b0,
                 1'b0,
                 '0
@@ -344,8 +355,13 @@ module tb_frame_tx #(
       0: tready <= 1'b1;
       1: tready <= 1'($urandom_range(1));
       2: tready <= $urandom_range(9) != 0;
-      default: tready <= ($urandom_range(30) == 0) ? ~tready : tready;
+      3: tready <= ($urandom_range(30) == 0) ? ~tready : tready;
+      default: tready <= 1'b0;
     endcase
+    // The tail unit's LAST permission changes now and then, frames in flight or not
+    if (last_ok_random && ($urandom_range(15) == 0)) begin
+      last_ok[$urandom_range(GROUPS-1)] <= 1'($urandom_range(1));
+    end
   end
 
   task automatic mac_model();
@@ -376,6 +392,7 @@ module tb_frame_tx #(
           end else begin
             frame = expected.pop_front();
             frames_checked++;
+            if ((frame.opcode == 1) && (current.size() > 43) && current[43][1]) frames_with_last++;
             sent_opcodes.push_back(frame.opcode);
             check(current.size() == frame.bytes.size(), $sformatf(
                   "frame of %0d bytes, expected %0d", current.size(), frame.bytes.size()));
@@ -478,6 +495,7 @@ module tb_frame_tx #(
     passed = 0;
     failed = 0;
     frames_checked = 0;
+    frames_with_last = 0;
     cycle = 0;
     ready_mode = 0;
     ctl_gap_max = 0;
@@ -485,6 +503,9 @@ module tb_frame_tx #(
     ctl_valid = 1'b0;
     seg_valid = 1'b0;
     tready = 1'b1;
+    last_ok = '1;
+    last_ok_random = 1'b0;
+    grp_stop = '0;
     randomize_config();
     // A falling edge is made even when the random start value was already low
     rst_n = 1'b1;
@@ -527,6 +548,7 @@ module tb_frame_tx #(
     end
 
     // Random traffic, backpressure and configuration writes
+    last_ok_random = 1'b1;
     for (int round = 0; round < 8; round++) begin
       ready_mode  = round % 4;
       ctl_gap_max = (round < 4) ? 0 : 20;
@@ -542,6 +564,77 @@ module tb_frame_tx #(
         if ($urandom_range(20) == 0) change_some_config();
       end
       wait_idle();
+    end
+
+    last_ok_random = 1'b0;
+    last_ok = '1;
+
+    // LAST only while the tail unit allows it, and never on a REPAIR
+    if (SOURCE) begin
+      frames_with_last = 0;
+      for (int round = 0; round < 8; round++) begin
+        seg_request_t request;
+        request = random_seg(random_len());
+        request.last = 1'b1;
+        request.repair = round >= 6;
+        @(negedge clk);
+        last_ok[request.group] = 1'(round % 2);
+        seg_requests.push_back(request);
+        wait_idle();
+      end
+      check(frames_with_last == 3, $sformatf(
+            "%0d of 3 DATA frames allowed LAST carried it", frames_with_last));
+      last_ok = '1;
+
+      // A stopped group's frames that have not started are withdrawn. The MAC
+      // holds tready low, so the first frame's header waits on the bus and the
+      // second, picked behind it, has no beat out. The first frame is short,
+      // so that the second is picked while the first still has beats to issue.
+      for (int round = 0; round < 6; round++) begin
+        seg_request_t first;
+        seg_request_t second;
+        int stop_group;
+        int sent_before;
+        int limit;
+        bit withdraw;
+        ready_mode  = 4;
+        seg_gap_max = 0;
+        repeat (4) @(posedge clk);
+        first = random_seg($urandom_range(48, 1));
+        second = random_seg(random_len());
+        stop_group = first.group;
+        withdraw = (round % 2) == 0;
+        second.group = withdraw ? stop_group : (stop_group + 1) % GROUPS;
+        sent_before = frames_checked;
+        seg_requests.push_back(first);
+        seg_requests.push_back(second);
+        limit = 0;
+        while (((seg_requests.size() > 0) || seg_valid || !tvalid) && (limit < 1000)) begin
+          @(posedge clk);
+          limit++;
+        end
+        repeat ($urandom_range(20, 4)) @(posedge clk);
+        check(expected.size() == 2, "both frames handed over before the stop");
+        @(negedge clk);
+        grp_stop[stop_group] = 1'b1;
+        if (withdraw && (expected.size() == 2)) begin
+          expected.delete(1);
+          slot_withdrawn[slots_in_order[1]] = 1'b1;
+        end
+        @(negedge clk);
+        grp_stop = '0;
+        repeat ($urandom_range(6)) @(negedge clk);
+        ready_mode = round % 4;
+        wait_idle();
+        check(frames_checked - sent_before == (withdraw ? 1 : 2), $sformatf(
+              "%0d frames sent around a stop, expected %0d",
+              frames_checked - sent_before,
+              withdraw ? 1 : 2
+              ));
+        check(!slot_busy[0] && !slot_busy[1] && !slot_busy[2] && !slot_busy[3],
+              "every slot returned after a stop");
+      end
+      ready_mode = 0;
     end
 
     // Minimum frames back to back

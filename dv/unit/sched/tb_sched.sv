@@ -57,6 +57,7 @@ module tb_sched #(
   int unsigned              data_jobs;
   int unsigned              repair_jobs;
   int unsigned              empty_pops;
+  int unsigned              events_in_pick;
 
   // TEST STATE
   int                       owner;  // group of the pick on offer or waiting for a pop
@@ -736,11 +737,42 @@ module tb_sched #(
     endcase
   endtask
 
+  // A group opens or closes alone while a pick is in flight, in the snapshot,
+  // tournament or decision cycle. The pick is thrown away with nothing offered
+  // and no credit charged, and the next pick follows the model.
+  task automatic event_in_pick();
+    int g;
+    int served;
+    while (dma_jobs.size() >= BUF_SLOTS) begin
+      dma_done_any();
+      step();
+    end
+    if (!model_any_eligible()) return;
+    g = $urandom_range(GROUPS - 1, 0);
+    job_ready = 1'b1;
+    step();
+    job_ready = 1'b0;
+    repeat ($urandom_range(2, 0)) step();
+    if (grp_ctl[g].enable) begin
+      close_group(g);
+    end else begin
+      cumack[g] = psn_t'($urandom);
+      grp_ctl[g].doorbell_psn = cumack[g] + psn_t'($urandom_range(900, 1));
+      open_group(g, seq_t'(cumack[g]), $urandom_range(15, 0));
+    end
+    repeat (3) step();
+    `CHECK(!job_valid && !req_valid,
+           $sformatf("a pick in flight when group %0d opens or closes offers nothing", g))
+    serve_slot(served, 0, 1'b0);
+    events_in_pick++;
+  endtask
+
   task automatic test_random();
     int served;
     int slots;
     gcfg.park_limit = 3'd2;
     for (int iteration = 0; iteration < 4000; iteration++) begin
+      if (chance(5)) event_in_pick();
       repeat ($urandom_range(
           3, 0
       )) begin
@@ -802,6 +834,7 @@ module tb_sched #(
     data_jobs = 0;
     repair_jobs = 0;
     empty_pops = 0;
+    events_in_pick = 0;
     rst_n = 1'b0;
     gcfg = '0;
     grp_ctl = '0;
@@ -833,7 +866,8 @@ module tb_sched #(
     endcase
     repeat (5) step();
 
-    $display("%0d DATA jobs, %0d REPAIR jobs, %0d empty pops", data_jobs, repair_jobs, empty_pops);
+    $display("%0d DATA jobs, %0d REPAIR jobs, %0d empty pops, %0d group events in a pick",
+             data_jobs, repair_jobs, empty_pops, events_in_pick);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "TEST FAILED");
