@@ -70,8 +70,9 @@ The tracker and the aggregator each run one read-modify-write pipeline on a
 single-port RAM (issue, read, compute, write back). The RAM is read in the
 issue cycle, and nothing issues while the write-back stage writes, so a read
 never meets a write on the one port. An event issues at most every second
-cycle, and an event of a group that already has one in flight waits at
-issue, so there is no bypass to get wrong.
+cycle. In the tracker an event of a group that already has one in flight
+waits at issue, so there is no bypass to get wrong. The aggregator forwards
+one lane instead, as its unit notes describe.
 
 Memories
 --------
@@ -195,6 +196,60 @@ Repair engine:
 - The interval scale is four bits. It stops at 3 while PSNs are
   unacknowledged and at 8 while only PARTIAL keeps the timer running, and it
   is cleared by DATA or when c equals n with PARTIAL clear.
+- The release choice registers the group's released PSN and cumulative ACK
+  with the group, so stage 1 subtracts from flops. The released PSN cannot
+  move while the group is chosen or in the pipe. The cumulative ACK only
+  moves forward and the holds are sampled a cycle after it, so the older copy
+  never lets the released PSN pass a hold. Open and close pulses arrive late
+  from APB and do not steer the choice. A group chosen in its reset cycle is
+  dropped before stage 1.
+- Release offsets are split at bit 11, with the upper part classed from a
+  short subtract and the lower borrow. The minimum of the seven terms
+  compares every pair at once and selects the lowest, because a tree of
+  compares is three compares deep and misses the clock. The released PSN
+  travels down the pipe with its upper part incremented in stage 2, so the
+  advance in stage 3 is an 11-bit add and a select.
+- The ACK check in stage 2 works on ten-bit distances from the cumulative
+  ACK. The window keeps the next PSN within 512 of it, so only the upper bits'
+  match, or match plus one after a borrow, is needed. The blocks an ACK
+  passes are counted in four bits for the same reason.
+- The CONFIRM queue builds its next state for both head decisions and for a
+  push or none, and the late head and push decisions only select one. A
+  push never comes from a group in its reset cycle, so the merge compare
+  leaves the reset out. The push item is chosen by stage 3 alone, because
+  stages 3 and 4 never hold events together.
+- A SYNC yields to a CONFIRM at the head only if the head was alive at the
+  start of the cycle. A head dropped by an open or close in that cycle can
+  therefore put the SYNC behind the next CONFIRM, which keeps the late pulse
+  away from the SYNC choice and the tail spacing.
+- A pop's lowest pending bit is found with a prefix OR of log depth. Whether
+  the block is empty after the clear is decided in stage 4 from the pending
+  bits kept with the clear mask, because the RAM data arrives late in stage 3.
+
+Slot scheduler:
+
+- The snapshot takes every credit with its weight already added. Only
+  eligible contexts write it back, and an ineligible key loses on its top
+  bit, so eligibility steers no credit bit. The eligible total is summed from
+  the snapshot's weights in the first tournament cycle, since it is first
+  used at the decision.
+- Each four-way maximum of the tournament compares all six pairs at once and
+  selects with a one-hot mask. The result is the same as a two-level
+  tournament, the highest key with the lowest group among equal keys.
+- The window test compares the high part of the block numbers with the
+  cumulative ACK's or its increment. The next PSN is incremented in two
+  12-bit halves, with the carry of the low half kept in a flop, and the test
+  for LAST (next PSN + 1 equals the producer PSN) checks each bit against
+  its neighbour, so no carry runs the width of the PSN.
+
+Pacer:
+
+- The rate terms (the refill, the cap level less a refill and the refill
+  less a frame's fixed bytes) are registered when PACE_RATE changes and
+  follow it one cycle late.
+- A frame is charged in the cycle after it starts. The start comes late from
+  the frame transmitter, and the next frame can start no earlier than seven
+  cycles later, so the charge always lands first.
 
 Host DMA:
 
@@ -224,9 +279,25 @@ Host DMA:
   epoch is still current, so a drained read of a closed group never stops the
   reopened group.
 - The read count per group runs up to two bursts ahead of the AR handshake.
+- The placement unit takes the group's ring and record bases and the masked
+  ring index with the job, and adds them in the setup cycle. The bits above
+  the index come from the base or its increment by the carry.
 
 Receive tracker and timer wheel:
 
+- The tracker's pipeline runs issue, fetch, classify, decide and write back.
+  The RAM word read at issue arrives in the fetch stage, where the group's
+  base, highest PSN, mode, epoch, block summary, range states, sweep job,
+  ring limit and open values are copied beside the event. No other event of
+  the group is in flight, so the copy holds until the event writes back, and
+  the classify and decide stages read no state indexed by group. The classify
+  stage also forms everything that does not wait for the decision: where the
+  base lands once the base block is complete, the missing bits and the gap
+  an accepted segment or a SYNC would open, and the block numbers the
+  decision may need. The decide stage then mostly selects. Events of
+  different groups can issue in consecutive cycles. An issue that meets the
+  write back slips by one cycle, so the pipeline keeps one read-modify-write
+  every two cycles at the least.
 - The state RAM holds two bitmaps per block, received and complete. A 7-bit
   count of complete PSNs per block in flops finds the next incomplete block,
   so a base advance never needs a second RAM read.
@@ -243,17 +314,22 @@ Receive tracker and timer wheel:
   and is ignored.
 - The ring limit (consumer PSN plus ring entries) of every group is
   registered when the consumer PSN or RING_LOG2 changes, and the pipeline's
-  classify stage reads the register. The own ACK is formed from registered
-  copies of the base, of the limit less a window and of whether the base is
-  held at the limit, all taken in the same cycle, so the path into the own
-  ACK output holds no adder. The ACK follows a base move one cycle later,
+  fetch stage reads the register. The change is found against a registered
+  copy of the consumer PSN, and each bit of the sum flips by its own AND
+  tree, so no carry chain feeds the register or its enable. The own ACK is
+  formed from registered copies of the base, of the limit less a window and
+  of whether the base is held at the limit, all taken in the same cycle, so
+  the path into the own ACK output holds no adder. The ACK follows a base move one cycle later,
   and a DOORBELL write reaches the pipeline one cycle and the own ACK two
   cycles after the register file shows it. A group that has just become
   active sends no ACK until the copies hold its new base.
 - Offsets from the ring limit are split at bit 12. The upper half is formed
   for both borrows of the lower half and checked before the borrow picks
   one, because a 24-bit carry chain alone takes most of a cycle in the slow
-  corner.
+  corner. The other PSN differences of the classify stage and of the write
+  back are split the same way, and the fetch stage forms the window end and
+  the limit's offset from floor64(base) and the SYNC's PSN - 1, so no stage
+  holds two carry chains in series.
 - PSNs at or beyond the ring limit are refused, so a node that was dropped
   from the minimum never overwrites slots that software has not consumed.
 - A segment beyond the window completes the released PSNs as LOST and
@@ -264,10 +340,18 @@ Receive tracker and timer wheel:
   with it.
 - The delay draw is a 16-bit Galois LFSR (taps 0xB400) mixed with the node IP,
   so nodes do not draw in lockstep. Draws and the retry delay are capped at
-  254 µs.
+  254 µs. SUPP_INTERVAL times the group's level is registered when a work
+  item is loaded, and the LFSR value mixed with the node IP is registered
+  after each step. The draw then takes two cycles, the value times each half
+  of the scale and then their sum and the cap.
 - A re-arm first cancels the old wheel bit, so the wheel holds at most one bit
   per range. The wheel's current slot waits while a drain is in progress, so
-  no slot is skipped.
+  no slot is skipped. The drain finds its next range in two levels, the first
+  block row with a pending range and the first group in each row, clears it
+  with the one-hot mask and puts it in an output register. The tracker's
+  issue stage therefore sees the expiry from flops, and an expiry reaches it
+  one cycle later than the read of its slot allows. The pointer also waits
+  while the output register holds an expiry.
 - An empty wheel drops its ticks and keeps its pointer still, so an idle
   receiver moves only the time base. Every arm is taken relative to the
   pointer, so no delay changes, and a tick that meets the first arm still
@@ -281,17 +365,44 @@ Aggregator:
   The child addresses sit in their own macro, read as a frame enters and
   written by software in the cycles no frame takes, with ``pready`` held
   low meanwhile.
-- The child minimum is found in the table's compute stage from 24-bit
-  offsets of the children's values from *r* - 512, and the stage keeps the
-  value of the child with the least offset. Counted values are at or after
-  *r*, except first reports since the enable, which are at most 512 behind,
-  so the offsets order every child less than 2^23 - 512 ahead without
-  wrapping.
-- The minimum an ACK carries is taken from the table and the own value as
-  they stand in the commit cycle, and no ACK of a group is committed while
-  the table's compute stage holds an event of that group. The ACK therefore
-  always matches the table state that opened the gate, and *r* never passes
-  a counted child.
+- The child table pipeline has the stages issue (RAM read), R, C, B, M1 and
+  M2. The macro's read data goes straight into the stage R register,
+  because the macro's clock-to-output time at the slow corner is about half
+  the period. Stage C updates the group's flops, and stage B writes only the
+  event's own lane of the row, with the bit mask, three cycles after the
+  read. Nothing issues in a write-back cycle, so steady issue every second
+  cycle leaves the odd cycles to the writes. A child frame enters the
+  address stage in the cycle the frame ahead of it leaves for the table, so
+  frames can also follow every second cycle.
+- Events of one group may issue every second cycle. The second then reads
+  its row one cycle before the first writes its lane, so stage R compares
+  the write-back register with its own group and child lanes, and stage C
+  takes the matching lane from the register. The register holds the last
+  write until the next event leaves stage C, so the row seen in C always
+  matches the table.
+- The child minimum is taken after stage C from the counted values, eight
+  to two in M1 and two to one in M2. M1 compares all six pairs of each four
+  at once, so it holds one compare in depth. Counted values are at or after *r*,
+  except first reports since the enable, which are at most 512 behind, so
+  any two values less than 2^23 - 512 ahead of *r* are ordered by their
+  difference.
+- The subtree minimum over the own value and the child minimum is
+  registered per group, and so is whether the own value is behind the
+  tracker's *h* + 1. A group counts as busy from stage R until M2 writes its
+  child minimum and for one cycle after that, or after a new own ACK, an
+  open or a close. No ACK of a busy group is committed, so the ACK always
+  matches the table state that opened the gate, and *r* never passes a
+  counted child. A child ACK taken in cycle *t* can be committed from cycle
+  *t* + 8 and is offered upstream from *t* + 9.
+- PSN differences in the table are formed in two 12-bit halves, the upper
+  half for both borrows of the lower one, because a 24-bit carry chain takes
+  most of a cycle at the slow corner.
+- The tracker's highest PSN *h* enters through a register that holds
+  *h* + 1. Every check against it (ACKs beyond the node, the liveness scan
+  and the outstanding test) uses the register, so it trails the tracker by
+  one cycle or more.
+- The statistics pulses and the child-drop interrupt cause leave through a
+  register, one cycle after their event.
 - The restart gate is timed per group. Until the gate opens, the group's
   interval timer counts whole ACK intervals from the enable, and at
   MISSED_LIMIT of them the table drops the children that have not reported,

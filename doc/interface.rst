@@ -280,6 +280,18 @@ Source
   equals *n* and PARTIAL is clear.
 - A group fed one segment at a time therefore draws at most one quiet-time or
   SYNC round of ACKs per ACK_INTERVAL, plus at most one interval ACK.
+- The tail timer and the LAST decision take the time at which a DATA is
+  scheduled for fetch, not the time it leaves. A SYNC can therefore leave
+  ahead of a DATA of its group that is still being fetched, when
+  TAIL_INTERVAL is shorter than the host read. The receivers then see a gap
+  that the DATA fills, and their pending ranges cancel when it arrives.
+- Timing as seen on the wire. The source's timers count the 1 µs time base,
+  and a frame leaves the MAC later than it was scheduled, by its host read
+  and the frames queued ahead of it. An observer that judges these rules from
+  the wire allows 8 µs on TAIL_INTERVAL, and 4,096 cycles (about 43 µs) on
+  the source's view of a producer PSN write, an ACK, or its last LAST DATA or
+  SYNC. The testbench's reference model uses these figures. A test whose
+  host reads or transmit queue exceed them must widen them.
 - Within a group a repair goes before new data. A group with a repair pending
   takes the next free transmit slot ahead of share order, charged to its
   share.
@@ -769,7 +781,13 @@ after it and has no other defined effect.
      - [23:0] released PSN (source) or last reported ACK (receiver)
 
 Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
-32-bit IPv4 address each, reset 0 by the initialisation.
+32-bit IPv4 address each, reset 0 by the initialisation. An access to a child
+address holds ``pready`` low for at most four cycles.
+
+The status registers read 0 after reset and follow the group while it is
+enabled. A disabled group's status registers hold no defined value, so
+software reads them only while the group is enabled. A read of the
+write-only STATS_CLEAR returns no defined value.
 
 Statistics counters are read-only, 32 bits, wrap at 2^32, and are cleared by
 STATS_CLEAR and by reset. Counter *n* is at 0x800 + 4 *n*. A counter that a
@@ -790,7 +808,8 @@ build never moves reads 0.
    * - 6-11
      - 0x818
      - RX_DATA .. RX_SYNC
-     - frames accepted, by opcode 1 to 6
+     - frames that passed validation, by opcode 1 to 6, including those that
+       a unit later drops (UNALIGNED, CHILD_BAD_IP)
    * - 12
      - 0x830
      - DROP_MAC_STATUS
@@ -931,7 +950,7 @@ build never moves reads 0.
    * - 46
      - 0x8B8
      - AXI_ERROR
-     - AXI error responses
+     - AXI transactions answered in error, once per burst or write
 
 Interrupts
 ~~~~~~~~~~
@@ -1042,7 +1061,7 @@ Requests that meet
      - the read returns the value before or after the count; the order is
        free
    * - two events of one group in the tracker or aggregator
-     - handled in arrival order; the second waits for the first's write back
+     - handled in arrival order; the second sees the result of the first
 
 Budgets and default timing
 --------------------------
