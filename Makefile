@@ -62,9 +62,9 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-a
 # The top-level bench holds 21 identical receivers, so the receiver is a
 # hierarchical block (lint/hierarchical.vlt), verilated and compiled once.
 VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt
-# The model around the receivers still does not build: verilating it grows past
-# 6 GB within a minute of CPU time, with one test or all of them. Verilator runs
-# the unit benches only, unless VERILATOR_SKIPPED is cleared on the command line.
+# With every test included, the model around the receivers verilates for over
+# 8 CPU-minutes (README). Verilator runs the unit benches only, unless
+# VERILATOR_SKIPPED is cleared on the command line.
 VERILATOR_SKIPPED ?= dv-tests-sal_tests.sal_tb_top
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.

@@ -16,13 +16,28 @@ module sal_tb_env
   logic rst_n[NODES];
   logic model_rst_n[NODES];  // same reset for the models, which sample it on the clock
 
-  initial clk = 1'b0;
-  always #5.208 clk = ~clk;
-
   // NODE CLOCK GATES
   // A node beyond the test's receivers keeps its clock stopped and its reset
-  // asserted. The gate opens or closes only while the clock is low.
+  // asserted. A node clock follows node_on only from a rising edge, so no
+  // pulse is ever cut short.
   bit node_on[NODES];
+
+`ifdef VERILATOR
+  // Clocks gated from clk make the scheduling stage of Verilator grow past
+  // the memory of the machine, so the clock process drives the node clocks
+  // itself. The simulator keeps the latch gates, which it runs faster.
+  initial begin
+    clk = 1'b0;
+    for (int n = 0; n < NODES; n++) node_clk[n] = 1'b0;
+  end
+
+  always #5.208 begin
+    clk = ~clk;
+    for (int n = 0; n < NODES; n++) node_clk[n] = clk & node_on[n];
+  end
+`else
+  initial clk = 1'b0;
+  always #5.208 clk = ~clk;
 
   for (genvar n = 0; n < NODES; n++) begin : g_clock
     logic open;
@@ -33,6 +48,7 @@ module sal_tb_env
 
     assign node_clk[n] = clk & open;
   end
+`endif
 
   // NODE PORTS
   logic [DATA_W-1:0]    sal_mac_tdata  [NODES];
@@ -272,6 +288,7 @@ module sal_tb_env
   int unsigned     child_of[NODES];
   logic [7:0]      virtual_mask[NODES];   // children played by the testbench
   psn_t            target[GROUPS];
+  bit              finished;  // finish() was called
   bit              producer_on;
   bit              consumer_on;
   /* verilator lint_off UNDRIVEN */
@@ -293,6 +310,7 @@ module sal_tb_env
     receivers = 0;
     nodes = 0;
     watchdog_cycles = 64'd2_000_000;
+    finished = 1'b0;
     producer_on = 1'b0;
     consumer_on = 1'b0;
     for (int g = 0; g < GROUPS; g++) target[g] = '0;
@@ -332,8 +350,13 @@ module sal_tb_env
       $fatal(1, "TEST FAILED");
     end
     run_test(test_name);
-    fail($sformatf("test %s returned without calling finish()", test_name));
-    $fatal(1, "TEST FAILED");
+
+    // After $finish the time step still runs to its end in Verilator, so a
+    // test that called finish() can return here.
+    if (!finished) begin
+      fail($sformatf("test %s returned without calling finish()", test_name));
+      $fatal(1, "TEST FAILED");
+    end
   end
 
   // TEST SETUP
@@ -490,6 +513,9 @@ module sal_tb_env
   task automatic reset_node(input int node, input int unsigned cycles);
     logic [31:0] status;
     longint unsigned released;
+    // Software stays off the node's APB port while it is held in reset
+    while (apb_busy[node]) @(posedge clk);
+    apb_busy[node] = 1'b1;
     @(posedge clk);
     rst_n[node] <= 1'b0;
     model_rst_n[node] <= 1'b0;
@@ -501,6 +527,7 @@ module sal_tb_env
     reset_release_cycle[node] = cycle;
     enable_shadow[node] = '0;
     join_shadow[node] = '0;
+    apb_busy[node] = 1'b0;
     reg_read(node, REG_STATUS, status);
     checks++;
     if (status[0] != 1'b1) fail($sformatf("node %0d STATUS reads 0x%08x after its first access", node, status));
@@ -698,7 +725,7 @@ module sal_tb_env
         for (int n = 1; n < int'(nodes); n++) begin
           for (int g = 0; g < GROUPS; g++) begin
             psn_t next;
-            if (!model.member[n][g] || !model.based[n][g] || consumer_hold[n][g]) continue;
+            if (!model.member[n][g] || !model.based[n][g] || consumer_hold[n][g] || apb_busy[n]) continue;
             next = model.prefix[n][g];
             if (next == model.consumer[n][g]) continue;
             reg_write(n, group_reg(g, G_DOORBELL), 32'(next));
@@ -820,6 +847,10 @@ module sal_tb_env
   endtask
 
   // END OF TEST
+`ifdef VERILATOR
+  import "DPI-C" function void sal_tb_coverage_write();
+`endif
+
   task automatic finish();
     string command;
     int status;
@@ -844,6 +875,10 @@ module sal_tb_env
     $display("%0d checks passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
+    finished = 1'b1;
+`ifdef VERILATOR
+    sal_tb_coverage_write();
+`endif
     $finish;
   endtask
 

@@ -55,3 +55,4 @@ dv/tb/sal_tb_mem.sv
 dv/tb/sal_tb_env.sv
 dv/tb/sal_tb_top.sv
 dv/tb/sal_tb_regs_dpi.c
+dv/tb/sal_tb_coverage_dpi.c
