@@ -207,8 +207,11 @@ In the simulator, `top_repair` takes about 15 CPU-minutes, `top_repair_loss`
   the tracker's decide stage into its write-back register, and a partial
   product of the range delay (`doc/synthesis.rst`). Runs of the same RTL
   gave between +0.115 ns and -0.910 ns, because synthesis trades spare time
-  for area. This is the third round of pipelining, and no further round was
-  made.
+  for area. The DMA setup paths also move from run to run. In other runs of
+  nearly the same RTL, the source's read setup missed by up to 0.87 ns in
+  the netlist as written, and the receiver's placement setup by up to
+  1.89 ns. So the source's pass in the table is one run's result. This is
+  the third round of pipelining, and no further round was made.
 - `make formal` and `make model` are not part of CI. The nine proofs take
   about 44 CPU-minutes, 40 of them `aggr-minimum`, which is too long for
   CI's two-hour limit on two cores. The proofs passed in their last runs
