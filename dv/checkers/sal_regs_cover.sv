@@ -27,6 +27,10 @@ module sal_regs_cover
   c_count_carry :
   cover property (@(posedge clk) disable iff (!rst_n) (stat_pulse & stat_low_full) != '0);
 
+  c_read_meets_carry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_access && !apb_write && ((stat_pulse & stat_low_full) != '0));
+
   // ACCESSES
   c_access_wait :
   cover property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_ready);

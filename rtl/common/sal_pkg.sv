@@ -398,6 +398,23 @@ package sal_pkg;
 
   localparam int unsigned STATS = int'(ST_COUNT);
 
+  function automatic logic [STATS-1:0] stat_span(input stat_e first, input stat_e last);
+    logic [STATS-1:0] span;
+    for (int unsigned index = 0; index < STATS; index++) begin
+      span[index] = (index >= int'(first)) && (index <= int'(last));
+    end
+    return span;
+  endfunction
+
+  // Counters that each build moves. The register block holds only these, and
+  // the others read 0.
+  localparam logic [STATS-1:0] SOURCE_STATS = stat_span(ST_TX_DATA, ST_TX_REPAIR) |
+      stat_span(ST_TX_CONFIRM, ST_TX_SYNC) | stat_span(ST_RX_NACK, ST_RX_ACK) |
+      stat_span(ST_DROP_MAC_STATUS, ST_DROP_NO_BUFFER) | stat_span(ST_REPAIR_HELD, ST_AXI_ERROR);
+  localparam logic [STATS-1:0] RECEIVER_STATS = stat_span(ST_TX_NACK, ST_TX_ACK) |
+      stat_span(ST_RX_DATA, ST_ACK_IGNORED) | stat_span(ST_UNALIGNED, ST_UNALIGNED) |
+      stat_span(ST_AXI_ERROR, ST_AXI_ERROR);
+
   // INTERRUPT CAUSES
   localparam int unsigned IRQ_COMPLETION = 0;
   localparam int unsigned IRQ_ERROR = 1;

@@ -192,7 +192,8 @@ module sal_receiver_top
 
   // REGISTERS
   sal_regs #(
-    .BUILD(BUILD_RECEIVER)
+    .BUILD        (BUILD_RECEIVER),
+    .STATS_PRESENT(RECEIVER_STATS)
   ) u_regs (
     .clk                   (clk),
     .rst_n                 (core_rst_n),

@@ -2,48 +2,49 @@
 module sal_regs
   import sal_pkg::*;
 #(
-  parameter int unsigned BUILD = BUILD_SOURCE
+    parameter int unsigned             BUILD         = BUILD_SOURCE,
+    parameter logic        [STATS-1:0] STATS_PRESENT = '1
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB SLAVE
-  input  logic                       apb_regs_psel,
-  input  logic                       apb_regs_penable,
-  input  logic                       apb_regs_pwrite,
-  input  logic [APB_ADDR_W-1:0]      apb_regs_paddr,
-  input  logic [APB_DATA_W-1:0]      apb_regs_pwdata,
-  input  logic [3:0]                 apb_regs_pstrb,
-  output logic [APB_DATA_W-1:0]      regs_apb_prdata,
-  output logic                       regs_apb_pready,
-  output logic                       regs_apb_pslverr,
+    // APB SLAVE
+    input  logic                  apb_regs_psel,
+    input  logic                  apb_regs_penable,
+    input  logic                  apb_regs_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_regs_paddr,
+    input  logic [APB_DATA_W-1:0] apb_regs_pwdata,
+    input  logic [           3:0] apb_regs_pstrb,
+    output logic [APB_DATA_W-1:0] regs_apb_prdata,
+    output logic                  regs_apb_pready,
+    output logic                  regs_apb_pslverr,
 
-  // CONFIGURATION TO THE UNITS
-  input  logic                       unit_regs_init_done,
-  output gcfg_t                      regs_unit_gcfg,
-  output grp_cfg_t [GROUPS-1:0]      regs_unit_grp_cfg,
-  output grp_ctl_t [GROUPS-1:0]      regs_unit_grp_ctl,
-  output logic     [GROUPS-1:0]      regs_unit_grp_open,
-  output logic     [GROUPS-1:0]      regs_unit_grp_close,
+    // CONFIGURATION TO THE UNITS
+    input  logic                  unit_regs_init_done,
+    output gcfg_t                 regs_unit_gcfg,
+    output grp_cfg_t [GROUPS-1:0] regs_unit_grp_cfg,
+    output grp_ctl_t [GROUPS-1:0] regs_unit_grp_ctl,
+    output logic     [GROUPS-1:0] regs_unit_grp_open,
+    output logic     [GROUPS-1:0] regs_unit_grp_close,
 
-  // STATUS FROM THE UNITS
-  input  psn_t     [GROUPS-1:0]      unit_regs_psn_a,
-  input  psn_t     [GROUPS-1:0]      unit_regs_psn_b,
-  input  psn_t     [GROUPS-1:0]      unit_regs_psn_c,
-  input  logic     [GROUPS-1:0]      unit_regs_disable_done,
-  input  logic     [GROUPS-1:0]      unit_regs_group_error,
-  input  logic     [STATS-1:0]       unit_regs_stat,
-  input  logic     [IRQ_CAUSES-1:0]  unit_regs_irq,
+    // STATUS FROM THE UNITS
+    input psn_t [    GROUPS-1:0] unit_regs_psn_a,
+    input psn_t [    GROUPS-1:0] unit_regs_psn_b,
+    input psn_t [    GROUPS-1:0] unit_regs_psn_c,
+    input logic [    GROUPS-1:0] unit_regs_disable_done,
+    input logic [    GROUPS-1:0] unit_regs_group_error,
+    input logic [     STATS-1:0] unit_regs_stat,
+    input logic [IRQ_CAUSES-1:0] unit_regs_irq,
 
-  // REGISTERS HELD IN A UNIT
-  output logic                       regs_unit_req_valid,
-  output logic                       regs_unit_req_write,
-  output logic [11:0]                regs_unit_req_addr,
-  output logic [APB_DATA_W-1:0]      regs_unit_req_wdata,
-  input  logic                       unit_regs_rsp_valid,
-  input  logic [APB_DATA_W-1:0]      unit_regs_rsp_data,
+    // REGISTERS HELD IN A UNIT
+    output logic                  regs_unit_req_valid,
+    output logic                  regs_unit_req_write,
+    output logic [          11:0] regs_unit_req_addr,
+    output logic [APB_DATA_W-1:0] regs_unit_req_wdata,
+    input  logic                  unit_regs_rsp_valid,
+    input  logic [APB_DATA_W-1:0] unit_regs_rsp_data,
 
-  output logic                       regs_host_irq
+    output logic regs_host_irq
 );
 
   // REGISTER INDICES
@@ -103,77 +104,126 @@ module sal_regs
 
   // Writable bits and reset value of each plain read-write register.
   localparam logic [31:0] GLOBAL_WMASK[GLOBAL_REGS] = '{
-    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0007,
-    32'hffff_ffff, 32'h0000_ffff, 32'hffff_ffff, 32'h0000_ffff,
-    32'h0000_00ff, 32'h0000_007f, 32'h0000_00ff, 32'h0000_00ff,
-    32'h0000_00ff, 32'h0000_0fff, 32'h0000_00ff, 32'h0000_000f,
-    32'h0000_0fff, 32'h0000_ffff, 32'h0000_0007, 32'h0000_ffff,
-    32'h0000_ffff, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0007,
+      32'hffff_ffff,
+      32'h0000_ffff,
+      32'hffff_ffff,
+      32'h0000_ffff,
+      32'h0000_00ff,
+      32'h0000_007f,
+      32'h0000_00ff,
+      32'h0000_00ff,
+      32'h0000_00ff,
+      32'h0000_0fff,
+      32'h0000_00ff,
+      32'h0000_000f,
+      32'h0000_0fff,
+      32'h0000_ffff,
+      32'h0000_0007,
+      32'h0000_ffff,
+      32'h0000_ffff,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   localparam logic [31:0] GLOBAL_RESET[GLOBAL_REGS] = '{
-    32'd0, 32'd0, 32'd0, 32'd0,
-    32'd0, 32'd0, 32'd0, 32'h0000_d5a0,
-    32'd64, 32'd95, 32'd16, 32'd80,
-    32'd24, 32'd256, 32'd8, 32'd4,
-    32'd50, 32'h0000_0cdd, 32'd2, 32'd0,
-    32'd0, 32'd0, 32'd0, 32'd0
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'h0000_d5a0,
+      32'd64,
+      32'd95,
+      32'd16,
+      32'd80,
+      32'd24,
+      32'd256,
+      32'd8,
+      32'd4,
+      32'd50,
+      32'h0000_0cdd,
+      32'd2,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0,
+      32'd0
   };
 
   localparam logic [31:0] GROUP_WMASK[GROUP_REGS] = '{
-    32'hffff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'h0000_ffff,
-    32'h0fff_0f07, 32'hffff_f000, 32'h0000_ffff, 32'h0000_001f,
-    32'hffff_fff0, 32'h0000_ffff, 32'h0000_1fff, 32'h00ff_ffff,
-    32'h00ff_ffff, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+      32'hffff_ffff,
+      32'hffff_ffff,
+      32'hffff_ffff,
+      32'h0000_ffff,
+      32'h0fff_0f07,
+      32'hffff_f000,
+      32'h0000_ffff,
+      32'h0000_001f,
+      32'hffff_fff0,
+      32'h0000_ffff,
+      32'h0000_1fff,
+      32'h00ff_ffff,
+      32'h00ff_ffff,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   // APB PHASES
-  logic                  apb_setup;
-  logic                  apb_access;
-  logic                  init_done_q;
-  logic                  apb_open_q;
-  logic [31:0]           apb_wmask;
-  logic                  sel_global;
-  logic                  sel_group;
-  logic                  sel_stat;
-  logic                  sel_child;
-  logic                  sel_mapped;
-  logic                  sel_read_only;
-  global_reg_e           global_index;
-  group_reg_e            group_index;
-  group_t                group_sel;
-  logic [5:0]            stat_index;
-  logic                  child_done_q;
-  logic                  child_busy_q;
-  logic [31:0]           child_data_q;
-  logic                  child_wait;
-  logic                  refused;
-  logic                  child_wait_q;
-  logic                  child_sel_q;
-  logic                  refused_q;
-  logic                  transfer_done;
-  logic                  write_commit;
-  logic [31:0]           read_data_s0;
-  logic [31:0]           read_data_q;
+  logic               apb_setup;
+  logic               apb_access;
+  logic               init_done_q;
+  logic               apb_open_q;
+  logic        [31:0] apb_wmask;
+  logic               sel_global;
+  logic               sel_group;
+  logic               sel_stat;
+  logic               sel_child;
+  logic               sel_mapped;
+  logic               sel_read_only;
+  global_reg_e        global_index;
+  group_reg_e         group_index;
+  group_t             group_sel;
+  logic        [ 5:0] stat_index;
+  logic               child_done_q;
+  logic               child_busy_q;
+  logic        [31:0] child_data_q;
+  logic               child_wait;
+  logic               refused;
+  logic               child_wait_q;
+  logic               child_sel_q;
+  logic               refused_q;
+  logic               transfer_done;
+  logic               write_commit;
+  logic        [31:0] read_data_s0;
+  logic        [31:0] read_data_q;
 
-  logic word_aligned;
-  logic child_partial;
+  logic               word_aligned;
+  logic               child_partial;
 
   assign word_aligned = apb_regs_paddr[1:0] == 2'b00;
-  assign apb_setup    = apb_regs_psel && !apb_regs_penable;
-  assign apb_access   = apb_regs_psel && apb_regs_penable;
-  assign apb_wmask    = {{8{apb_regs_pstrb[3]}}, {8{apb_regs_pstrb[2]}},
-                         {8{apb_regs_pstrb[1]}}, {8{apb_regs_pstrb[0]}}};
+  assign apb_setup = apb_regs_psel && !apb_regs_penable;
+  assign apb_access = apb_regs_psel && apb_regs_penable;
+  assign apb_wmask = {
+    {8{apb_regs_pstrb[3]}}, {8{apb_regs_pstrb[2]}}, {8{apb_regs_pstrb[1]}}, {8{apb_regs_pstrb[0]}}
+  };
   assign global_index = global_reg_e'(apb_regs_paddr[6:2]);
-  assign group_index  = group_reg_e'(apb_regs_paddr[5:2]);
-  assign group_sel    = apb_regs_paddr[9:6];
-  assign stat_index   = apb_regs_paddr[7:2];
+  assign group_index = group_reg_e'(apb_regs_paddr[5:2]);
+  assign group_sel = apb_regs_paddr[9:6];
+  assign stat_index = apb_regs_paddr[7:2];
 
   // ADDRESS DECODE
   assign sel_global = (apb_regs_paddr[15:7] == '0) && (apb_regs_paddr[6:2] < 5'(GLOBAL_REGS));
-  assign sel_group  = apb_regs_paddr[15:10] == 6'b000001;
-  assign sel_stat   = (apb_regs_paddr[15:8] == 8'h08) && (stat_index < 6'(STATS));
-  assign sel_child  = (BUILD == BUILD_RECEIVER) && (apb_regs_paddr[15:9] == 7'b0000110);
+  assign sel_group = apb_regs_paddr[15:10] == 6'b000001;
+  assign sel_stat = (apb_regs_paddr[15:8] == 8'h08) && (stat_index < 6'(STATS));
+  assign sel_child = (BUILD == BUILD_RECEIVER) && (apb_regs_paddr[15:9] == 7'b0000110);
   assign sel_mapped = word_aligned && (sel_global || sel_group || sel_stat || sel_child);
 
   // Child addresses sit in a RAM word and are only written whole
@@ -197,42 +247,42 @@ module sal_regs
   // already stable, so the access phase answers from flops and the address
   // never reaches pready, pslverr or prdata.
   sal_reg_nr #(
-    .WIDTH(3)
+      .WIDTH(3)
   ) u_decode (
-    .clk(clk),
-    .en (apb_setup),
-    .d  ({child_wait, sel_child, refused}),
-    .q  ({child_wait_q, child_sel_q, refused_q})
+      .clk(clk),
+      .en (apb_setup),
+      .d  ({child_wait, sel_child, refused}),
+      .q  ({child_wait_q, child_sel_q, refused_q})
   );
 
   // APB RESPONSE
   // The slave opens one cycle after initialisation ends, so an access that
   // waited for it reads status taken after the end.
-  assign regs_apb_pready  = apb_access && apb_open_q && (!child_wait_q || child_done_q);
+  assign regs_apb_pready = apb_access && apb_open_q && (!child_wait_q || child_done_q);
   assign regs_apb_pslverr = regs_apb_pready && refused_q;
   assign regs_apb_prdata  = (regs_apb_pready && !apb_regs_pwrite)
                             ? (child_sel_q ? child_data_q : read_data_q) : '0;
-  assign transfer_done    = regs_apb_pready;
-  assign write_commit     = transfer_done && apb_regs_pwrite && !refused_q;
+  assign transfer_done = regs_apb_pready;
+  assign write_commit = transfer_done && apb_regs_pwrite && !refused_q;
 
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_init_done (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (unit_regs_init_done != init_done_q),
-    .d    (unit_regs_init_done),
-    .q    (init_done_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (unit_regs_init_done != init_done_q),
+      .d    (unit_regs_init_done),
+      .q    (init_done_q)
   );
 
   sal_reg #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_apb_open (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (init_done_q != apb_open_q),
-    .d    (init_done_q),
-    .q    (apb_open_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (init_done_q != apb_open_q),
+      .d    (init_done_q),
+      .q    (apb_open_q)
   );
 
   // UNIT-HELD REGISTERS
@@ -240,31 +290,31 @@ module sal_regs
   // access and pready waits for its answer.
   assign regs_unit_req_valid = apb_access && apb_open_q && child_wait_q && !child_busy_q && !child_done_q;
   assign regs_unit_req_write = apb_regs_pwrite;
-  assign regs_unit_req_addr  = {5'd0, apb_regs_paddr[8:2]};
+  assign regs_unit_req_addr = {5'd0, apb_regs_paddr[8:2]};
   assign regs_unit_req_wdata = apb_regs_pwdata;
 
   sal_reg #(
-    .WIDTH(2)
+      .WIDTH(2)
   ) u_child_state (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (regs_unit_req_valid || unit_regs_rsp_valid || (transfer_done && child_sel_q)),
-    .d    ({unit_regs_rsp_valid && child_busy_q, regs_unit_req_valid}),
-    .q    ({child_done_q, child_busy_q})
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (regs_unit_req_valid || unit_regs_rsp_valid || (transfer_done && child_sel_q)),
+      .d    ({unit_regs_rsp_valid && child_busy_q, regs_unit_req_valid}),
+      .q    ({child_done_q, child_busy_q})
   );
 
   sal_reg_nr #(
-    .WIDTH(32)
+      .WIDTH(32)
   ) u_child_data (
-    .clk(clk),
-    .en (unit_regs_rsp_valid && child_busy_q),
-    .d  (unit_regs_rsp_data),
-    .q  (child_data_q)
+      .clk(clk),
+      .en (unit_regs_rsp_valid && child_busy_q),
+      .d  (unit_regs_rsp_data),
+      .q  (child_data_q)
   );
 
   // GLOBAL REGISTERS
-  logic [31:0] global_q   [GLOBAL_REGS];
-  logic        global_write[GLOBAL_REGS];
+  logic [31:0] global_q      [GLOBAL_REGS];
+  logic        global_write  [GLOBAL_REGS];
   logic [31:0] irq_status_q;
   logic [31:0] irq_status_d;
   logic        irq_status_en;
@@ -273,14 +323,14 @@ module sal_regs
     assign global_write[i] = write_commit && sel_global && (global_index == global_reg_e'(i));
     if (GLOBAL_WMASK[i] != '0 && i != int'(G_IRQ_STATUS)) begin : g_rw
       sal_reg #(
-        .WIDTH      (32),
-        .RESET_VALUE(GLOBAL_RESET[i])
+          .WIDTH      (32),
+          .RESET_VALUE(GLOBAL_RESET[i])
       ) u_reg (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (global_write[i]),
-        .d    ((global_q[i] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask & GLOBAL_WMASK[i])),
-        .q    (global_q[i])
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (global_write[i]),
+          .d    ((global_q[i] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask & GLOBAL_WMASK[i])),
+          .q    (global_q[i])
       );
     end else begin : g_const
       assign global_q[i] = '0;
@@ -293,13 +343,13 @@ module sal_regs
   logic [IRQ_CAUSES-1:0] irq_cause_q;
 
   sal_reg #(
-    .WIDTH(IRQ_CAUSES)
+      .WIDTH(IRQ_CAUSES)
   ) u_irq_cause (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   ((unit_regs_irq != '0) || (irq_cause_q != '0)),
-    .d    (unit_regs_irq),
-    .q    (irq_cause_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((unit_regs_irq != '0) || (irq_cause_q != '0)),
+      .d    (unit_regs_irq),
+      .q    (irq_cause_q)
   );
 
   always_comb begin
@@ -313,13 +363,13 @@ module sal_regs
   assign irq_status_en = global_write[G_IRQ_STATUS] || (irq_cause_q != '0);
 
   sal_reg #(
-    .WIDTH(IRQ_CAUSES)
+      .WIDTH(IRQ_CAUSES)
   ) u_irq_status (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (irq_status_en),
-    .d    (irq_status_d[IRQ_CAUSES-1:0]),
-    .q    (irq_status_q[IRQ_CAUSES-1:0])
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (irq_status_en),
+      .d    (irq_status_d[IRQ_CAUSES-1:0]),
+      .q    (irq_status_q[IRQ_CAUSES-1:0])
   );
 
   assign irq_status_q[31:IRQ_CAUSES] = '0;
@@ -337,19 +387,19 @@ module sal_regs
   assign enable_target = sel_global && (global_index == G_GROUP_ENABLE);
 
   sal_reg_nr #(
-    .WIDTH(1)
+      .WIDTH(1)
   ) u_enable_target (
-    .clk(clk),
-    .en (apb_setup),
-    .d  (enable_target),
-    .q  (enable_target_q)
+      .clk(clk),
+      .en (apb_setup),
+      .d  (enable_target),
+      .q  (enable_target_q)
   );
 
-  assign enable_write        = write_commit && enable_target_q;
-  assign enable_q            = global_q[G_GROUP_ENABLE][GROUPS-1:0];
+  assign enable_write = write_commit && enable_target_q;
+  assign enable_q = global_q[G_GROUP_ENABLE][GROUPS-1:0];
   assign enable_new          = ((enable_q & ~apb_wmask[GROUPS-1:0]) |
                                 (apb_regs_pwdata[GROUPS-1:0] & apb_wmask[GROUPS-1:0]));
-  assign regs_unit_grp_open  = enable_write ? (enable_new & ~enable_q) : '0;
+  assign regs_unit_grp_open = enable_write ? (enable_new & ~enable_q) : '0;
   assign regs_unit_grp_close = enable_write ? (enable_q & ~enable_new) : '0;
 
   // GLOBAL CONFIGURATION
@@ -403,14 +453,14 @@ module sal_regs
         end
 
         sal_reg #(
-          .WIDTH      (32),
-          .RESET_VALUE((r == int'(R_RING_LOG2)) ? RING_LOG2_MIN : 32'd0)
+            .WIDTH      (32),
+            .RESET_VALUE((r == int'(R_RING_LOG2)) ? RING_LOG2_MIN : 32'd0)
         ) u_reg (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (write_en),
-          .d    (write_value),
-          .q    (group_q[g][r])
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (write_en),
+            .d    (write_value),
+            .q    (group_q[g][r])
         );
       end else begin : g_status
         assign group_q[g][r] = (r == int'(R_STATUS_A)) ? 32'(unit_regs_psn_a[g]) :
@@ -420,23 +470,29 @@ module sal_regs
     end
 
     always_comb begin
-      regs_unit_grp_cfg[g]             = '0;
-      regs_unit_grp_cfg[g].group_ip    = group_q[g][R_GROUP_IP];
-      regs_unit_grp_cfg[g].parent_ip   = group_q[g][R_PARENT_IP];
-      regs_unit_grp_cfg[g].parent_mac  = {group_q[g][R_PARENT_MAC_HI][15:0], group_q[g][R_PARENT_MAC_LO]};
+      regs_unit_grp_cfg[g] = '0;
+      regs_unit_grp_cfg[g].group_ip = group_q[g][R_GROUP_IP];
+      regs_unit_grp_cfg[g].parent_ip = group_q[g][R_PARENT_IP];
+      regs_unit_grp_cfg[g].parent_mac = {
+        group_q[g][R_PARENT_MAC_HI][15:0], group_q[g][R_PARENT_MAC_LO]
+      };
       regs_unit_grp_cfg[g].child_index = group_q[g][R_TREE][CHILD_W-1:0];
-      regs_unit_grp_cfg[g].level       = group_q[g][R_TREE][8+:LEVEL_W];
-      regs_unit_grp_cfg[g].ring_base   = {group_q[g][R_RING_BASE_HI][15:0], group_q[g][R_RING_BASE_LO][31:12]};
-      regs_unit_grp_cfg[g].ring_log2   = group_q[g][R_RING_LOG2][RING_LOG2_W-1:0];
-      regs_unit_grp_cfg[g].record_base = {group_q[g][R_RECORD_BASE_HI][15:0], group_q[g][R_RECORD_BASE_LO][31:4]};
-      regs_unit_grp_cfg[g].seg_len     = group_q[g][R_SEG_LEN][LEN_W-1:0];
+      regs_unit_grp_cfg[g].level = group_q[g][R_TREE][8+:LEVEL_W];
+      regs_unit_grp_cfg[g].ring_base = {
+        group_q[g][R_RING_BASE_HI][15:0], group_q[g][R_RING_BASE_LO][31:12]
+      };
+      regs_unit_grp_cfg[g].ring_log2 = group_q[g][R_RING_LOG2][RING_LOG2_W-1:0];
+      regs_unit_grp_cfg[g].record_base = {
+        group_q[g][R_RECORD_BASE_HI][15:0], group_q[g][R_RECORD_BASE_LO][31:4]
+      };
+      regs_unit_grp_cfg[g].seg_len = group_q[g][R_SEG_LEN][LEN_W-1:0];
 
-      regs_unit_grp_ctl[g]              = '0;
-      regs_unit_grp_ctl[g].enable       = enable_q[g];
-      regs_unit_grp_ctl[g].join_mode    = global_q[G_GROUP_JOIN][g];
-      regs_unit_grp_ctl[g].share        = group_q[g][R_TREE][27:24];
-      regs_unit_grp_ctl[g].child_mask   = group_q[g][R_TREE][16+:CHILDREN];
-      regs_unit_grp_ctl[g].start_psn    = group_q[g][R_START_PSN][PSN_W-1:0];
+      regs_unit_grp_ctl[g] = '0;
+      regs_unit_grp_ctl[g].enable = enable_q[g];
+      regs_unit_grp_ctl[g].join_mode = global_q[G_GROUP_JOIN][g];
+      regs_unit_grp_ctl[g].share = group_q[g][R_TREE][27:24];
+      regs_unit_grp_ctl[g].child_mask = group_q[g][R_TREE][16+:CHILDREN];
+      regs_unit_grp_ctl[g].start_psn = group_q[g][R_START_PSN][PSN_W-1:0];
       regs_unit_grp_ctl[g].doorbell_psn = group_q[g][R_DOORBELL][PSN_W-1:0];
     end
   end
@@ -445,8 +501,9 @@ module sal_regs
   // Each pulse is taken into a flop beside its counter, so no path runs from a
   // unit into an increment. The counter is split into two halves, and the
   // upper half counts when a pulse meets the flag flop that marks a full lower
-  // half, so the count is exact in every cycle.
-  logic [31:0]      stat_q[STATS];
+  // half, so the count is exact in every cycle. A counter that the build never
+  // moves has no flops and reads 0.
+  logic [     31:0] stat_q                                     [STATS];
   logic [STATS-1:0] stat_pulse_q;
   logic [STATS-1:0] stat_low_full_q;  // lower half is all ones
   logic             stats_clear;
@@ -454,54 +511,65 @@ module sal_regs
   assign stats_clear = global_write[G_STATS_CLEAR] && apb_regs_pwdata[0] && apb_regs_pstrb[0];
 
   for (genvar s = 0; s < STATS; s++) begin : g_stat
-    logic [STAT_HALF_W-1:0] low_q;
-    logic [STAT_HALF_W-1:0] high_q;
-    logic                   low_full_d;
+    if (STATS_PRESENT[s]) begin : g_count
+      logic [STAT_HALF_W-1:0] low_q;
+      logic [STAT_HALF_W-1:0] high_q;
+      logic                   low_full_d;
 
-    sal_reg u_pulse (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (unit_regs_stat[s] || stat_pulse_q[s]),
-      .d    (unit_regs_stat[s]),
-      .q    (stat_pulse_q[s])
-    );
+      sal_reg u_pulse (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (unit_regs_stat[s] || stat_pulse_q[s]),
+          .d    (unit_regs_stat[s]),
+          .q    (stat_pulse_q[s])
+      );
 
-    assign low_full_d = low_q == STAT_LOW_BEFORE_FULL;
+      assign low_full_d = low_q == STAT_LOW_BEFORE_FULL;
 
-    sal_reg #(
-      .WIDTH(STAT_HALF_W + 1)
-    ) u_low (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (stat_pulse_q[s] || stats_clear),
-      .d    (stats_clear ? '0 : {low_full_d, low_q + 1'b1}),
-      .q    ({stat_low_full_q[s], low_q})
-    );
+      sal_reg #(
+          .WIDTH(STAT_HALF_W + 1)
+      ) u_low (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (stat_pulse_q[s] || stats_clear),
+          .d    (stats_clear ? '0 : {low_full_d, low_q + 1'b1}),
+          .q    ({stat_low_full_q[s], low_q})
+      );
 
-    sal_reg #(
-      .WIDTH(STAT_HALF_W)
-    ) u_high (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   ((stat_pulse_q[s] && stat_low_full_q[s]) || stats_clear),
-      .d    (stats_clear ? '0 : high_q + 1'b1),
-      .q    (high_q)
-    );
+      sal_reg #(
+          .WIDTH(STAT_HALF_W)
+      ) u_high (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   ((stat_pulse_q[s] && stat_low_full_q[s]) || stats_clear),
+          .d    (stats_clear ? '0 : high_q + 1'b1),
+          .q    (high_q)
+      );
 
-    assign stat_q[s] = {high_q, low_q};
+      assign stat_q[s] = {high_q, low_q};
+    end else begin : g_absent
+      assign stat_pulse_q[s]    = 1'b0;
+      assign stat_low_full_q[s] = 1'b0;
+      assign stat_q[s]          = '0;
+    end
   end
+
+  // Inputs and tied flags of absent counters
+  logic unused_stat;
+
+  assign unused_stat = |((unit_regs_stat | stat_pulse_q | stat_low_full_q) & ~STATS_PRESENT);
 
   // READ DATA
   // Padded to the decoded index range, so a read never indexes past an array
   logic [31:0] global_read[32];
-  logic [31:0] stat_read[64];
+  logic [31:0] stat_read  [64];
 
   for (genvar i = 0; i < 32; i++) begin : g_global_read
-    assign global_read[i] = (i < GLOBAL_REGS) ? global_q[i % GLOBAL_REGS] : '0;
+    assign global_read[i] = (i < GLOBAL_REGS) ? global_q[i%GLOBAL_REGS] : '0;
   end
 
   for (genvar i = 0; i < 64; i++) begin : g_stat_read
-    assign stat_read[i] = (i < STATS) ? stat_q[i % STATS] : '0;
+    assign stat_read[i] = (i < STATS) ? stat_q[i%STATS] : '0;
   end
 
   // The read value is taken in the setup phase, and again while the access
@@ -526,12 +594,12 @@ module sal_regs
   end
 
   sal_reg_nr #(
-    .WIDTH(32)
+      .WIDTH(32)
   ) u_read_data (
-    .clk(clk),
-    .en ((apb_setup || (apb_access && !apb_open_q)) && !apb_regs_pwrite),
-    .d  (read_data_s0),
-    .q  (read_data_q)
+      .clk(clk),
+      .en ((apb_setup || (apb_access && !apb_open_q)) && !apb_regs_pwrite),
+      .d  (read_data_s0),
+      .q  (read_data_q)
   );
 
 endmodule

@@ -186,7 +186,8 @@ module sal_source_top
 
   // REGISTERS
   sal_regs #(
-    .BUILD(BUILD_SOURCE)
+    .BUILD        (BUILD_SOURCE),
+    .STATS_PRESENT(SOURCE_STATS)
   ) u_regs (
     .clk                   (clk),
     .rst_n                 (core_rst_n),

@@ -49,6 +49,7 @@ module tb_sal_regs #(
   localparam int RECORD_LO_W = 32 - RECORD_SHIFT;
   localparam int RESET_HITS = 5;
   localparam int NEVER = -1_000_000;
+  localparam logic [STATS-1:0] PRESENT = (BUILD == BUILD_SOURCE) ? SOURCE_STATS : RECEIVER_STATS;
 
   typedef enum int {
     ACCESS_RO,
@@ -132,7 +133,8 @@ module tb_sal_regs #(
   logic                      host_irq;
 
   sal_regs #(
-      .BUILD(BUILD)
+      .BUILD        (BUILD),
+      .STATS_PRESENT(PRESENT)
   ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -448,6 +450,8 @@ module tb_sal_regs #(
 
   // MODEL
   bit in_reset = 1'b0;
+  logic [31:0] last_read;  // prdata of the last read that completed
+  int reads_completed = 0;
   bit init_prev = 1'b0;
   bit open_prev = 1'b0;  // the slave must answer
   int init_edge = NEVER;
@@ -487,6 +491,8 @@ module tb_sal_regs #(
   // Coverage
   int read_seen[MAX_REGS][GROUPS] = '{default: '{default: 0}};
   int stat_counted[STATS] = '{default: 0};
+  int stat_reads[STATS] = '{default: 0};
+  int stat_driven[STATS] = '{default: 0};
   int opens_seen[GROUPS] = '{default: 0};
   int closes_seen[GROUPS] = '{default: 0};
   int errors_seen = 0;
@@ -820,6 +826,7 @@ module tb_sal_regs #(
       return;
     end
     pass();
+    stat_reads[index]++;
     if (seen != 0) stat_counted[index]++;
     if (seen > m_stat_lo[index]) m_stat_lo[index] = seen;
     if (seen + longint'(recent) < m_stat_hi[index]) m_stat_hi[index] = seen + longint'(recent);
@@ -1025,6 +1032,10 @@ module tb_sal_regs #(
       after_init[access_start-init_edge+1]++;
     end
 
+    if (!access_write) begin
+      last_read = prdata;
+      reads_completed++;
+    end
     if (error_expected) return;
     if (!access_write) check_read(access_decode, prdata);
     else if (access_decode.kind == KIND_CHILD) finish_child_write(access_decode);
@@ -1147,13 +1158,15 @@ module tb_sal_regs #(
   endfunction
 
   function automatic void apply_pulses();
+    // A counter that the build leaves out ignores its input
     for (int index = 0; index < STATS; index++) begin
-      if (stat[index]) begin
+      if (stat[index]) stat_driven[index]++;
+      if (stat[index] && PRESENT[index]) begin
         m_stat_hi[index]++;
         if (cycle > m_stat_guard) m_stat_lo[index]++;
       end
     end
-    stat_hist.push_front(stat);
+    stat_hist.push_front(stat & PRESENT);
     if (stat_hist.size() > LAG + 1) void'(stat_hist.pop_back());
 
     for (int cause = 0; cause < IRQ_CAUSES; cause++) begin
@@ -1724,6 +1737,128 @@ module tb_sal_regs #(
     for (int index = 0; index < STATS; index++) apb(1'b0, stat_addr[index]);
   endtask
 
+  // COUNTER CARRY
+  // Several counters are filled to a full lower half together, and each then
+  // takes its carrying pulse at its own distance from a read. The lead is the
+  // setup edge of the read minus the edge that takes the pulse, so lead 0 puts
+  // the carry in the access phase and lead 1 in the setup phase.
+  localparam int HALF_SPAN = 65_536;
+  localparam int SETUP_LAG = 2;  // edges from a taken pulse to a setup edge that reads it
+  localparam int LEADS[5] = '{-1, 0, 1, 2, 3};
+
+  int carry_reads = 0;
+
+  function automatic logic [31:0] stat_made(input int index);
+    check(m_stat_lo[index] == m_stat_hi[index], $sformatf(
+          "counter %s has no settled count, %0d to %0d",
+          stat_name[index],
+          m_stat_lo[index],
+          m_stat_hi[index]
+          ));
+    return 32'(m_stat_hi[index]);
+  endfunction
+
+  // The master and the monitor both act on the edge of pready, so the read
+  // value is taken only once the monitor has seen the access end.
+  task automatic read_stat(input int index, input int gap);
+    int reads_before;
+    reads_before = reads_completed;
+    apb(1'b0, stat_addr[index], '0, 4'hF, gap);
+    wait (reads_completed > reads_before);
+  endtask
+
+  task automatic read_exact(input int index, input logic [31:0] expected, input string when);
+    read_stat(index, -1);
+    check(last_read === expected, $sformatf(
+          "counter %s reads 0x%08h %s, the bench made 0x%08h",
+          stat_name[index],
+          last_read,
+          when,
+          expected
+          ));
+  endtask
+
+  task automatic count_run(input logic [STATS-1:0] counters, input int events);
+    @(posedge clk);
+    stat_force = counters;
+    repeat (events) @(posedge clk);
+    stat_force = '0;
+    idle(LAG + 1);
+  endtask
+
+  task automatic carry_read(input int index, input int lead);
+    logic [31:0] count_before;
+    logic [31:0] expected;
+    count_before = stat_made(index);
+    expected = (lead >= SETUP_LAG) ? count_before + 1 : count_before;
+    check(count_before[15:0] == 16'hFFFF, $sformatf(
+          "counter %s is at 0x%08h before its carry", stat_name[index], count_before));
+
+    // The master is idle, so a request made at this edge with gap g has its
+    // setup edge g + 1 edges later
+    @(posedge clk);
+    fork
+      begin
+        if (lead < 0) @(posedge clk);
+        stat_force[index] = 1'b1;
+        @(posedge clk);
+        stat_force[index] = 1'b0;
+      end
+    join_none
+    read_stat(index, lead < 0 ? 0 : lead);
+    carry_reads++;
+    check(last_read === expected, $sformatf(
+          "counter %s reads 0x%08h with the carry at lead %0d, the bench made 0x%08h",
+          stat_name[index],
+          last_read,
+          lead,
+          expected
+          ));
+
+    idle(LAG + 1);
+    read_exact(index, stat_made(index), "after the carry");
+    check(stat_made(index) == count_before + 1, $sformatf(
+          "counter %s took no carrying pulse", stat_name[index]));
+  endtask
+
+  task automatic phase_carry();
+    int               counters[$];
+    int               start;
+    int               index;
+    logic [STATS-1:0] mask;
+
+    // Present counters from a random start, one for each lead
+    start = $urandom_range(0, STATS - 1);
+    mask  = '0;
+    for (int step = 0; step < STATS && counters.size() < $size(LEADS); step++) begin
+      index = (start + step) % STATS;
+      if (PRESENT[index]) begin
+        counters.push_back(index);
+        mask[index] = 1'b1;
+      end
+    end
+    write_reg(r_stats_clear, 0, put(f_stats_clear, 1));
+    idle(LAG + 1);
+
+    // Past 65,535 and then past 131,071
+    for (int round = 1; round <= 2; round++) begin
+      count_run(mask, HALF_SPAN - 1);
+      foreach (counters[position]) begin
+        index = counters[position];
+        check(stat_made(index) == 32'(round * HALF_SPAN - 1), $sformatf(
+              "the bench made %0d events of counter %s", stat_made(index), stat_name[index]));
+        read_exact(index, stat_made(index), "with a full lower half");
+      end
+      foreach (counters[position]) begin
+        carry_read(counters[position], LEADS[(position+round)%$size(LEADS)]);
+      end
+    end
+
+    write_reg(r_stats_clear, 0, put(f_stats_clear, 1));
+    idle(LAG + 1);
+    foreach (counters[position]) read_exact(counters[position], '0, "after a clear");
+  endtask
+
   task automatic phase_children();
     int slot;
     for (int index = 0; index < CHILD_SLOTS; index++) apb(1'b1, child_addr[index], $urandom);
@@ -1814,8 +1949,19 @@ module tb_sal_regs #(
             ));
     end
     for (int index = 0; index < STATS; index++) begin
-      check(stat_counted[index] != 0, $sformatf("counter %s never read nonzero", stat_name[index]));
+      if (PRESENT[index]) begin
+        check(stat_counted[index] != 0, $sformatf("counter %s never read nonzero", stat_name[index]
+              ));
+      end else begin
+        check(stat_driven[index] != 0 && stat_reads[index] != 0, $sformatf(
+              "absent counter %s driven %0d times and read %0d times",
+              stat_name[index],
+              stat_driven[index],
+              stat_reads[index]
+              ));
+      end
     end
+    check(carry_reads == 2 * $size(LEADS), $sformatf("%0d reads met a carry", carry_reads));
     for (int offset = 0; offset < 5; offset++) begin
       check(after_init[offset] != 0, $sformatf(
             "no access phase %0d cycles after init_done rose", offset - 1));
@@ -1859,6 +2005,7 @@ module tb_sal_regs #(
     phase_enable();
     phase_status_inputs();
     phase_stats();
+    phase_carry();
     if (BUILD == BUILD_RECEIVER) phase_children();
     phase_random();
     read_everything();
