@@ -9,6 +9,9 @@ module tb_sal_dma_source;
   localparam int unsigned WATCHDOG_CYCLES = 500_000;  // over twice the longest passing run
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam int unsigned RECENT_PSNS = 16;
+  localparam group_t STALE_GROUP = group_t'(3);
+  localparam group_t OTHER_GROUP = group_t'(11);
+  localparam int unsigned STALE_SEGMENTS = BUF_SLOTS - 1;
 
   // Segment lengths per group, chosen around beat and burst edges
   localparam int unsigned SEG_LENS[GROUPS] = '{
@@ -281,6 +284,9 @@ module tb_sal_dma_source;
   int unsigned              releases_written = 0;
   int unsigned              r_beats = 0;
 
+  // Segments in the order sent
+  read_job                  sent_jobs                [        $];
+
   // Epochs wrap, so the scoreboard compares an unbounded count of closes
   int unsigned              generation               [   GROUPS];
   int unsigned              generation_seen          [   GROUPS];
@@ -386,6 +392,7 @@ module tb_sal_dma_source;
   endfunction
 
   read_job     presented;
+  read_job     directed_jobs       [     $];
   bit          first_access = 1'b0;
   int unsigned close_request       [GROUPS];
   typedef struct {
@@ -410,6 +417,24 @@ module tb_sal_dma_source;
     };
   endfunction
 
+  // Jobs of a directed case go ahead of the random source
+  function automatic read_job directed_job(group_t group, psn_t psn, bit repair);
+    read_job made;
+    made = new();
+    made.id = jobs_made++;
+    made.group = group;
+    made.psn = psn;
+    made.repair = repair;
+    made.last = 1'b0;
+    made.generation = generation[group];
+    made.epoch = epoch_t'(generation[group]);
+    made.len = SEG_LENS[group];
+    made.page = page_of(group, psn);
+    made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
+    open_jobs[group].push_back(made);
+    return made;
+  endfunction
+
   // JOB DRIVER
   function automatic void drive_jobs();
     if (job_valid && job_ready) begin
@@ -421,7 +446,10 @@ module tb_sal_dma_source;
       job_valid_next = 1'b0;
       presented = null;
     end
-    if (presented == null && sched_on && chance(job_pct)) begin
+    if (presented == null && directed_jobs.size() != 0) begin
+      presented = directed_jobs.pop_front();
+      present_job(presented);
+    end else if (presented == null && sched_on && chance(job_pct)) begin
       presented = make_job();
       if (presented != null) begin
         present_job(presented);
@@ -547,6 +575,7 @@ module tb_sal_dma_source;
         check_payload(owner, seg.slot, "when sent");
         owner.delivered = 1'b1;
         delivered_count++;
+        sent_jobs.push_back(owner);
         open_jobs[seg.group].delete(position);
         if (!owner.repair) begin
           recent_psns[owner.group].push_back(owner.psn);
@@ -925,6 +954,132 @@ module tb_sal_dma_source;
     rst_n = 1'b1;
   endtask
 
+  // Waits until a group has retired the given count of jobs since the reset
+  task automatic wait_done(group_t group, int unsigned count, string what);
+    int unsigned waited;
+    waited = 0;
+    while (done_count[group] < count && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(done_count[group] >= count, $sformatf("%s: no retire after %0d cycles", what, waited));
+  endtask
+
+  function automatic bit repair_shown(group_t group);
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      if (repair_busy[slot].valid && repair_busy[slot].group == group) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // STALE SEGMENT AT THE QUEUE HEAD
+  // The closed group fills every slot but one with complete segments, the
+  // last one a REPAIR, and the other group takes the last slot, all while the
+  // frame transmitter is held back.
+  task automatic stale_segment_case();
+    read_job     stale_jobs[$];
+    read_job     other_job;
+    read_job     fresh_jobs[$];
+    read_job     expected  [$];
+    psn_t        base;
+    int unsigned sent_mark;
+    int unsigned done_mark;
+    int unsigned waited;
+
+    seg_ready_pct = 0;
+    hold_max = 0;
+    repeat (4) @(posedge clk);
+    check(!seg_ready, "stale segment: the frame transmitter is held back");
+    sent_mark = sent_jobs.size();
+
+    // Fill the ready queue
+    base = next_psn[STALE_GROUP];
+    next_psn[STALE_GROUP] = base + psn_t'(STALE_SEGMENTS);
+    done_mark = done_count[STALE_GROUP];
+    for (int index = 0; index < STALE_SEGMENTS; index++) begin
+      if (index == STALE_SEGMENTS - 1) begin
+        stale_jobs.push_back(directed_job(STALE_GROUP, base - 24'd8, 1'b1));
+      end else begin
+        stale_jobs.push_back(directed_job(STALE_GROUP, base + psn_t'(index), 1'b0));
+      end
+      directed_jobs.push_back(stale_jobs[index]);
+    end
+    wait_done(STALE_GROUP, done_mark + STALE_SEGMENTS, "stale segment");
+    check(seg_valid && seg.group == STALE_GROUP && seg.psn == base, $sformatf(
+          "stale segment: group %0d PSN %h waits at the head", STALE_GROUP, base));
+    other_job = directed_job(OTHER_GROUP, next_psn[OTHER_GROUP], 1'b0);
+    next_psn[OTHER_GROUP]++;
+    directed_jobs.push_back(other_job);
+    wait_done(OTHER_GROUP, done_count[OTHER_GROUP] + 1, "stale segment");
+    repeat (4) @(posedge clk);
+    check(presented == null && !job_ready, "stale segment: every slot holds a complete segment");
+    check(inflight[STALE_GROUP] == '0, "stale segment: no read of the closed group in flight");
+    check(repair_shown(STALE_GROUP), "stale segment: the waiting REPAIR shows busy");
+
+    // Close the group
+    close_request[STALE_GROUP]++;
+    waited = 0;
+    while (!(seg_valid && seg.group == OTHER_GROUP) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(seg_valid && seg.group == OTHER_GROUP && seg.psn == other_job.psn, $sformatf(
+          "stale segment: the other group reaches the head %0d cycles after the close", waited));
+    repeat (2) @(posedge clk);
+    check(!repair_shown(STALE_GROUP), "stale segment: the dropped REPAIR no longer shows busy");
+    check(inflight[STALE_GROUP] == '0, "stale segment: the drop started no read");
+
+    // Every dropped slot comes back once: with the other group's segment
+    // still held, exactly the dropped slots take new jobs.
+    base = next_psn[STALE_GROUP];
+    next_psn[STALE_GROUP] = base + psn_t'(BUF_SLOTS);
+    done_mark = done_count[STALE_GROUP];
+    for (int index = 0; index < BUF_SLOTS; index++) begin
+      fresh_jobs.push_back(directed_job(STALE_GROUP, base + psn_t'(index), 1'b0));
+      directed_jobs.push_back(fresh_jobs[index]);
+    end
+    wait_done(STALE_GROUP, done_mark + STALE_SEGMENTS, "stale segment after the close");
+    repeat (200) @(posedge clk);
+    check(seg_valid && seg.group == OTHER_GROUP, "stale segment: the other group still waits");
+    for (int index = 0; index < BUF_SLOTS; index++) begin
+      check(fresh_jobs[index].accepted == (index < STALE_SEGMENTS), $sformatf(
+            "stale segment: new job %0d taken %0d with %0d slots freed",
+            index,
+            fresh_jobs[index].accepted,
+            STALE_SEGMENTS
+            ));
+    end
+
+    // Release the frame transmitter
+    seg_ready_pct = 100;
+    drain("stale segment");
+    expected.push_back(other_job);
+    foreach (fresh_jobs[index]) expected.push_back(fresh_jobs[index]);
+    check(sent_jobs.size() == sent_mark + expected.size(), $sformatf(
+          "stale segment: %0d segments sent, expected %0d",
+          sent_jobs.size() - sent_mark,
+          expected.size()
+          ));
+    for (int index = 0; index < expected.size(); index++) begin
+      if (sent_mark + index < sent_jobs.size()) begin
+        check(sent_jobs[sent_mark+index] == expected[index], $sformatf(
+              "stale segment: segment %0d sent was group %0d PSN %h, expected group %0d PSN %h",
+              index,
+              sent_jobs[sent_mark+index].group,
+              sent_jobs[sent_mark+index].psn,
+              expected[index].group,
+              expected[index].psn
+              ));
+      end
+    end
+    foreach (stale_jobs[index]) begin
+      check(!stale_jobs[index].delivered, $sformatf(
+            "stale segment: dropped job %0d was sent", stale_jobs[index].id));
+    end
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
   // WATCHDOG
   // The limit counts clock cycles, so a run that hangs fails here instead of
   // at the wall-clock limit. +WATCHDOG=<cycles> sets another limit.
@@ -1083,6 +1238,8 @@ module tb_sal_dma_source;
     apply_reset(3);
     run_jobs(200);
     drain("after reset");
+
+    stale_segment_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(
           "coverage: %0d sent and %0d dropped", delivered_count, dropped_count));
