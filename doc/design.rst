@@ -94,7 +94,7 @@ Memories
      - ``sal_ram_1p``, masked
    * - source
      - repair holdoff
-     - 128 x 155
+     - 128 x 146
      - ``sal_ram_1p`` in ``sal_held``
    * - receiver
      - loss bitmap
@@ -114,7 +114,7 @@ Memories
      - ``sal_ram_1p``, one 256 x 32 macro
    * - receiver
      - NACK filter
-     - 128 x 155
+     - 128 x 146
      - ``sal_ram_1p`` in ``sal_held``
 
 The wrappers map arrays over 4,096 bits to the IHP SG13G2 SRAM macros in
@@ -145,6 +145,14 @@ Frame engine:
   and its first beat is dropped, and a segment's slot goes back to the host
   DMA. The generator does not start it in the cycle the group closes, so no
   frame of a disabled group starts after the register write.
+- The generator starts a frame while the previous one may still wait on the
+  MAC, to keep line rate. Each beat carries a frame parity bit, and the
+  frame in the generator counts as shown once a beat with its parity is
+  offered. A stop before that withdraws it: the generator gives its slot
+  back and starts nothing new until the output is empty, and the output pops
+  the beats of that parity without ``tvalid``. The output holds four beats
+  and every frame has at least four, so a withdrawn frame has only header
+  beats out, has not read the buffer and has not freed its slot.
 - Back-to-back frames without payload leave every 7 cycles, because the next
   header is built after the current one is sent. Frames with three or more
   payload beats follow with no gap.
@@ -225,6 +233,18 @@ Repair engine:
 - A pop's lowest pending bit is found with a prefix OR of log depth. Whether
   the block is empty after the clear is decided in stage 4 from the pending
   bits kept with the clear mask, because the RAM data arrives late in stage 3.
+- The stage 2 classification of ACKs and NACKs sits in
+  ``sal_repair_classify``, and the pop's block choice and lowest-bit search
+  in ``sal_repair_search``. Both are combinational, and the pipeline
+  registers stay in ``sal_repair``.
+- An open or close clears the group's entries in the holdoff table, because
+  the reopened group starts a new PSN space. Otherwise a NACK within two
+  holdoff times of the close would be confirmed but not repaired.
+- An ACK of a group does not issue while a pop of the group is in stage 3 or
+  4, so a popped PSN is never behind the cumulative ACK in the cycle of its
+  answer. The pop's term of the release minimum therefore never holds the
+  released PSN below the cumulative ACK by itself, and the cover point for
+  that case is waived.
 
 Slot scheduler:
 
@@ -419,7 +439,16 @@ Aggregator:
 
 Held-PSN table:
 
-- The epoch counter stops two epochs after the last write, when nothing can
-  still be held, so an idle table moves no flop. The epoch number is 8 bits,
-  so an entry left untouched for a multiple of 256 epochs with the same tag
-  can read as recent and hold its old PSNs for up to two more epochs.
+- The age of each of the 128 entries is two flops beside the RAM, one for an
+  entry written in this epoch and one for the epoch before. An epoch step
+  moves the first into the second, so an entry ages out after two steps
+  however long it then stays untouched, and the RAM word holds only the tag
+  and the two bitmaps. The step enables only the entries that are still
+  aged, and a lookup reads the two flops of its entry beside the RAM word.
+- The epoch counter stops two epochs after the last write, when every age
+  flop is clear, so an idle table moves no flop and reads no RAM.
+- A group clear drops the ages of the group's eight entries at once. A
+  request of that group in its read or write stage then writes nothing, so
+  a lookup that was already under way cannot bring an old entry back. The
+  repair engine clears a group on open and close, and the aggregator's NACK
+  filter does not use the clear.

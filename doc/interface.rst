@@ -247,7 +247,8 @@ Source
 
 - Holdoff: a PSN that was put up for repair is held for between one and two
   HOLDOFF times. A held PSN is confirmed again but not repaired again
-  (REPAIR_HELD counts NACKs with held bits).
+  (REPAIR_HELD counts NACKs with held bits). Enabling or disabling the group
+  clears its holdoff.
 - CONFIRMs wait in a queue of four. A new CONFIRM for a (group, block) that
   is queued with the same RELEASED flag is merged into it by OR of the
   bitmaps. CONFIRMs with different flags never merge.
@@ -977,7 +978,9 @@ The initialisation takes at most 300 cycles after ``rst_n`` rises.
 Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
 is drained and never sent or placed. A frame already started on the MAC
-completes. A receiver starts no payload or completion-record write of the
+completes. A frame has started once its first beat is offered with
+``sal_mac_tvalid``, and a frame whose beats still wait behind another frame
+is withdrawn. A receiver starts no payload or completion-record write of the
 group once the enable bit is cleared. Writes already on the AXI bus
 complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in

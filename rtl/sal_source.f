@@ -18,6 +18,8 @@ rtl/shared/sal_frame_rx_check.sv
 rtl/shared/sal_frame_tx.sv
 rtl/shared/sal_host_dma.sv
 rtl/shared/sal_pacer.sv
+rtl/source/sal_repair_classify.sv
+rtl/source/sal_repair_search.sv
 rtl/source/sal_repair.sv
 rtl/source/sal_repair_ctl.sv
 rtl/source/sal_repair_release.sv

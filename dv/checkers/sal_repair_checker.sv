@@ -154,6 +154,15 @@ module sal_repair_checker
         pop_hold.psn, released[g]
     ));
 
+    // An ACK of the group cannot issue while its pop is in stage 3 or 4, so
+    // the pop's answer is never behind the cumulative ACK and the pop term
+    // never holds the released PSN on its own.
+    a_pop_not_behind_cumack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_hold.valid && (pop_hold.group == g) |-> !psn_before(
+        pop_hold.psn, cumack[g]
+    ));
+
     // Facts that make the formal proof of a_released_behind_cumack inductive
     a_next_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,6 +39,8 @@
 `include "sal_test_probe_idle.svh"
 `include "sal_test_multi_group_ack_rate.svh"
 `include "sal_test_registers.svh"
+`include "sal_test_reopen_holdoff.svh"
+`include "sal_test_stop_backpressure.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -80,6 +82,8 @@ task automatic run_test(input string name);
     "probe_idle": test_probe_idle();
     "multi_group_ack_rate": test_multi_group_ack_rate();
     "registers": test_registers();
+    "reopen_holdoff": test_reopen_holdoff();
+    "stop_backpressure": test_stop_backpressure();
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");

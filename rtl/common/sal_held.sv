@@ -2,19 +2,20 @@
 module sal_held #(
     parameter int unsigned GROUPS = 16
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        tick_us,
-    input  logic [ 7:0] cfg_holdoff_us,  // microseconds per epoch, 0 acts as 1
-    output logic        init_done,
-    input  logic        req_valid,
-    output logic        req_ready,
-    input  logic [ 3:0] req_group,
-    input  logic [23:0] req_base,
-    input  logic [63:0] req_bitmap,
-    output logic        rsp_valid,       // three cycles after the accepted request
-    output logic [63:0] rsp_fresh,
-    output logic [63:0] rsp_held
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              tick_us,
+    input  logic [       7:0] cfg_holdoff_us,  // microseconds per epoch, 0 acts as 1
+    input  logic [GROUPS-1:0] group_clear,
+    output logic              init_done,
+    input  logic              req_valid,
+    output logic              req_ready,
+    input  logic [       3:0] req_group,
+    input  logic [      23:0] req_base,
+    input  logic [      63:0] req_bitmap,
+    output logic              rsp_valid,       // three cycles after the accepted request
+    output logic [      63:0] rsp_fresh,
+    output logic [      63:0] rsp_held
 );
 
   localparam int unsigned BLOCKS = 8;
@@ -22,13 +23,10 @@ module sal_held #(
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned TAG_W = 18;
-  localparam int unsigned EPOCH_W = 8;
   localparam int unsigned BITMAP_W = 64;
 
   typedef struct packed {
-    logic                valid;
     logic [TAG_W-1:0]    tag;
-    logic [EPOCH_W-1:0]  epoch;
     logic [BITMAP_W-1:0] current;
     logic [BITMAP_W-1:0] previous;
   } held_entry_t;
@@ -50,7 +48,10 @@ module sal_held #(
   logic        [ INDEX_W-1:0] init_index_q;
   logic        [         7:0] holdoff_ticks_q;
   logic                       epoch_advance;
-  logic        [ EPOCH_W-1:0] epoch_q;
+  logic        [ ENTRIES-1:0] age_current_q;
+  logic        [ ENTRIES-1:0] age_previous_q;
+  logic                       cancel_s2_q;
+  logic                       write_s2;
   logic                       req_accept;
   held_req_t                  req_next;
   held_req_t                  req_s1;
@@ -64,6 +65,7 @@ module sal_held #(
   held_entry_t                entry_s2;
   held_entry_t                entry_next_s2;
   logic                       entry_hit_s2;
+  logic                       tag_hit_s2;
   logic                       epoch_same_s2;
   logic                       epoch_behind_s2;
   logic        [BITMAP_W-1:0] current_s2;
@@ -98,8 +100,7 @@ module sal_held #(
 
   // EPOCH COUNTER
   // Two epochs after the last write every entry has expired, so the counter
-  // stops there and an idle table moves no flop. An entry written later is
-  // stamped with the frozen epoch, which is still two ahead of every old one.
+  // stops there and an idle table moves no flop.
   logic [1:0] quiet_epochs_q;
   logic       epoch_running;
 
@@ -115,16 +116,6 @@ module sal_held #(
       .en   (tick_us && epoch_running),
       .d    (epoch_advance ? 8'd0 : holdoff_ticks_q + 8'd1),
       .q    (holdoff_ticks_q)
-  );
-
-  sal_reg #(
-      .WIDTH(EPOCH_W)
-  ) u_epoch (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (epoch_advance),
-      .d    (epoch_q + 1'b1),
-      .q    (epoch_q)
   );
 
   sal_reg #(
@@ -175,8 +166,8 @@ module sal_held #(
   );
 
   // TABLE
-  assign ram_req   = init_active | valid_s1_q | valid_s2_q;
-  assign ram_we    = init_active | valid_s2_q;
+  assign ram_req   = init_active | valid_s1_q | write_s2;
+  assign ram_we    = init_active | write_s2;
   assign ram_addr  = init_active ? init_index_q : req_s1.index;
   assign ram_wdata = init_active ? '0 : entry_next_s2;
 
@@ -193,14 +184,60 @@ module sal_held #(
       .rdata(ram_rdata)
   );
 
-  // LAZY ROLL AND FILTER
-  // The epoch is compared modulo 256. An entry left alone for a multiple of
-  // 256 epochs with its tag unchanged reads as recent, and its old PSNs are
-  // held for up to two more epochs.
+  // ENTRY AGE
+  // Two flops per entry say whether it was written in this epoch or the one
+  // before. An epoch step moves current to previous, so an entry ages out
+  // however long it then stays untouched, and the RAM word needs no epoch.
+  // A cleared group loses its entries at once, together with a request of
+  // that group still in the pipeline.
+  assign write_s2 = valid_s2_q && !cancel_s2_q && !group_clear[req_s1.index[INDEX_W-1-:GROUP_W]];
+
+  sal_reg u_cancel_s2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (valid_s1_q || cancel_s2_q),
+      .d    (valid_s1_q && group_clear[req_s1.index[INDEX_W-1-:GROUP_W]]),
+      .q    (cancel_s2_q)
+  );
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age
+    logic       write_entry;
+    logic       clear_entry;
+    logic       aged;
+    logic [1:0] age_d;
+
+    assign write_entry = write_s2 && (req_s1.index == INDEX_W'(entry));
+    assign clear_entry = group_clear[entry/BLOCKS];
+    assign aged = age_current_q[entry] || age_previous_q[entry];
+
+    always_comb begin
+      age_d = {age_current_q[entry], age_previous_q[entry]};
+      if (clear_entry) begin
+        age_d = 2'b00;
+      end else if (epoch_advance) begin
+        age_d = {1'b0, write_entry || age_current_q[entry]};
+      end else if (write_entry) begin
+        age_d[1] = 1'b1;
+      end
+    end
+
+    sal_reg #(
+        .WIDTH(2)
+    ) u_age (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write_entry || (aged && (clear_entry || epoch_advance))),
+        .d    (age_d),
+        .q    ({age_current_q[entry], age_previous_q[entry]})
+    );
+  end
+
+  // FILTER
   assign entry_s2 = ram_rdata;
-  assign entry_hit_s2 = entry_s2.valid && (entry_s2.tag == req_s1.tag);
-  assign epoch_same_s2 = entry_s2.epoch == epoch_q;
-  assign epoch_behind_s2 = (entry_s2.epoch + 1'b1) == epoch_q;
+  assign epoch_same_s2 = age_current_q[req_s1.index];
+  assign epoch_behind_s2 = !age_current_q[req_s1.index] && age_previous_q[req_s1.index];
+  assign tag_hit_s2 = entry_s2.tag == req_s1.tag;
+  assign entry_hit_s2 = (epoch_same_s2 || epoch_behind_s2) && tag_hit_s2;
 
   always_comb begin
     current_s2  = '0;
@@ -216,9 +253,7 @@ module sal_held #(
   assign held_s2 = current_s2 | previous_s2;
   assign fresh_s2 = req_s1.bitmap & ~held_s2;
 
-  assign entry_next_s2.valid = 1'b1;
   assign entry_next_s2.tag = req_s1.tag;
-  assign entry_next_s2.epoch = epoch_q;
   assign entry_next_s2.current = current_s2 | fresh_s2;
   assign entry_next_s2.previous = previous_s2;
 

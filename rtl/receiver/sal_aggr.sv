@@ -449,6 +449,7 @@ module sal_aggr
       .rst_n         (rst_n),
       .tick_us       (tick_us),
       .cfg_holdoff_us(regs_aggr_gcfg.holdoff_us),
+      .group_clear   ('0),
       .init_done     (held_init_done),
       .req_valid     (held_req_valid),
       .req_ready     (held_req_ready),

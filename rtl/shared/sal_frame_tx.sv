@@ -73,6 +73,7 @@ module sal_frame_tx
   // One beat on its way to the MAC.
   typedef struct packed {
     logic [2:0]        stat_code;  // opcode of the frame
+    logic              frame_seq;  // alternates from frame to frame
     logic              last;
     logic [KEEP_W-1:0] keep;
     logic [DATA_W-1:0] data;
@@ -129,7 +130,15 @@ module sal_frame_tx
   buf_slot_t                     gen_slot_q;
   logic                          gen_segment_q;
   logic        [            2:0] gen_stat_code_q;
+  group_t                        gen_group_q;
+  logic                          gen_seq_q;
   logic                          gen_header_beat;
+  logic                          gen_shown_q;
+  logic                          gen_shown_now;
+  logic                          gen_stop;
+  logic                          gen_withdraw_q;
+  logic                          gen_withdraw_free;
+  logic                          gen_withdraw_end;
 
   hdr_t                          hdr;
   logic        [      HDR_W-1:0] hdr_bus;
@@ -144,9 +153,13 @@ module sal_frame_tx
   logic                          ret_free_q;
   buf_slot_t                     ret_slot_q;
   logic        [            2:0] ret_stat_code_q;
+  logic                          ret_seq_q;
 
   out_beat_t                     out_push_beat;
   out_beat_t                     out_beat;
+  logic                          out_valid;
+  logic                          out_ready;
+  logic                          out_discard;
   logic                          out_push_ready;
   logic        [OUT_COUNT_W-1:0] out_count;
   logic                          credit_ok;
@@ -241,7 +254,7 @@ module sal_frame_tx
       PREP_SENDING: begin
         if (pick) begin
           prep_state_d = PREP_SUM;
-        end else if (prep_release) begin
+        end else if (prep_release || gen_withdraw_free) begin
           prep_state_d = PREP_EMPTY;
         end
       end
@@ -369,10 +382,10 @@ module sal_frame_tx
   // has begun.
   assign credit_ok = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(ret_valid_q)
       < (OUT_COUNT_W + 1)'(OUT_DEPTH);
-  assign gen_issue = gen_active_q && credit_ok;
+  assign gen_issue = gen_active_q && !gen_withdraw_q && credit_ok;
   assign gen_final = gen_issue && (gen_beat_q == gen_last_q);
   assign gen_start = (prep_state_q == PREP_READY) && !prep_cancel && (!gen_active_q || gen_final)
-      && pace_ok;
+      && !gen_withdraw_q && pace_ok;
   assign gen_last_d = LAST_HDR_BEAT + BEAT_W'((prep_desc_q.len + len_t'(KEEP_W - 1)) >> 4);
   assign gen_header_beat = gen_beat_q <= LAST_HDR_BEAT;
   assign gen_payload_beat = gen_beat_q - BEAT_W'(HDR_BEATS);
@@ -380,9 +393,17 @@ module sal_frame_tx
   sal_reg u_gen_active (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (gen_start || gen_final),
+      .en   (gen_start || gen_final || gen_withdraw_free),
       .d    (gen_start),
       .q    (gen_active_q)
+  );
+
+  sal_reg u_gen_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (gen_start),
+      .d    (!gen_seq_q),
+      .q    (gen_seq_q)
   );
 
   sal_reg #(
@@ -396,7 +417,7 @@ module sal_frame_tx
   );
 
   sal_reg_nr #(
-      .WIDTH(BEAT_W + 4 + BUF_SLOT_W + 1 + 3)
+      .WIDTH(BEAT_W + 4 + BUF_SLOT_W + 1 + 3 + GROUP_W)
   ) u_gen_frame (
       .clk(clk),
       .en(gen_start),
@@ -405,9 +426,41 @@ module sal_frame_tx
         prep_desc_q.len[3:0],
         prep_desc_q.slot,
         prep_desc_q.segment,
-        prep_desc_q.opcode[2:0]
+        prep_desc_q.opcode[2:0],
+        prep_desc_q.group
       }),
-      .q({gen_last_q, gen_tail_bytes_q, gen_slot_q, gen_segment_q, gen_stat_code_q})
+      .q({gen_last_q, gen_tail_bytes_q, gen_slot_q, gen_segment_q, gen_stat_code_q, gen_group_q})
+  );
+
+  // LATE WITHDRAWAL
+  // A frame started behind another one that still waits on the MAC has not
+  // started on the MAC until its first beat is offered. If its group stops
+  // before that, the generator gives up its slot and the beats it has already
+  // queued are popped without tvalid. Such a frame has at most three header
+  // beats out, because the output holds four beats and every frame has at
+  // least four, so it never reads the buffer and never frees its own slot.
+  assign gen_shown_now = tx_mac_tvalid && (out_beat.frame_seq == gen_seq_q);
+  assign gen_stop = gen_active_q && !gen_withdraw_q && !gen_shown_q && !gen_shown_now
+      && unit_tx_grp_stop[gen_group_q];
+
+  sal_reg u_gen_shown (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (gen_start || (gen_shown_now && !gen_shown_q)),
+      .d    (!gen_start),
+      .q    (gen_shown_q)
+  );
+
+  // The slot goes back in a cycle in which the read return frees none.
+  assign gen_withdraw_free = gen_withdraw_q && gen_active_q && !(ret_valid_q && ret_free_q);
+  assign gen_withdraw_end  = gen_withdraw_q && !gen_active_q && !ret_valid_q && (out_count == '0);
+
+  sal_reg u_gen_withdraw (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (gen_stop || gen_withdraw_end),
+      .d    (gen_stop),
+      .q    (gen_withdraw_q)
   );
 
   assign tx_buf_rd_en = gen_issue && !gen_header_beat;
@@ -424,7 +477,7 @@ module sal_frame_tx
   );
 
   sal_reg_nr #(
-      .WIDTH(1 + KEEP_W + 1 + 1 + BUF_SLOT_W + 3)
+      .WIDTH(1 + KEEP_W + 1 + 1 + BUF_SLOT_W + 3 + 1)
   ) u_ret_beat (
       .clk(clk),
       .en(gen_issue),
@@ -434,9 +487,10 @@ module sal_frame_tx
         gen_final,
         gen_final && gen_segment_q,
         gen_slot_q,
-        gen_stat_code_q
+        gen_stat_code_q,
+        gen_seq_q
       }),
-      .q({ret_header_q, ret_keep_q, ret_last_q, ret_free_q, ret_slot_q, ret_stat_code_q})
+      .q({ret_header_q, ret_keep_q, ret_last_q, ret_free_q, ret_slot_q, ret_stat_code_q, ret_seq_q})
   );
 
   sal_reg_nr #(
@@ -449,11 +503,21 @@ module sal_frame_tx
   );
 
   // The slot is free once its last word has left the RAM.
-  assign tx_dma_free_valid = (ret_valid_q && ret_free_q) || (prep_drop && prep_desc_q.segment);
-  assign tx_dma_free_slot = prep_drop ? prep_desc_q.slot : ret_slot_q;
+  assign tx_dma_free_valid = (ret_valid_q && ret_free_q) || (prep_drop && prep_desc_q.segment)
+      || (gen_withdraw_free && gen_segment_q);
+
+  always_comb begin
+    tx_dma_free_slot = ret_slot_q;
+    if (prep_drop) begin
+      tx_dma_free_slot = prep_desc_q.slot;
+    end else if (gen_withdraw_free) begin
+      tx_dma_free_slot = gen_slot_q;
+    end
+  end
 
   // OUTPUT FIFO
   assign out_push_beat.stat_code = ret_stat_code_q;
+  assign out_push_beat.frame_seq = ret_seq_q;
   assign out_push_beat.last = ret_last_q;
   assign out_push_beat.keep = ret_keep_q;
   assign out_push_beat.data = ret_header_q ? ret_hdr_data_q : buf_tx_rd_data;
@@ -467,11 +531,16 @@ module sal_frame_tx
       .in_valid (ret_valid_q),
       .in_ready (out_push_ready),
       .in_data  (out_push_beat),
-      .out_valid(tx_mac_tvalid),
-      .out_ready(mac_tx_tready),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
       .out_data (out_beat),
       .count    (out_count)
   );
+
+  // Beats of a withdrawn frame leave the FIFO one a cycle without tvalid.
+  assign out_discard = gen_withdraw_q && out_valid && (out_beat.frame_seq == gen_seq_q);
+  assign out_ready = mac_tx_tready || out_discard;
+  assign tx_mac_tvalid = out_valid && !out_discard;
 
   assign tx_mac_tdata = out_beat.data;
   assign tx_mac_tkeep = out_beat.keep;

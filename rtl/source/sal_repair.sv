@@ -49,9 +49,6 @@ module sal_repair
 
   localparam int unsigned RAM_WORDS = GROUPS * WINDOW_BLOCKS;
   localparam int unsigned RAM_ADDR_W = GROUP_W + BLOCK_IDX_W;
-  localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
-
-  typedef logic [BLOCK_NUM_W-1:0] block_num_t;
   typedef logic [WINDOW_BLOCKS-1:0] summary_t;
   typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
 
@@ -98,8 +95,6 @@ module sal_repair
 
   localparam int unsigned EVT_W = $bits(evt_t);
   localparam int unsigned STAGE2_W = EVT_W + 1 + 2 * PSN_W;
-  localparam int unsigned REACH_W = WINDOW_W + 1;
-  localparam int unsigned PASSED_W = BLOCK_IDX_W + 1;
   localparam int unsigned STAGE3_W = 1 + $bits(stage3_t);
   localparam int unsigned STAGE4_W = 1 + $bits(stage4_t);
   localparam int unsigned STAGE5_W = 1 + $bits(stage5_t);
@@ -143,29 +138,21 @@ module sal_repair
   logic                         ack_s2;
   logic                         nack_s2;
   logic                         pop_s2;
-  logic       [      REACH_W:0] ack_low;
-  logic       [    REACH_W-1:0] next_low;
-  logic                         ack_near;
   logic                         ack_in_reach;
   logic                         ack_advance;
   logic                         ack_beyond;
   logic                         ack_commit;
   logic                         ack_partial;
-  logic       [   PASSED_W-1:0] blocks_passed;
   summary_t                     passed_mask;
   logic                         nack_aligned;
-  bitmap_t                      before_cumack;
-  bitmap_t                      before_next;
   bitmap_t                      released_bits;
   bitmap_t                      live_bits;
   bitmap_t                      beyond_bits;
   logic                         held_req_valid;
   summary_t                     pop_summary;
-  summary_t                     pop_rotated;
-  block_idx_t                   pop_step;
+  psn_t                         pop_block_base;
+  bitmap_t                      pop_first_mask;
   block_idx_t                   pop_block;
-  logic       [  BLOCK_IDX_W:0] pop_block_sum;
-  block_num_t                   pop_block_num;
   logic                         pop_found_block;
   logic                         ram_read_s2;
   logic                         advance_s2;
@@ -177,8 +164,7 @@ module sal_repair
   logic                         live_s3;
   stage3_t                      s3_q;
   bitmap_t                      ram_rdata;
-  bitmap_t                      pop_candidates;
-  bitmap_t                      pop_before;
+  logic                         pop_found;
   bitmap_t                      pop_onehot;
   logic       [BLOCK_SHIFT-1:0] pop_bit;
   bitmap_t                      pop_clear;
@@ -226,58 +212,6 @@ module sal_repair
   logic       [     GROUPS-1:0] tail_sync;
   logic                         sync_taken;
   group_t                       sync_group;
-
-  // Unsigned first < second as a prefix tree of less and equal terms
-  function automatic logic below(input logic [BLOCK_NUM_W-2:0] first,
-                                 input logic [BLOCK_NUM_W-2:0] second);
-    logic [BLOCK_NUM_W-2:0] less;
-    logic [BLOCK_NUM_W-2:0] equal;
-    less  = ~first & second;
-    equal = ~(first ^ second);
-    for (int unsigned span = 1; span < BLOCK_NUM_W - 1; span = span * 2) begin
-      for (int index = BLOCK_NUM_W - 2; index >= int'(span); index--) begin
-        less[index]  = less[index] | (equal[index] & less[index-span]);
-        equal[index] = equal[index] & equal[index-span];
-      end
-    end
-    return less[BLOCK_NUM_W-2];
-  endfunction
-
-  // Bits i of a block at base whose PSN base + i lies before limit. The base
-  // is block aligned, so the compare splits into the block distance and the
-  // limit's offset inside its block.
-  // The sign of the block distance is its top bits and the borrow out of the
-  // bits below, and the borrow is a compare of log depth instead of the
-  // carry of a subtract.
-  function automatic bitmap_t before_mask(input psn_t limit, input block_num_t base_block);
-    block_num_t limit_block;
-    logic       borrow;
-    logic       negative;
-    limit_block = limit[PSN_W-1:BLOCK_SHIFT];
-    borrow = below(limit_block[BLOCK_NUM_W-2:0], base_block[BLOCK_NUM_W-2:0]);
-    negative = limit_block[BLOCK_NUM_W-1] ^ base_block[BLOCK_NUM_W-1] ^ borrow;
-    if (limit_block == base_block) begin
-      return ~({BLOCK_PSNS{1'b1}} << limit[BLOCK_SHIFT-1:0]);
-    end
-    if (!negative) begin
-      return '1;
-    end
-    if (limit_block == (base_block ^ {1'b1, {(BLOCK_NUM_W - 1) {1'b0}}})) begin
-      return ({BLOCK_PSNS{1'b1}} << limit[BLOCK_SHIFT-1:0]) << 1;
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [BLOCK_SHIFT-1:0] bit_index(input bitmap_t onehot);
-    logic [BLOCK_SHIFT-1:0] index;
-    index = '0;
-    for (int unsigned position = 0; position < BLOCK_PSNS; position++) begin
-      if (onehot[position]) begin
-        index = index | BLOCK_SHIFT'(position);
-      end
-    end
-    return index;
-  endfunction
 
   assign group_reset = regs_repair_grp_open | regs_repair_grp_close;
 
@@ -398,52 +332,35 @@ module sal_repair
       .q  ({live_s2_q, evt_s2_q, cumack_s2_q, next_s2_q})
   );
 
-  // STAGE 2: ACK
+  // STAGE 2: CLASSIFY
   assign live_s2 = live_s2_q && !group_reset[evt_s2_q.group];
-  assign ack_s2 = valid_s2_q && (evt_s2_q.kind == EVT_ACK);
+  assign ack_s2  = valid_s2_q && (evt_s2_q.kind == EVT_ACK);
   assign nack_s2 = valid_s2_q && (evt_s2_q.kind == EVT_NACK);
-  assign pop_s2 = valid_s2_q && (evt_s2_q.kind == EVT_POP);
+  assign pop_s2  = valid_s2_q && (evt_s2_q.kind == EVT_POP);
 
-  // Distances from the cumulative ACK are taken in ten bits. The window keeps
-  // the next PSN within 512 of it, so a further ACK is out of reach, and the
-  // high bits only need to match or be one ahead. This keeps a subtract the
-  // width of the PSN off the summary update.
-  assign ack_low = {1'b0, evt_s2_q.psn[REACH_W-1:0]} - {1'b0, cumack_s2_q[REACH_W-1:0]};
-  assign next_low = next_s2_q[REACH_W-1:0] - cumack_s2_q[REACH_W-1:0];
-  assign ack_near = ack_low[REACH_W]
-      ? (evt_s2_q.psn[PSN_W-1:REACH_W] == cumack_s2_q[PSN_W-1:REACH_W] + 1'b1)
-      : (evt_s2_q.psn[PSN_W-1:REACH_W] == cumack_s2_q[PSN_W-1:REACH_W]);
-  assign ack_in_reach = ack_near && (ack_low[REACH_W-1:0] <= next_low);
-  assign ack_advance = ack_in_reach && (ack_low[REACH_W-1:0] != '0);
-  assign ack_beyond = !ack_advance && psn_before(next_s2_q, evt_s2_q.psn);
+  sal_repair_classify u_classify (
+      .evt_psn      (evt_s2_q.psn),
+      .evt_bitmap   (evt_s2_q.bitmap),
+      .cumack       (cumack_s2_q),
+      .next         (next_s2_q),
+      .ack_in_reach (ack_in_reach),
+      .ack_advance  (ack_advance),
+      .ack_beyond   (ack_beyond),
+      .passed_mask  (passed_mask),
+      .nack_aligned (nack_aligned),
+      .released_bits(released_bits),
+      .live_bits    (live_bits),
+      .beyond_bits  (beyond_bits)
+  );
+
+  // STAGE 2: ACK
   assign ack_commit = ack_s2 && live_s2 && ack_advance;
 
   // An ACK anywhere in [c, n] carries the PARTIAL flag, so an ACK equal to the
   // cumulative ACK can still clear it.
   assign ack_partial = ack_s2 && live_s2 && ack_in_reach;
 
-  // Blocks that the window base passes lose their pending bits here. Their
-  // RAM words are left as they are and are overwritten whole by the next
-  // NACK that finds the summary bit clear. A committed ACK is at most 512
-  // past the cumulative ACK, so four bits of the block distance suffice.
-  assign blocks_passed = evt_s2_q.psn[BLOCK_SHIFT+:PASSED_W] - cumack_s2_q[BLOCK_SHIFT+:PASSED_W];
-
-  always_comb begin
-    summary_t run;
-    run = (blocks_passed >= PASSED_W'(WINDOW_BLOCKS)) ? '1
-        : ~({WINDOW_BLOCKS{1'b1}} << blocks_passed[BLOCK_IDX_W-1:0]);
-    for (int unsigned block = 0; block < WINDOW_BLOCKS; block++) begin
-      passed_mask[block] = run[block_idx_t'(block)-block_idx(cumack_s2_q)];
-    end
-  end
-
   // STAGE 2: NACK
-  assign nack_aligned = evt_s2_q.psn[BLOCK_SHIFT-1:0] == '0;
-  assign before_cumack = before_mask(cumack_s2_q, evt_s2_q.psn[PSN_W-1:BLOCK_SHIFT]);
-  assign before_next = before_mask(next_s2_q, evt_s2_q.psn[PSN_W-1:BLOCK_SHIFT]);
-  assign released_bits = evt_s2_q.bitmap & before_cumack;
-  assign live_bits = evt_s2_q.bitmap & ~before_cumack & before_next;
-  assign beyond_bits = evt_s2_q.bitmap & ~before_cumack & ~before_next;
   assign held_req_valid = nack_s2 && live_s2 && nack_aligned && (live_bits != '0);
 
   sal_held #(
@@ -453,6 +370,7 @@ module sal_repair
       .rst_n         (rst_n),
       .tick_us       (tick_us),
       .cfg_holdoff_us(regs_repair_gcfg.holdoff_us),
+      .group_clear   (group_reset),
       .init_done     (held_init_done),
       .req_valid     (held_req_valid),
       .req_ready     (held_req_ready),
@@ -465,41 +383,24 @@ module sal_repair
   );
 
   // STAGE 2: POP
-  // The oldest pending block in window order from the cumulative ACK's block
-  // is read.
   assign pop_summary = summary_q[evt_s2_q.group];
-  always_comb begin
-    for (int unsigned step = 0; step < WINDOW_BLOCKS; step++) begin
-      pop_rotated[step] = pop_summary[block_idx_t'(step)+block_idx(cumack_s2_q)];
-    end
-  end
-  assign pop_found_block = pop_summary != '0;
-
-  always_comb begin
-    pop_step = '0;
-    for (int unsigned step = WINDOW_BLOCKS; step > 0; step--) begin
-      if (pop_rotated[step-1]) begin
-        pop_step = block_idx_t'(step - 1);
-      end
-    end
-  end
-
-  assign pop_block = block_idx(cumack_s2_q) + pop_step;
   assign ram_read_s2 = pop_s2 && live_s2 && pop_found_block;
 
-  // The block number adds the step to its low bits only and selects a
-  // ready increment of the high bits, to keep a long carry behind the
-  // priority encoder off the stage.
-  assign pop_block_sum = {1'b0, block_idx(cumack_s2_q)} + {1'b0, pop_step};
-
-  always_comb begin
-    pop_block_num = cumack_s2_q[PSN_W-1:BLOCK_SHIFT];
-    if (pop_block_sum[BLOCK_IDX_W]) begin
-      pop_block_num[BLOCK_NUM_W-1:BLOCK_IDX_W] =
-          cumack_s2_q[PSN_W-1:BLOCK_SHIFT+BLOCK_IDX_W] + 1'b1;
-    end
-    pop_block_num[BLOCK_IDX_W-1:0] = pop_block_sum[BLOCK_IDX_W-1:0];
-  end
+  // The block choice serves stage 2 and the lowest-bit search stage 3.
+  sal_repair_search u_search (
+      .summary     (pop_summary),
+      .cumack      (cumack_s2_q),
+      .found_block (pop_found_block),
+      .block       (pop_block),
+      .block_start (pop_block_base),
+      .first_mask  (pop_first_mask),
+      .word        (ram_rdata),
+      .word_mask   (s3_q.bits_a),
+      .word_valid  (s3_q.flag),
+      .found       (pop_found),
+      .onehot      (pop_onehot),
+      .onehot_index(pop_bit)
+  );
 
   always_comb begin
     stage3_d.kind   = evt_s2_q.kind;
@@ -509,8 +410,8 @@ module sal_repair
     stage3_d.bits_b = live_bits;
     stage3_d.flag   = 1'b0;
     if (evt_s2_q.kind == EVT_POP) begin
-      stage3_d.psn = {pop_block_num, {BLOCK_SHIFT{1'b0}}};
-      stage3_d.bits_a = (pop_step == '0) ? {BLOCK_PSNS{1'b1}} << cumack_s2_q[BLOCK_SHIFT-1:0] : '1;
+      stage3_d.psn = pop_block_base;
+      stage3_d.bits_a = pop_first_mask;
       stage3_d.bits_b = '0;
       stage3_d.flag = pop_found_block;
     end
@@ -539,19 +440,7 @@ module sal_repair
   );
 
   // STAGE 3
-  assign live_s3 = live_s3_q && !group_reset[s3_q.group];
-  assign pop_candidates = ram_rdata & s3_q.bits_a & {BLOCK_PSNS{s3_q.flag}};
-  // The lowest candidate is found with a prefix OR of log depth, because
-  // the carry of a two's complement isolate runs through all 64 bits.
-  always_comb begin
-    pop_before = pop_candidates << 1;
-    for (int unsigned span = 1; span < BLOCK_PSNS; span = span * 2) begin
-      pop_before = pop_before | (pop_before << span);
-    end
-  end
-
-  assign pop_onehot = pop_candidates & ~pop_before;
-  assign pop_bit = bit_index(pop_onehot);
+  assign live_s3   = live_s3_q && !group_reset[s3_q.group];
   assign pop_clear = pop_onehot | (ram_rdata & ~s3_q.bits_a);
 
   always_comb begin
@@ -565,7 +454,7 @@ module sal_repair
     if (s3_q.kind == EVT_POP) begin
       stage4_d.psn   = {s3_q.psn[PSN_W-1:BLOCK_SHIFT], pop_bit};
       stage4_d.bits  = pop_clear;
-      stage4_d.found = pop_candidates != '0;
+      stage4_d.found = pop_found;
       stage4_d.rest  = ram_rdata & s3_q.bits_a;
     end
   end

@@ -5,13 +5,13 @@ module tb_sal_held;
   localparam int unsigned GROUPS = 16;
   localparam int unsigned ENTRIES = GROUPS * 8;
   localparam int unsigned RSP_LATENCY = 3;
-  localparam int unsigned EPOCH_RANGE = 256;
 
   typedef struct {
     logic [3:0]  group;
     logic [23:0] base;
     logic [63:0] bitmap;
     int unsigned accept_cycle;
+    bit          cancel;
   } request_t;
 
   typedef struct {
@@ -33,6 +33,7 @@ module tb_sal_held;
   logic               rst_n;
   logic               tick_us;
   logic        [ 7:0] cfg_holdoff_us;
+  logic        [15:0] group_clear;
   logic               init_done;
   logic               req_valid;
   logic               req_ready;
@@ -69,6 +70,7 @@ module tb_sal_held;
       .rst_n         (rst_n),
       .tick_us       (tick_us),
       .cfg_holdoff_us(cfg_holdoff_us),
+      .group_clear   (group_clear),
       .init_done     (init_done),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
@@ -105,9 +107,12 @@ module tb_sal_held;
 
   // MODEL
   // A PSN is held while the epoch of now is at most one past the epoch of its
-  // stamp. Independently of epochs, a PSN younger than one holdoff must be
-  // held and one of two holdoffs or older must not be.
-  function automatic response_t evaluate(input request_t request, input int unsigned now_ticks);
+  // stamp, however many epochs lie between. Independently of epochs, a PSN
+  // younger than one holdoff must be held and one of two holdoffs or older
+  // must not be. A request whose group is cleared before its write stage ends
+  // stores nothing.
+  function automatic response_t evaluate(input request_t request, input int unsigned now_ticks,
+                                         input bit store);
     response_t          response;
     int unsigned        key;
     int unsigned        holdoff;
@@ -125,13 +130,11 @@ module tb_sal_held;
 
     if (entries.exists(key) && entries[key].tag == tag) begin
       entry = entries[key];
-      check(now_epoch - entry.last_epoch < EPOCH_RANGE - 1,
-            "stimulus left an entry untouched for a whole epoch range");
     end else begin
       entry.tag = tag;
       for (int psn = 0; psn < 64; psn++) begin
         entry.present[psn] = 1'b0;
-        entry.stamp[psn]   = 0;
+        entry.stamp[psn] = 0;
         entry.stamp_epoch[psn] = 0;
       end
     end
@@ -159,7 +162,7 @@ module tb_sal_held;
       end
     end
     entry.last_epoch = now_epoch;
-    entries[key] = entry;
+    if (store) entries[key] = entry;
     return response;
   endfunction
 
@@ -216,13 +219,29 @@ module tb_sal_held;
         // Write stage of the request taken two cycles ago
         write_now = pending.size() != 0 && pending[0].accept_cycle + 2 == cycle;
         if (write_now) begin
-          expected.push_back(evaluate(pending[0], ticks_total));
+          expected.push_back(
+              evaluate(pending[0], ticks_total, !pending[0].cancel && !group_clear[pending[0].group]
+              ));
           void'(pending.pop_front());
+        end
+
+        // Group clear, seen by the request in its read stage
+        for (int group = 0; group < GROUPS; group++) begin
+          if (group_clear[4'(group)]) begin
+            for (int block = 0; block < 8; block++) begin
+              entries.delete(32'(group * 8 + block));
+            end
+            foreach (pending[index]) begin
+              if ((pending[index].group == 4'(group)) && (pending[index].accept_cycle + 1 == cycle))
+                pending[index].cancel = 1'b1;
+            end
+          end
         end
 
         if (tick_us) ticks_total++;
         advance_now = tick_us && (model_quiet != 2 || write_now) && model_count + 1 >= holdoff_ticks();
-        if (tick_us && (model_quiet != 2 || write_now)) model_count = advance_now ? 0 : model_count + 1;
+        if (tick_us && (model_quiet != 2 || write_now))
+          model_count = advance_now ? 0 : model_count + 1;
         if (advance_now) model_epoch++;
         if (write_now) model_quiet = 0;
         else if (advance_now) model_quiet++;
@@ -231,7 +250,7 @@ module tb_sal_held;
         if (init_done && init_done_cycle == 0) init_done_cycle = cycle;
         if (!init_done) check(!req_ready, "ready before init done");
         if (req_valid && req_ready) begin
-          pending.push_back('{req_group, req_base, req_bitmap, cycle});
+          pending.push_back('{req_group, req_base, req_bitmap, cycle, 1'b0});
           if (first_accept_cycle == 0) first_accept_cycle = cycle;
         end
       end
@@ -282,6 +301,13 @@ module tb_sal_held;
     held  = last_held;
   endtask
 
+  task automatic pulse_clear(input logic [3:0] group);
+    @(negedge clk);
+    group_clear[4'(group)] = 1'b1;
+    @(negedge clk);
+    group_clear = '0;
+  endtask
+
   task automatic pulse_tick();
     @(negedge clk);
     tick_us = 1'b1;
@@ -325,6 +351,7 @@ module tb_sal_held;
     logic [63:0] fresh;
     logic [63:0] held;
     int unsigned held_ticks;
+    int unsigned long_gaps[3] = '{255, 256, 512};
 
     // Ready stays low through the sweep of every entry, and a request
     // waiting at reset release is taken in the first cycle after it
@@ -393,6 +420,55 @@ module tb_sal_held;
     query(4'd2, block_base(18'h0000a), 64'h01ff, fresh, held);
     check(fresh == 64'h01ff, "two epochs old released");
     settle();
+
+    // An entry left untouched for 256 or 512 epochs while another entry keeps
+    // the epochs running is released like any other old entry
+    foreach (long_gaps[gap]) begin
+      int unsigned start_epoch;
+      apply_reset(8'd1);
+      wait_init();
+      query(4'd4, block_base(18'h00333), 64'h0ff0, fresh, held);
+      check(fresh == 64'h0ff0, "first insertion is fresh");
+      start_epoch = model_epoch;
+      while (model_epoch - start_epoch < long_gaps[gap]) begin
+        pulse_tick();
+        send(4'd9, block_base(18'h00021), 64'h1);
+      end
+      settle();
+      check(model_epoch - start_epoch == long_gaps[gap], $sformatf(
+            "%0d epochs passed, expected %0d", model_epoch - start_epoch, long_gaps[gap]));
+      query(4'd4, block_base(18'h00333), 64'h0ff0, fresh, held);
+      check(fresh == 64'h0ff0 && held == '0, $sformatf(
+            "entry untouched for %0d epochs still held %h", long_gaps[gap], held));
+      settle();
+    end
+
+    // A cleared group forgets its entries, other groups keep theirs
+    apply_reset(8'd20);
+    wait_init();
+    send(4'd7, block_base(18'h00044), 64'h00ff);
+    send(4'd8, block_base(18'h00044), 64'h00ff);
+    settle();
+    pulse_clear(4'd7);
+    query(4'd7, block_base(18'h00044), 64'h00ff, fresh, held);
+    check(fresh == 64'h00ff && held == '0, "cleared group still held");
+    query(4'd8, block_base(18'h00044), 64'h00ff, fresh, held);
+    check(held == 64'h00ff && fresh == '0, "other group lost its entry on a clear");
+
+    // A clear in the read or write stage of a request keeps it from storing
+    for (int stage = 1; stage <= 2; stage++) begin
+      send(4'd7, block_base(18'h00055), 64'hff00);
+      repeat (stage - 1) @(negedge clk);
+      group_clear[7] = 1'b1;
+      @(negedge clk);
+      group_clear = '0;
+      settle();
+      query(4'd7, block_base(18'h00055), 64'hff00, fresh, held);
+      check(fresh == 64'hff00 && held == '0, $sformatf(
+            "request stored in spite of a clear in stage %0d", stage));
+      pulse_clear(4'd7);
+      settle();
+    end
   endtask
 
   // IDLE
@@ -458,6 +534,10 @@ module tb_sal_held;
         endcase
       end
 
+      // Group clears now and then
+      group_clear = '0;
+      if ($urandom_range(0, 299) == 0) group_clear[chance(50)?0 : 15] = 1'b1;
+
       // Reset under traffic
       if (with_resets && $urandom_range(0, 2999) == 0) begin
         #2 rst_n = 1'b0;
@@ -468,7 +548,8 @@ module tb_sal_held;
     end
     @(negedge clk);
     req_valid = 1'b0;
-    tick_us   = 1'b0;
+    tick_us = 1'b0;
+    group_clear = '0;
     settle();
   endtask
 
@@ -479,6 +560,7 @@ module tb_sal_held;
     rst_n = 1'b1;
     tick_us = 1'b0;
     cfg_holdoff_us = 8'd24;
+    group_clear = '0;
     req_valid = 1'b0;
     req_group = '0;
     req_base = '0;

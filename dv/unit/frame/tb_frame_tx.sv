@@ -68,6 +68,7 @@ module tb_frame_tx #(
   int                            ctl_wait;
   int                            seg_wait;
   int                            ready_mode;
+  int                            ready_budget;
   bit                            slot_busy        [BUF_SLOTS];
   int                            slot_reads       [BUF_SLOTS];
   int                            slot_len         [BUF_SLOTS];
@@ -356,6 +357,10 @@ module tb_frame_tx #(
       1: tready <= 1'($urandom_range(1));
       2: tready <= $urandom_range(9) != 0;
       3: tready <= ($urandom_range(30) == 0) ? ~tready : tready;
+      5: begin
+        if (tvalid && tready) ready_budget--;
+        tready <= ready_budget > 0;
+      end
       default: tready <= 1'b0;
     endcase
     // The tail unit's LAST permission changes now and then, frames in flight or not
@@ -498,6 +503,7 @@ module tb_frame_tx #(
     frames_with_last = 0;
     cycle = 0;
     ready_mode = 0;
+    ready_budget = 0;
     ctl_gap_max = 0;
     seg_gap_max = 0;
     ctl_valid = 1'b0;
@@ -633,6 +639,75 @@ module tb_frame_tx #(
               ));
         check(!slot_busy[0] && !slot_busy[1] && !slot_busy[2] && !slot_busy[3],
               "every slot returned after a stop");
+      end
+      ready_mode = 0;
+
+      // A frame whose header beats already wait behind the tail of the frame
+      // before it has not started on the MAC, so a stop withdraws it. Once
+      // its first beat is offered it is sent whole. The MAC takes all but
+      // the last one or two beats of the first frame, or all of them.
+      for (int round = 0; round < 9; round++) begin
+        seg_request_t first;
+        seg_request_t second;
+        logic [15:0] pace_rate;
+        int first_beats;
+        int beats_left;
+        int stop_group;
+        int sent_before;
+        int limit;
+        bit withdraw;
+        pace_rate = gcfg.pace_rate;
+        gcfg.pace_rate = 16'hffff;
+        ready_budget = 0;
+        ready_mode = 5;
+        seg_gap_max = 0;
+        repeat (4) @(posedge clk);
+        first = random_seg($urandom_range(48, 1));
+        second = random_seg(random_len());
+        first_beats = 4 + (first.len + 15) / 16;
+        beats_left = round % 3;
+        stop_group = (first.group + 1 + (round / 3)) % GROUPS;
+        second.group = stop_group;
+        withdraw = beats_left != 0;
+        sent_before = frames_checked;
+        seg_requests.push_back(first);
+        seg_requests.push_back(second);
+        limit = 0;
+        while (((seg_requests.size() > 0) || seg_valid || !tvalid) && (limit < 1000)) begin
+          @(posedge clk);
+          limit++;
+        end
+        check(expected.size() == 2, "both frames handed over before the MAC moves");
+        ready_budget = first_beats - beats_left;
+        limit = 0;
+        while ((ready_budget > 0) && (limit < 1000)) begin
+          @(posedge clk);
+          limit++;
+        end
+        repeat ($urandom_range(12, 6)) @(posedge clk);
+        check(!withdraw || u_dut.gen_active_q, "second frame not started behind the first");
+        check(tvalid, "nothing offered to the MAC before the stop");
+        @(negedge clk);
+        grp_stop[stop_group] = 1'b1;
+        // The first frame may have given its slot back already, so the
+        // second's is the last one handed over
+        if (withdraw && (expected.size() == 2)) begin
+          expected.delete(1);
+          slot_withdrawn[slots_in_order[$]] = 1'b1;
+        end
+        @(negedge clk);
+        grp_stop = '0;
+        repeat ($urandom_range(6)) @(negedge clk);
+        ready_mode = round % 4;
+        wait_idle();
+        check(frames_checked - sent_before == (withdraw ? 1 : 2), $sformatf(
+              "%0d frames sent around a late stop, expected %0d",
+              frames_checked - sent_before,
+              withdraw ? 1 : 2
+              ));
+        check(!slot_busy[0] && !slot_busy[1] && !slot_busy[2] && !slot_busy[3],
+              "every slot returned after a late stop");
+        gcfg.pace_rate = pace_rate;
       end
       ready_mode = 0;
     end

@@ -11,6 +11,8 @@ rtl/common/sal_held.sv
 rtl/source/sal_repair_ctl.sv
 rtl/source/sal_repair_tail.sv
 rtl/source/sal_repair_release.sv
+rtl/source/sal_repair_classify.sv
+rtl/source/sal_repair_search.sv
 rtl/source/sal_repair.sv
 dv/checkers/sal_fifo_checker.sv
 dv/checkers/sal_skid_checker.sv

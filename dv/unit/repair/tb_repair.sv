@@ -374,8 +374,11 @@ module tb_repair #(
     if (found) m_pending[g].delete(psn);
   endfunction
 
+  // Open and close both start a new PSN space, so the holdoff forgets the
+  // group as well.
   function automatic void model_close(input int g);
     m_pending[g].delete();
+    m_held_epoch[g].delete();
     foreach (m_required[name]) begin
       if (name.atoi() == g) m_required[name] = 1'b0;
     end
@@ -1008,6 +1011,7 @@ module tb_repair #(
     bitmap_t bits;
     int      frames;
     seq_t    base;
+    int      held_before;
 
     // First cycle after init: an ACK waits through init and a pop is asked
     // in the first cycle that init is done.
@@ -1154,6 +1158,70 @@ module tb_repair #(
     expect_pop(3, 1'b0, 0, "nothing left of the closed group");
     close_group(3);
     check_rest("stale words");
+
+    // A group closed and reopened within the holdoff repairs a PSN that its
+    // old epoch still held, and holds the new repair off as usual.
+    gcfg.holdoff_us = 8'd40;
+    held_before = seen_stat[ST_REPAIR_HELD];
+    open_group(6, 3000);
+    next[6] = psn_t'(3100);
+    step();
+    send_nack(6, 3008, bit_range(5, 6));
+    drain();
+    expect_pop(6, 1'b1, 3013, "repair in the old epoch");
+    close_group(6);
+    run(4);
+    open_group(6, 3000);
+    next[6] = psn_t'(3100);
+    step();
+    send_nack(6, 3008, bit_range(5, 5));
+    drain();
+    `CHECK(seen_stat[ST_REPAIR_HELD] == held_before,
+           "the old epoch's holdoff held a PSN of the reopened group")
+    expect_pop(6, 1'b1, 3013, "a reopened group repairs a PSN its old epoch held");
+    expect_pop(6, 1'b0, 0, "nothing of the old epoch left");
+    send_nack(6, 3008, bit_range(5, 5));
+    drain();
+    `CHECK(seen_stat[ST_REPAIR_HELD] == held_before + 1, "the new repair is held off")
+    expect_pop(6, 1'b0, 0, "a held PSN is not pending");
+    check_rest("reopen within the holdoff");
+    close_group(6);
+    gcfg.holdoff_us = 8'd8;
+
+    // An ACK past a REPAIR that comes in as the scheduler pops it, at every
+    // offset up to the pop's answer. In the pop's own cycle the ACK is taken
+    // first and the pop finds nothing. Otherwise the released PSN stops at the
+    // repair until its fetch ends, then moves to the cumulative ACK.
+    busy_min = 40;
+    busy_max = 40;
+    open_group(7, 4000);
+    next[7] = psn_t'(4100);
+    step();
+    for (int offset = 0; offset < 8; offset++) begin
+      base = seq_t'(4000 + 8 * offset);
+      send_nack(7, floor64(base + seq_t'(1)), bit_range(int'(base[5:0]) + 1, int'(base[5:0]) + 1));
+      drain();
+      pop_queue.push_back(7);
+      run(offset);
+      send_ack(7, base + seq_t'(4));
+      while (rx_queue.size() != 0 || rx_valid || pop_waiting) step();
+      run(16);
+      if (last_pop_found) begin
+        `CHECK(released[7] == psn_t'(base + seq_t'(1)),
+               $sformatf("released %06h, expected the repair %06h in flight", released[7],
+                         base + seq_t'(1)))
+      end else begin
+        `CHECK(offset == 0, $sformatf("the ACK went ahead of a pop at offset %0d", offset))
+      end
+      while (busy[0].valid || busy[1].valid || busy[2].valid || busy[3].valid || hold.valid) step();
+      drain();
+      `CHECK(released[7] == psn_t'(base + seq_t'(4)),
+             "released reaches the ACK once the fetch ends")
+    end
+    check_rest("ACK beside a pop");
+    close_group(7);
+    busy_min = 4;
+    busy_max = 40;
 
     // Release waits for a repair in flight and records coalesce.
     busy_min = 300;
