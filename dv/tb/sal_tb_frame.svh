@@ -6,6 +6,7 @@ class sal_tb_frame;
   int           short_keep_beat;  // beat before tlast sent without full tkeep, -1 for none
   int           src_node;
   longint unsigned ready_cycle;
+  longint unsigned offer_cycle;  // first beat offered with tvalid
 
   function new();
     short_keep_beat = -1;

@@ -85,6 +85,8 @@ module sal_tb_mac
   sal_tb_frame     tx_frame;
   sal_tb_random    tx_random;
   longint unsigned tx_start;
+  longint unsigned tx_offer;
+  bit              tx_offered;
   int unsigned     tx_beats;
   int              tx_credit;
   logic            tx_valid_q;
@@ -98,6 +100,7 @@ module sal_tb_mac
     tx_credit = 0;
     tx_valid_q = 1'b0;
     tx_ready_q = 1'b0;
+    tx_offered = 1'b0;
     tx_random = new(64'(NODE) * 64'd7919 + 64'd17);
   end
 
@@ -110,6 +113,7 @@ module sal_tb_mac
       // Checked from the second clock edge of the run, as in the memory model
       if (reset_edge_seen && sal_mac_tvalid) fail($sformatf("node %0d drives sal_mac_tvalid in reset", NODE));
       tx_frame = null;
+      tx_offered = 1'b0;
     end else begin
       if (tx_frame != null && !sal_mac_tvalid) begin
         fail($sformatf("node %0d drops sal_mac_tvalid inside a frame", NODE));
@@ -118,10 +122,17 @@ module sal_tb_mac
           sal_mac_tkeep != tx_keep_q || sal_mac_tlast != tx_last_q)) begin
         fail($sformatf("node %0d changes the MAC transmit beat while tready is low", NODE));
       end
+      // A frame has started once its first beat is offered
+      if (sal_mac_tvalid && tx_frame == null && !tx_offered) begin
+        tx_offer = cycle;
+        tx_offered = 1'b1;
+      end
       if (sal_mac_tvalid && mac_sal_tready) begin
         if (tx_frame == null) begin
           tx_frame = new();
           tx_frame.src_node = int'(NODE);
+          tx_frame.offer_cycle = tx_offer;
+          tx_offered = 1'b0;
           tx_start = cycle;
           tx_beats = 0;
         end

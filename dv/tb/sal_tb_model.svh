@@ -590,7 +590,7 @@ class sal_tb_model;
       fail($sformatf("source sends group %0d to the wrong address: %s", group, frame.describe()));
     end
     if (!enabled[group]) begin
-      if (!stopped[group] || start_cycle > stop_cycle[group]) begin
+      if (!stopped[group] || frame.offer_cycle > stop_cycle[group]) begin
         fail($sformatf("source starts a frame of disabled group %0d: %s", group, frame.describe()));
       end else if (frame.opcode() == OPC_DATA || frame.opcode() == OPC_REPAIR) begin
         // started inside the stop allowance, so it is on the wire and may be placed
