@@ -349,7 +349,29 @@ Receive tracker and timer wheel:
   corner. The other PSN differences of the classify stage and of the write
   back are split the same way, and the fetch stage forms the window end and
   the limit's offset from floor64(base) and the SYNC's PSN - 1, so no stage
-  holds two carry chains in series.
+  holds two carry chains in series. The split difference and sum
+  (``psn_diff`` and ``psn_sum``) and the order test ``psn_earlier`` are
+  written once, in ``sal_pkg``, for the tracker and the aggregator alike.
+  The order test takes the borrow into the top bit of the difference from a
+  compare tree of the lower 23 bits and the inequality from the operands, so
+  it holds no carry chain at all.
+- At write back the highest PSN is raised to base - 1 when a base move leaves
+  it further behind. That test selects the highest-PSN flops of all 16
+  groups, so it is built from the order test and two equality tests (base is
+  *h* + 1, base is *h* + 2^23) rather than from a difference.
+- The classify stage decodes a sweep's cut of the base block (whether the
+  sweep target lies in the base block, and the mask of PSNs before it).
+  Whether the new base is still before the sweep target is found in the
+  decide stage from the base block's open bits below the target's offset,
+  beside the count of leading complete PSNs rather than after it. That count
+  is formed by a tree of halves, and the upper end of a block's window bits
+  by a compare of block numbers, so neither runs a chain through the block.
+  The decide stage also picks the SYNC bound (the PSN, the ring limit less
+  one or the window end) from the classify stage's results, which keeps the
+  ring limit check off a 24-bit select in the classify stage.
+- The landing search of the classify stage takes its own copy of the base's
+  block slot from the fetch stage. The base register drives the whole
+  stage, and the copy keeps the search off that fan-out.
 - PSNs at or beyond the ring limit are refused, so a node that was dropped
   from the minimum never overwrites slots that software has not consumed.
 - A segment beyond the window completes the released PSNs as LOST and
@@ -362,8 +384,10 @@ Receive tracker and timer wheel:
   so nodes do not draw in lockstep. Draws and the retry delay are capped at
   254 µs. SUPP_INTERVAL times the group's level is registered when a work
   item is loaded, and the LFSR value mixed with the node IP is registered
-  after each step. The draw then takes two cycles, the value times each half
-  of the scale and then their sum and the cap.
+  after each step. The draw then takes two cycles. The first forms the four
+  products of a half of the value (8 bits) and a half of the scale (6 bits),
+  and the second adds them and applies the cap. Products of halves keep the
+  first cycle's carry chain short.
 - A re-arm first cancels the old wheel bit, so the wheel holds at most one bit
   per range. The wheel's current slot waits while a drain is in progress, so
   no slot is skipped. The drain finds its next range in two levels, the first
@@ -384,7 +408,10 @@ Aggregator:
   values of a group in one row, so a child ACK is one read and one write.
   The child addresses sit in their own macro, read as a frame enters and
   written by software in the cycles no frame takes, with ``pready`` held
-  low meanwhile.
+  low meanwhile. The address table, its reset sweep and the two frame stages
+  of the address check are a module of their own (``sal_aggr_address``)
+  inside ``sal_aggr_table``, which keeps the child table pipeline and the
+  liveness state.
 - The child table pipeline has the stages issue (RAM read), R, C, B, M1 and
   M2. The macro's read data goes straight into the stage R register,
   because the macro's clock-to-output time at the slow corner is about half
@@ -400,6 +427,13 @@ Aggregator:
   takes the matching lane from the register. The register holds the last
   write until the next event leaves stage C, so the row seen in C always
   matches the table.
+- Stage R selects the group's child state and registers it for stage C,
+  with the heard bit of a NACK and the gate expiry of that cycle applied,
+  together with the event's child as a one-hot lane. Stage C therefore reads
+  no state indexed by group or child, and the drop flags and the minimum's
+  inputs do not wait for a 16-way select. The copy is exact because stage C
+  is always empty while an event sits in stage R (issue at most every second
+  cycle), which the checker asserts.
 - The child minimum is taken after stage C from the counted values, eight
   to two in M1 and two to one in M2. M1 compares all six pairs of each four
   at once, so it holds one compare in depth. Counted values are at or after *r*,
@@ -414,9 +448,8 @@ Aggregator:
   matches the table state that opened the gate, and *r* never passes a
   counted child. A child ACK taken in cycle *t* can be committed from cycle
   *t* + 8 and is offered upstream from *t* + 9.
-- PSN differences in the table are formed in two 12-bit halves, the upper
-  half for both borrows of the lower one, because a 24-bit carry chain takes
-  most of a cycle at the slow corner.
+- PSN order in the table and in the minimum is tested with the package's
+  compare tree, as in the tracker.
 - The tracker's highest PSN *h* enters through a register that holds
   *h* + 1. Every check against it (ACKs beyond the node, the liveness scan
   and the outstanding test) uses the register, so it trails the tracker by

@@ -20,6 +20,7 @@ rtl/shared/sal_host_dma.sv
 rtl/shared/sal_pacer.sv
 rtl/receiver/sal_tracker_pkg.sv
 rtl/receiver/sal_aggr.sv
+rtl/receiver/sal_aggr_address.sv
 rtl/receiver/sal_aggr_min.sv
 rtl/receiver/sal_aggr_table.sv
 rtl/receiver/sal_receiver_top.sv

@@ -36,6 +36,7 @@ bind sal_aggr sal_aggr_checker u_checker (
     .compute_acks         (u_table.c_acks),
     .row_read             (u_table.issue_valid),
     .row_write_back       (u_table.b_write_q),
+    .read_valid           (u_table.r_valid_q),
     .table_nack_valid     (table_nack_valid),
     .table_nack_ready     (table_nack_ready),
     .table_nack           (table_nack)

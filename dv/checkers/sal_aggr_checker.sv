@@ -42,6 +42,7 @@ module sal_aggr_checker
     input logic                                      compute_valid,
     input logic                                      row_read,
     input logic                                      row_write_back,
+    input logic                                      read_valid,
     input group_t                                    compute_group,
     input psn_t    [CHILDREN-1:0]                    compute_acks,
     input logic                                      table_nack_valid,
@@ -234,6 +235,12 @@ module sal_aggr_checker
   a_port_shared :
   assert property (@(posedge clk) disable iff (!checks_on) !(row_read && row_write_back))
   else failed("a_port_shared");
+
+  // Stage C takes the group state registered in stage R, so the two stages
+  // never hold events at once
+  a_read_compute_apart :
+  assert property (@(posedge clk) disable iff (!checks_on) !(read_valid && compute_valid))
+  else failed("a_read_compute_apart");
 
   // The row a compute stage works on holds every write back, including one
   // that reached the RAM after the row was read

@@ -187,6 +187,53 @@ package sal_pkg;
     return (diff != '0) && !diff[PSN_W-1];
   endfunction
 
+  // Split PSN arithmetic
+  // A 24-bit ripple carry takes most of a cycle in the slow corner, so the
+  // upper half is formed for both carries of the lower half and the carry
+  // picks one.
+  localparam int unsigned PSN_HALF_W = PSN_W / 2;
+
+  function automatic psn_t psn_diff(input psn_t a, input psn_t b);
+    logic [PSN_HALF_W:0]         lower;
+    logic [PSN_W-PSN_HALF_W-1:0] upper_plain;
+    logic [PSN_W-PSN_HALF_W-1:0] upper_borrow;
+    lower        = {1'b0, a[PSN_HALF_W-1:0]} - {1'b0, b[PSN_HALF_W-1:0]};
+    upper_plain  = a[PSN_W-1:PSN_HALF_W] - b[PSN_W-1:PSN_HALF_W];
+    upper_borrow = a[PSN_W-1:PSN_HALF_W] + ~b[PSN_W-1:PSN_HALF_W];
+    return {lower[PSN_HALF_W] ? upper_borrow : upper_plain, lower[PSN_HALF_W-1:0]};
+  endfunction
+
+  function automatic psn_t psn_sum(input psn_t a, input psn_t b);
+    logic [PSN_HALF_W:0]         lower;
+    logic [PSN_W-PSN_HALF_W-1:0] upper_plain;
+    logic [PSN_W-PSN_HALF_W-1:0] upper_carry;
+    lower       = {1'b0, a[PSN_HALF_W-1:0]} + {1'b0, b[PSN_HALF_W-1:0]};
+    upper_plain = a[PSN_W-1:PSN_HALF_W] + b[PSN_W-1:PSN_HALF_W];
+    upper_carry = a[PSN_W-1:PSN_HALF_W] + b[PSN_W-1:PSN_HALF_W] + 1'b1;
+    return {lower[PSN_HALF_W] ? upper_carry : upper_plain, lower[PSN_HALF_W-1:0]};
+  endfunction
+
+  // Same result as psn_before. The borrow into the top bit of b - a comes
+  // from a compare tree of the lower bits rather than a carry chain, and the
+  // inequality is taken from the operands.
+  localparam int unsigned PSN_TREE_LEVELS = $clog2(PSN_W - 1);
+
+  function automatic logic psn_earlier(input psn_t a, input psn_t b);
+    logic [(1 << PSN_TREE_LEVELS)-1:0] below;  // b below a over the span
+    logic [(1 << PSN_TREE_LEVELS)-1:0] equal;
+    below = '0;
+    equal = '1;
+    below[PSN_W-2:0] = ~b[PSN_W-2:0] & a[PSN_W-2:0];
+    equal[PSN_W-2:0] = ~(b[PSN_W-2:0] ^ a[PSN_W-2:0]);
+    for (int level = 0; level < PSN_TREE_LEVELS; level++) begin
+      for (int k = 0; k < ((1 << PSN_TREE_LEVELS) >> (level + 1)); k++) begin
+        below[k] = below[2*k+1] || (equal[2*k+1] && below[2*k]);
+        equal[k] = equal[2*k+1] && equal[2*k];
+      end
+    end
+    return (a != b) && !(a[PSN_W-1] ^ b[PSN_W-1] ^ below[0]);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CONFIGURATION

@@ -22,26 +22,10 @@ module sal_aggr_min
     output logic [GROUPS-1:0] min_table_busy
 );
 
-  localparam int unsigned HALF_W = PSN_W / 2;
-
   typedef struct packed {
     logic valid;
     psn_t value;
   } candidate_t;
-
-  // PSN ARITHMETIC
-  // The upper half of the difference is formed for both borrows of the lower
-  // half, because a 24-bit carry chain alone takes most of a cycle in the
-  // slow corner.
-  function automatic logic psn_earlier(input psn_t a, input psn_t b);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high;
-    logic [HALF_W-1:0] high_borrow;
-    low         = {1'b0, b[HALF_W-1:0]} - {1'b0, a[HALF_W-1:0]};
-    high        = b[PSN_W-1:HALF_W] - a[PSN_W-1:HALF_W];
-    high_borrow = b[PSN_W-1:HALF_W] + ~a[PSN_W-1:HALF_W];
-    return (a != b) && !(low[HALF_W] ? high_borrow[HALF_W-1] : high[HALF_W-1]);
-  endfunction
 
   function automatic candidate_t earlier_of(input candidate_t a, input candidate_t b);
     return (b.valid && (!a.valid || psn_earlier(b.value, a.value))) ? b : a;

@@ -1,4 +1,4 @@
-// Child addresses, child ACK table and child liveness of the aggregator.
+// Child ACK table and child liveness of the aggregator.
 module sal_aggr_table
   import sal_pkg::*;
 (
@@ -47,26 +47,9 @@ module sal_aggr_table
     output logic  [IRQ_CAUSES-1:0] table_regs_irq
 );
 
-  localparam int unsigned ADDR_WORDS = GROUPS * CHILDREN;
-  localparam int unsigned ADDR_INDEX_W = $clog2(ADDR_WORDS);
   localparam int unsigned MISS_W = 4;
   localparam int unsigned ROW_W = CHILDREN * PSN_W;
   localparam psn_t FIRST_REACH = psn_t'(WINDOW_PSNS);
-  localparam int unsigned HALF_W = PSN_W / 2;
-
-  // PSN ARITHMETIC
-  // The upper half of a difference is formed for both borrows of the lower
-  // half and picked by the borrow, because a 24-bit carry chain alone takes
-  // most of a cycle in the slow corner.
-  function automatic psn_t psn_diff(input psn_t later, input psn_t earlier);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high;
-    logic [HALF_W-1:0] high_borrow;
-    low         = {1'b0, later[HALF_W-1:0]} - {1'b0, earlier[HALF_W-1:0]};
-    high        = later[PSN_W-1:HALF_W] - earlier[PSN_W-1:HALF_W];
-    high_borrow = later[PSN_W-1:HALF_W] + ~earlier[PSN_W-1:HALF_W];
-    return {low[HALF_W] ? high_borrow : high, low[HALF_W-1:0]};
-  endfunction
 
   // True when two or more bits are set. It stands in for the candidates left
   // after the drop pick, so it does not wait for the pick.
@@ -80,13 +63,6 @@ module sal_aggr_table
       any = any || bits[c];
     end
     return two;
-  endfunction
-
-  // Same result as psn_before
-  function automatic logic psn_earlier(input psn_t a, input psn_t b);
-    psn_t diff;
-    diff = psn_diff(b, a);
-    return (a != b) && !diff[PSN_W-1];
   endfunction
 
   typedef struct packed {
@@ -114,143 +90,34 @@ module sal_aggr_table
     logic   partial;
   } table_event_t;
 
-  // INIT SWEEP
-  logic                  init_active;
-  logic [ADDR_INDEX_W:0] init_count_q;
+  // CHILD ADDRESSES
+  logic     s2_valid_q;
+  ctl_evt_t s2_event_q;
+  logic     s2_address_ok_q;
+  logic     s2_take;
+  logic     s2_is_ack;
+  logic     s2_drop;
+  logic     s2_to_table;
+  logic     s2_heard;
 
-  assign init_active     = !init_count_q[ADDR_INDEX_W];
-  assign table_init_done = !init_active;
-
-  sal_reg #(
-      .WIDTH(ADDR_INDEX_W + 1)
-  ) u_init_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (init_active),
-      .d    (init_count_q + 1'b1),
-      .q    (init_count_q)
-  );
-
-  // FRAME STAGES
-  // Stage one reads the child's configured address, stage two holds the
-  // checked frame until its consumer takes it. A new frame enters when stage
-  // one is empty and stage two is empty or taken in the same cycle, so frames
-  // can follow every second cycle.
-  logic                      frame_accept;
-  logic                      s1_valid_q;
-  ctl_evt_t                  s1_event_q;
-  logic                      s2_valid_q;
-  ctl_evt_t                  s2_event_q;
-  logic                      s2_address_ok_q;
-  logic                      s2_take;
-  logic                      s2_is_ack;
-  logic                      s2_drop;
-  logic                      s2_to_table;
-  logic                      s2_heard;
-  logic                      address_ok_s1;
-  logic     [APB_DATA_W-1:0] address_rdata;
-
-  logic                      sw_pending_q;
-  logic                      sw_write_q;
-  logic     [           6:0] sw_index_q;
-  logic     [APB_DATA_W-1:0] sw_wdata_q;
-  logic                      sw_grant;
-  logic                      sw_read_done_q;
-
-  assign table_rx_ctl_ready = table_init_done && !s1_valid_q && (!s2_valid_q || s2_take);
-  assign frame_accept       = rx_table_ctl_valid && table_rx_ctl_ready;
-  assign sw_grant           = sw_pending_q && table_init_done && !frame_accept;
-
-  // CHILD ADDRESS RAM
-  logic                    address_req;
-  logic                    address_we;
-  logic [ADDR_INDEX_W-1:0] address_index;
-  logic [  APB_DATA_W-1:0] address_wdata;
-
-  always_comb begin
-    address_req   = 1'b0;
-    address_we    = 1'b0;
-    address_index = {rx_table_ctl.group, rx_table_ctl.child};
-    address_wdata = '0;
-    if (init_active) begin
-      address_req   = 1'b1;
-      address_we    = 1'b1;
-      address_index = init_count_q[ADDR_INDEX_W-1:0];
-    end else if (frame_accept) begin
-      address_req = 1'b1;
-    end else if (sw_grant) begin
-      address_req   = 1'b1;
-      address_we    = sw_write_q;
-      address_index = sw_index_q;
-      address_wdata = sw_wdata_q;
-    end
-  end
-
-  sal_ram_1p #(
-      .WORDS(ADDR_WORDS),
-      .WIDTH(APB_DATA_W),
-      .MACRO(1'b1)
-  ) u_address_ram (
-      .clk  (clk),
-      .req  (address_req),
-      .we   (address_we),
-      .addr (address_index),
-      .wdata(address_wdata),
-      .wmask('1),
-      .rdata(address_rdata)
-  );
-
-  // SOFTWARE REQUEST
-  sal_reg #(
-      .WIDTH(1)
-  ) u_sw_pending (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (regs_table_req_valid || sw_grant),
-      .d    (regs_table_req_valid),
-      .q    (sw_pending_q)
-  );
-
-  sal_reg_nr #(
-      .WIDTH(1 + 7 + APB_DATA_W)
-  ) u_sw_request (
-      .clk(clk),
-      .en (regs_table_req_valid),
-      .d  ({regs_table_req_write, regs_table_req_index, regs_table_req_wdata}),
-      .q  ({sw_write_q, sw_index_q, sw_wdata_q})
-  );
-
-  sal_reg #(
-      .WIDTH(1)
-  ) u_sw_done (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (sw_grant || sw_read_done_q),
-      .d    (sw_grant),
-      .q    (sw_read_done_q)
-  );
-
-  assign table_regs_rsp_valid = sw_read_done_q;
-  assign table_regs_rsp_data  = sw_write_q ? sw_wdata_q : address_rdata;
-
-  // STAGE ONE
-  sal_reg #(
-      .WIDTH(1)
-  ) u_s1_valid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (frame_accept || s1_valid_q),
-      .d    (frame_accept),
-      .q    (s1_valid_q)
-  );
-
-  sal_reg_nr #(
-      .WIDTH($bits(ctl_evt_t))
-  ) u_s1_event (
-      .clk(clk),
-      .en (frame_accept),
-      .d  (rx_table_ctl),
-      .q  (s1_event_q)
+  sal_aggr_address u_address (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_address_grp_ctl   (regs_table_grp_ctl),
+      .address_table_init_done(table_init_done),
+      .rx_address_ctl_valid   (rx_table_ctl_valid),
+      .rx_address_ctl         (rx_table_ctl),
+      .address_rx_ctl_ready   (table_rx_ctl_ready),
+      .regs_address_req_valid (regs_table_req_valid),
+      .regs_address_req_write (regs_table_req_write),
+      .regs_address_req_index (regs_table_req_index),
+      .regs_address_req_wdata (regs_table_req_wdata),
+      .address_regs_rsp_valid (table_regs_rsp_valid),
+      .address_regs_rsp_data  (table_regs_rsp_data),
+      .address_table_valid    (s2_valid_q),
+      .address_table_event    (s2_event_q),
+      .address_table_ok       (s2_address_ok_q),
+      .table_address_take     (s2_take)
   );
 
   // Level, source address and the other flags are not needed past the
@@ -259,28 +126,6 @@ module sal_aggr_table
 
   assign unused_s2_fields = ^{s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
                               s2_event_q.level, s2_event_q.src_ip};
-  assign address_ok_s1 = (address_rdata == s1_event_q.src_ip) &&
-                         regs_table_grp_ctl[s1_event_q.group].child_mask[s1_event_q.child];
-
-  // STAGE TWO
-  sal_reg #(
-      .WIDTH(1)
-  ) u_s2_valid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (s1_valid_q || s2_take),
-      .d    (s1_valid_q),
-      .q    (s2_valid_q)
-  );
-
-  sal_reg_nr #(
-      .WIDTH($bits(ctl_evt_t) + 1)
-  ) u_s2_event (
-      .clk(clk),
-      .en (s1_valid_q),
-      .d  ({s1_event_q, address_ok_s1}),
-      .q  ({s2_event_q, s2_address_ok_q})
-  );
 
   // An ACK that arrives before the node has a base of its own cannot be
   // placed against a reported value, so it is ignored and the child's next
@@ -418,14 +263,15 @@ module sal_aggr_table
   // STAGE R: READ
   // The macro's read data arrives late in the cycle, so it goes straight
   // into a register. The checks that need only the event are done here.
-  psn_t                r_reported;
-  psn_t                r_limit;
-  logic                r_before_reported;
-  logic                r_beyond;
-  logic                r_lag_far;
-  logic [CHILDREN-1:0] r_forward;
-  logic                r_forward_event_behind;
-  logic                r_forward_lane_behind;
+  psn_t                        r_reported;
+  psn_t                        r_limit;
+  logic                        r_before_reported;
+  logic                        r_beyond;
+  logic                        r_lag_far;
+  logic         [CHILDREN-1:0] r_forward;
+  logic                        r_forward_event_behind;
+  logic                        r_forward_lane_behind;
+  child_state_t                r_state;
 
   sal_reg #(
       .WIDTH(1)
@@ -464,6 +310,21 @@ module sal_aggr_table
   assign r_forward_event_behind = psn_earlier(r_event_q.psn, b_psn_q);
   assign r_forward_lane_behind  = psn_earlier(b_psn_q, r_limit);
 
+  // The group's state is selected here and registered, so stage C does not
+  // wait for the group select. Stage C is empty while an event sits in stage
+  // R, and the heard and expiry updates of this cycle are applied to the
+  // copy, so it matches the group's state during stage C.
+  always_comb begin
+    r_state = state_q[r_event_q.group];
+    if (s2_heard && (s2_event_q.group == r_event_q.group)) begin
+      r_state.heard[s2_event_q.child] = 1'b1;
+    end
+    if (send_table_expire[r_event_q.group]) begin
+      r_state.expired      = 1'b1;
+      r_state.drop_pending = r_state.drop_pending || (r_state.pending != '0);
+    end
+  end
+
   // STAGE C: EVENT RESULT
   logic         [   ROW_W-1:0] c_row_q;
   logic         [CHILDREN-1:0] c_forward;
@@ -472,14 +333,13 @@ module sal_aggr_table
   logic                        c_lag_far;
   child_state_t                c_state;
   child_state_t                c_update;
-  child_t                      c_child;
+  logic                        c_alive;
   psn_t         [CHILDREN-1:0] c_acks;
   psn_t         [CHILDREN-1:0] c_acks_next;
   psn_t                        c_limit;
   logic                        c_is_ack;
   logic                        c_live;
   logic                        c_first;
-  logic                        c_known;
   logic                        c_behind_stored;
   logic                        c_forward_event_behind;
   logic                        c_forward_lane_behind;
@@ -548,16 +408,23 @@ module sal_aggr_table
     end
   end
 
-  assign c_state = state_q[c_event_q.group];
-  assign c_child = c_event_q.child;
+  sal_reg_nr #(
+      .WIDTH($bits(child_state_t) + CHILDREN)
+  ) u_c_state (
+      .clk(clk),
+      .en (r_valid_q),
+      .d  ({r_state, CHILDREN'(1) << r_event_q.child}),
+      .q  ({c_state, c_ack_lane})
+  );
+
   assign c_is_ack = c_event_q.opcode == EV_ACK;
   assign c_live   = c_valid_q && regs_table_grp_ctl[c_event_q.group].enable &&
                     !regs_table_grp_close[c_event_q.group];
-  assign c_first = c_state.pending[c_child];
-  assign c_known = c_state.alive[c_child] && !c_state.pending[c_child];
+  assign c_alive = (c_state.alive & c_ack_lane) != '0;
+  assign c_first = (c_state.pending & c_ack_lane) != '0;
 
   // Child ACK acceptance
-  assign c_behind_stored = c_known && c_event_behind[c_child];
+  assign c_behind_stored = (c_ack_lane & c_state.alive & ~c_state.pending & c_event_behind) != '0;
   assign c_too_far = c_first && c_before_reported && c_lag_far;
   assign c_ignored = c_is_ack && (c_beyond || c_behind_stored || c_too_far);
 
@@ -569,20 +436,22 @@ module sal_aggr_table
 
     case (c_event_q.opcode)
       EV_ACK: begin
-        if (!c_ignored) begin
-          c_update.heard[c_child]   = 1'b1;
-          c_update.miss[c_child]    = '0;
-          c_update.partial[c_child] = c_event_q.partial;
-          c_acks_next[c_child]      = c_event_q.psn;
-          if (!c_state.alive[c_child]) begin
-            c_readmit                 = 1'b1;
-            c_update.alive[c_child]   = 1'b1;
-            c_update.waiting[c_child] = c_before_reported;
-          end else if (c_first) begin
-            c_update.pending[c_child] = 1'b0;
-            c_update.waiting[c_child] = 1'b0;
-          end else if (!c_before_reported) begin
-            c_update.waiting[c_child] = 1'b0;
+        c_readmit = !c_ignored && !c_alive;
+        for (int c = 0; c < CHILDREN; c++) begin
+          if (!c_ignored && c_ack_lane[c]) begin
+            c_update.heard[c]   = 1'b1;
+            c_update.miss[c]    = '0;
+            c_update.partial[c] = c_event_q.partial;
+            c_acks_next[c]      = c_event_q.psn;
+            if (!c_alive) begin
+              c_update.alive[c]   = 1'b1;
+              c_update.waiting[c] = c_before_reported;
+            end else if (c_first) begin
+              c_update.pending[c] = 1'b0;
+              c_update.waiting[c] = 1'b0;
+            end else if (!c_before_reported) begin
+              c_update.waiting[c] = 1'b0;
+            end
           end
         end
       end
@@ -636,7 +505,6 @@ module sal_aggr_table
     // An ACK event leaves every other child's candidacy as it was and clears
     // the candidacy of a child whose ACK it takes, so the flag does not wait
     // for the ACK compare.
-    c_ack_lane       = CHILDREN'(1) << c_child;
     if (c_is_ack) begin
       c_update.drop_pending = ((c_candidates_before & ~c_ack_lane) != '0) ||
                               (c_ignored && ((c_candidates_before & c_ack_lane) != '0));
@@ -666,7 +534,7 @@ module sal_aggr_table
   ) u_b_lane (
       .clk(clk),
       .en (row_write),
-      .d  ({c_event_q.group, c_child, c_event_q.psn}),
+      .d  ({c_event_q.group, c_event_q.child, c_event_q.psn}),
       .q  ({b_group_q, b_child_q, b_psn_q})
   );
 

@@ -92,14 +92,14 @@ module sal_tracker_classify
     land_slot = '0;
     for (int j = WINDOW_BLOCKS - 1; j >= 1; j--) begin
       block_idx_t slot;
-      slot = block_idx(state.base) + block_idx_t'(j);
+      slot = fetched.land_slot + block_idx_t'(j);
       if (!(state.live[slot] && (state.prefix[slot] == FULL_BLOCK))) begin
         land_position = block_idx_t'(j);
         land_found    = 1'b1;
       end
     end
     if (land_found) begin
-      land_slot = block_idx(state.base) + land_position;
+      land_slot = fetched.land_slot + land_position;
       classified.land_block = ahead[(BLOCK_IDX_W+1)'(land_position)];
       classified.land_offset = state.live[land_slot] ? state.prefix[land_slot][BLOCK_SHIFT-1:0] : '0;
       classified.land_rel = rel_t'({land_position, classified.land_offset});
@@ -119,6 +119,12 @@ module sal_tracker_classify
     classified.sweep_half = sweep_offset[PSN_W-1:REL_W] == {1'b1, {(PSN_W - REL_W - 1) {1'b0}}};
     classified.sweep_low = sweep_offset[REL_W-1:0];
 
+    // The sweep's cut of the base block is decoded here to keep it out of
+    // the decide stage, where the base advance follows it.
+    classified.sweep_in_block = state.base[PSN_W-1:BLOCK_SHIFT] == state.sweep_target[PSN_W-1:BLOCK_SHIFT];
+    classified.sweep_mask = classified.sweep_in_block ?
+        below_mask(prefix_t'(state.sweep_target[BLOCK_SHIFT-1:0])) : '1;
+
     // Window bits of the event block: at or above the base, at or below high
     low = (classified.position == '0) ? prefix_t'(state.base[BLOCK_SHIFT-1:0]) : '0;
     high_cut = cut_high(high_rel, classified.position);
@@ -137,19 +143,21 @@ module sal_tracker_classify
     classified.base_before_released = psn_earlier(state.base, released);
 
     // SYNC BOUND
+    // The decide stage picks the bound itself, to keep the ring limit check
+    // off the select of 24 bits here.
+    classified.limit_last = limit_last;
+    classified.window_end = window_end;
+    classified.end_full = end_full;
     if (classified.in_window && !classified.ring_full) begin
-      classified.sync_high  = target;
       classified.sync_raise = classified.after_high;
       classified.sync_gap   = gap_span(block_of(high_rel), block_of(rel_t'(rel)));
     end else if (classified.in_window || end_full) begin
-      classified.sync_high = limit_last;
       // high before limit - 1, from one subtraction
       classified.sync_raise = classified.after_high && (limit_ahead >= psn_t'(2))
                               && (limit_ahead <= (psn_t'(1) << (PSN_W - 1)));
       classified.sync_gap =
           gap_span(block_of(high_rel), block_of(rel_t'(fetched.limit_offset) - 1'b1));
     end else begin
-      classified.sync_high  = window_end;
       classified.sync_raise = classified.after_high && psn_earlier(state.high, window_end);
       classified.sync_gap   = gap_span(block_of(high_rel), block_of(rel_t'(WINDOW_PSNS - 1)));
     end

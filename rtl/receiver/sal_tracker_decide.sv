@@ -7,8 +7,6 @@ module sal_tracker_decide
     output decided_t    decided
 );
 
-  localparam prefix_t FULL_BLOCK = prefix_t'(BLOCK_PSNS);
-
   group_t      group;
   block_idx_t  base_slot;
   block_mask_t idle_or_wait;
@@ -25,7 +23,6 @@ module sal_tracker_decide
   logic        join_write;
   logic        advance;
   logic        sweeping;
-  prefix_t     sweep_cut;
   block_mask_t gap_positions;
   block_mask_t arm_slots;
   logic        retry_block;
@@ -35,8 +32,12 @@ module sal_tracker_decide
   prefix_t     lead_ones;
   block_mask_t passed_positions;
   psn_t        new_base;
-  rel_t        new_base_rel;
+  bitmap_t     base_word;
+  logic        block_complete;
+  bitmap_t     sweep_below;
+  bitmap_t     sweep_through;
   logic        before_target;
+  psn_t        sync_high;
 
   always_comb begin
     group = classified.ev.group;
@@ -56,7 +57,6 @@ module sal_tracker_decide
     join_write = 1'b0;
     advance = 1'b0;
     sweeping = 1'b0;
-    sweep_cut = FULL_BLOCK;
     gap_positions = '0;
     sweep_wanted = classified.released_full ? classified.base_before_limit
                                             : classified.base_before_released;
@@ -64,6 +64,15 @@ module sal_tracker_decide
     idle_block = 1'b0;
     idle_cancel = 1'b0;
     reset_ranges = 1'b0;
+
+    // SYNC BOUND
+    if (classified.in_window && !classified.ring_full) begin
+      sync_high = classified.target;
+    end else if (classified.in_window || classified.end_full) begin
+      sync_high = classified.limit_last;
+    end else begin
+      sync_high = classified.window_end;
+    end
 
     decided = '0;
     decided.ev = classified.ev;
@@ -188,7 +197,7 @@ module sal_tracker_decide
               if (classified.sync_raise) begin
                 // PSNs up to the bound count as seen
                 decided.update.high_en = 1'b1;
-                decided.update.high    = classified.sync_high;
+                decided.update.high    = sync_high;
                 gap_positions          = classified.sync_gap;
               end
             end
@@ -230,17 +239,15 @@ module sal_tracker_decide
           // Every PSN of the base block before the sweep bound is released.
           // Received PSNs still being placed count as complete, so the base
           // reaches the bound in this pass.
-          sweep_cut      = (classified.window_block == classified.state.sweep_target[PSN_W-1:BLOCK_SHIFT])
-                           ? prefix_t'(classified.state.sweep_target[BLOCK_SHIFT-1:0]) : FULL_BLOCK;
-          lost = ~classified.seen & ~below_base & below_mask(sweep_cut);
+          lost = ~classified.seen & ~below_base & classified.sweep_mask;
           seen_new = classified.seen | lost;
-          done_new = classified.done | below_mask(sweep_cut);
-          write_block = sweep_cut != FULL_BLOCK;
+          done_new = classified.done | classified.sweep_mask;
+          write_block = classified.sweep_in_block;
           decided.lost_push = lost != '0;
           advance = 1'b1;
           sweeping = 1'b1;
-          missing_new = missing & ~below_mask(sweep_cut);
-          idle_block     = non_idle[classified.ev.block] && ((sweep_cut == FULL_BLOCK) || (missing_new == '0));
+          missing_new = missing & ~classified.sweep_mask;
+          idle_block     = non_idle[classified.ev.block] && (!classified.sweep_in_block || (missing_new == '0));
           idle_cancel = idle_block;
         end
       end
@@ -278,6 +285,8 @@ module sal_tracker_decide
     endcase
 
     // BLOCK WRITE BACK
+    base_word                  = done_new | below_base;
+    lead_ones                  = trailing_ones(base_word);
     decided.ram_write          = write_block;
     decided.ram_wdata          = {done_new, seen_new};
     decided.update.block_write = write_block;
@@ -285,7 +294,7 @@ module sal_tracker_decide
     if (join_write) begin
       decided.update.prefix = prefix_t'(classified.target[BLOCK_SHIFT-1:0]);
     end else if (classified.position == '0) begin
-      decided.update.prefix = trailing_ones(done_new | below_base);
+      decided.update.prefix = lead_ones;
     end else begin
       decided.update.prefix = trailing_ones(done_new);
     end
@@ -293,23 +302,28 @@ module sal_tracker_decide
 
     // BASE ADVANCE
     // Only the base block decides. The landing past it comes classified.
-    lead_ones = trailing_ones(done_new | below_base);
-    if (lead_ones != FULL_BLOCK) begin
+    block_complete = &base_word;
+    if (!block_complete) begin
       new_base = {classified.window_block, lead_ones[BLOCK_SHIFT-1:0]};
-      new_base_rel = rel_t'(lead_ones);
       passed_positions = '0;
     end else begin
       new_base = {classified.land_block, classified.land_offset};
-      new_base_rel = classified.land_rel;
       passed_positions = classified.land_passed;
     end
 
     // The new base is before the sweep target when the target's offset from
-    // the window start exceeds the base's, both under 2^23 apart.
+    // the window start exceeds the base's, both under 2^23 apart. Inside the
+    // base block the offsets are compared through the block's open bits below
+    // the target, so the result does not wait for the count of leading ones.
+    sweep_below = (classified.sweep_low >= rel_t'(BLOCK_PSNS)) ? '1 :
+        below_mask(prefix_t'(classified.sweep_low));
+    sweep_through = {sweep_below[BLOCK_PSNS-2:0], 1'b1};
     if (classified.sweep_near) begin
-      before_target = classified.sweep_low > new_base_rel;
+      before_target = block_complete ? (classified.sweep_low > classified.land_rel)
+                                     : ((~base_word & sweep_below) != '0);
     end else if (classified.sweep_half) begin
-      before_target = classified.sweep_low < new_base_rel;
+      before_target = block_complete ? (classified.sweep_low < classified.land_rel)
+                                     : ((~base_word & sweep_through) == '0);
     end else begin
       before_target = classified.sweep_ahead;
     end

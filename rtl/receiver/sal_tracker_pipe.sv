@@ -125,6 +125,9 @@ module sal_tracker_pipe
     s2_d.state.join_mode = regs_track_grp_ctl[group].join_mode;
     s2_d.window_end = psn_sum(block_base(groups_base[group]), psn_t'(WINDOW_PSNS - 1));
     s2_d.limit_offset = psn_diff(ack_pipe_ring_limit[group], block_base(groups_base[group]));
+    // The landing search takes its own copy of the base's slot, to split the
+    // fan-out of the base register in the classify stage.
+    s2_d.land_slot = block_idx(groups_base[group]);
     for (int j = 0; j < WINDOW_BLOCKS; j++) begin
       s2_d.state.idle_or_wait[j] = range_pipe_state[{group, block_idx_t'(j)}] inside {RANGE_IDLE, RANGE_WAIT};
       s2_d.state.non_idle[j] = range_pipe_state[{group, block_idx_t'(j)}] != RANGE_IDLE;
@@ -209,22 +212,32 @@ module sal_tracker_pipe
   // ahead of this one may have just taken it.
   assign sweep_start = s4_valid_q && s4_q.want_sweep && !groups_sweep_active;
 
-  always_comb begin
-    psn_t high_floor;
-    psn_t high_behind;
+  // The highest PSN seen never falls behind the base. High is before base - 1
+  // when base - high lies in [2, 2^23], that is when high is before base and
+  // base is not high + 1, or when base is high + 2^23. Base is high + 1 when
+  // the bits that differ form a low mask whose top bit is the lowest zero of
+  // high, or when high is all ones and base is zero. No test waits for a
+  // carry chain, because the result selects 384 group flops.
+  function automatic logic high_trails(input psn_t base, input psn_t high);
+    psn_t differ;
+    logic earlier;
+    logic next;
+    logic opposite;
+    differ = base ^ high;
+    earlier = psn_earlier(high, base);
+    next     = ((differ != '0) && (((differ >> 1) & ~differ) == '0) &&
+                ((high & differ) == (differ >> 1))) || ((&high) && (base == '0));
+    opposite = base == {~high[PSN_W-1], high[PSN_W-2:0]};
+    return (earlier && !next) || opposite;
+  endfunction
 
+  always_comb begin
     pipe_groups_update = s4_q.update;
     pipe_groups_update.valid = s4_valid_q;
     pipe_groups_update.sweep_start = sweep_start;
-
-    // The highest PSN seen never falls behind the base. The test that high
-    // is before base - 1 is taken from base - high, so no two carry chains
-    // are in series ahead of the group flops.
-    high_floor  = psn_diff(s4_q.update.base, psn_t'(1));
-    high_behind = psn_diff(s4_q.update.base, s4_q.update.high);
-    if (s4_q.update.base_en && (high_behind >= psn_t'(2)) && (high_behind <= (psn_t'(1) << (PSN_W - 1)))) begin
+    if (s4_q.update.base_en && high_trails(s4_q.update.base, s4_q.update.high)) begin
       pipe_groups_update.high_en = 1'b1;
-      pipe_groups_update.high    = high_floor;
+      pipe_groups_update.high    = psn_diff(s4_q.update.base, psn_t'(1));
     end
   end
 

@@ -17,7 +17,6 @@ package sal_tracker_pkg;
   localparam int unsigned LOST_DEPTH = 2;
   localparam int unsigned SWEEP_LEAD_BLOCKS = WINDOW_BLOCKS - 1;
   localparam logic [WHEEL_W-1:0] DELAY_MAX = 8'd254;
-  localparam int unsigned HALF_W = PSN_W / 2;  // split of the ring limit offsets
   localparam int unsigned PIPE_STAGES = 4;  // fetch, classify, decide, write back
   localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
   localparam int unsigned REL_W = WINDOW_W + 1;  // 0 to 512
@@ -66,7 +65,7 @@ package sal_tracker_pkg;
     logic [WHEEL_W-1:0] slot;
     epoch_t             epoch;
     logic               error;
-    logic               resumed;  // segment issued again after a sweep
+    logic               resumed;   // segment issued again after a sweep
   } event_t;
 
   // Flop state changes of one group at write back
@@ -118,70 +117,75 @@ package sal_tracker_pkg;
   // Group state an event reads, taken in the fetch stage. No other event of
   // the group is in flight, so the copy holds until the event writes back.
   typedef struct packed {
-    mode_e                         mode;
-    psn_t                          base;
-    psn_t                          high;
-    epoch_t                        epoch;
-    block_mask_t                   live;
-    prefix_t [WINDOW_BLOCKS-1:0]   prefix;
-    block_mask_t                   idle_or_wait;
-    block_mask_t                   non_idle;
-    logic                          timer_match;
-    logic                          sweep_mine;    // the sweep runs for this group
-    psn_t                          sweep_target;
-    psn_t                          ring_limit;
-    logic [RING_LOG2_W-1:0]        ring_log2;
-    psn_t                          start_psn;
-    logic                          join_mode;
+    mode_e                       mode;
+    psn_t                        base;
+    psn_t                        high;
+    epoch_t                      epoch;
+    block_mask_t                 live;
+    prefix_t [WINDOW_BLOCKS-1:0] prefix;
+    block_mask_t                 idle_or_wait;
+    block_mask_t                 non_idle;
+    logic                        timer_match;
+    logic                        sweep_mine;    // the sweep runs for this group
+    psn_t                        sweep_target;
+    psn_t                        ring_limit;
+    logic [RING_LOG2_W-1:0]      ring_log2;
+    psn_t                        start_psn;
+    logic                        join_mode;
   } snapshot_t;
 
   // Fetched event, as the classify stage sees it
   typedef struct packed {
-    event_t    ev;
-    psn_t      target;        // segment PSN, or SYNC PSN - 1
-    psn_t      released;      // floor64(target) - 448
-    psn_t      window_end;    // floor64(base) + 511
-    psn_t      limit_offset;  // ring limit - floor64(base)
-    bitmap_t   seen;
-    bitmap_t   done;
-    snapshot_t state;
+    event_t     ev;
+    psn_t       target;        // segment PSN, or SYNC PSN - 1
+    psn_t       released;      // floor64(target) - 448
+    psn_t       window_end;    // floor64(base) + 511
+    psn_t       limit_offset;  // ring limit - floor64(base)
+    block_idx_t land_slot;     // copy of the base's block slot
+    bitmap_t    seen;
+    bitmap_t    done;
+    snapshot_t  state;
   } fetched_t;
 
   // Classified event, as the decide stage sees it
   typedef struct packed {
-    event_t     ev;
-    snapshot_t  state;
-    bitmap_t    seen;
-    bitmap_t    done;
-    bitmap_t    missing;       // not seen, at or above the base and at or below high
-    bitmap_t    below_base;
-    block_idx_t position;      // block position in the window
+    event_t ev;
+    snapshot_t state;
+    bitmap_t seen;
+    bitmap_t done;
+    bitmap_t missing;  // not seen, at or above the base and at or below high
+    bitmap_t below_base;
+    block_idx_t position;  // block position in the window
     block_num_t window_block;  // block number of floor64(base)
-    block_num_t event_block;   // block number of the event block
-    block_num_t land_block;    // block the base lands in once the base block is complete
+    block_num_t event_block;  // block number of the event block
+    block_num_t land_block;  // block the base lands in once the base block is complete
     logic [BLOCK_SHIFT-1:0] land_offset;
-    rel_t       land_rel;      // that base less floor64(base)
+    rel_t land_rel;  // that base less floor64(base)
     block_mask_t land_passed;  // window positions it passes
-    logic       sweep_near;    // sweep target less floor64(base) under 1,024
-    logic       sweep_ahead;   // that offset in [1,024, 2^23)
-    logic       sweep_half;    // that offset in [2^23, 2^23 + 1,024)
-    rel_t       sweep_low;     // its low ten bits
-    psn_t       target;        // segment PSN, or SYNC PSN - 1
-    logic       before_base;
-    logic       in_window;
-    logic       after_high;
-    logic       ring_full;     // target at or beyond the ring limit
-    prefix_t    ring_cut;
-    logic       released_full;         // floor64(target) - 448 at or beyond the ring limit
-    logic       base_before_limit;
-    logic       base_before_released;
-    bitmap_t    accept_missing;        // missing bits once the event's PSN is accepted
-    block_mask_t accept_gap;           // window positions of the gap an accept opens
-    block_mask_t sync_gap;             // window positions of the gap a SYNC opens
-    psn_t       sweep_bound;   // floor64(target) - 448, or the ring limit if that is before
-    logic       sync_raise;    // highest PSN before the SYNC bound
-    psn_t       sync_high;     // SYNC bound: target, window end or ring limit - 1
-    logic       epoch_ok;
+    logic sweep_near;  // sweep target less floor64(base) under 1,024
+    logic sweep_ahead;  // that offset in [1,024, 2^23)
+    logic sweep_half;  // that offset in [2^23, 2^23 + 1,024)
+    rel_t sweep_low;  // its low ten bits
+    psn_t target;  // segment PSN, or SYNC PSN - 1
+    logic before_base;
+    logic in_window;
+    logic after_high;
+    logic ring_full;  // target at or beyond the ring limit
+    prefix_t ring_cut;
+    logic released_full;  // floor64(target) - 448 at or beyond the ring limit
+    logic base_before_limit;
+    logic base_before_released;
+    bitmap_t accept_missing;  // missing bits once the event's PSN is accepted
+    block_mask_t accept_gap;  // window positions of the gap an accept opens
+    block_mask_t sync_gap;  // window positions of the gap a SYNC opens
+    psn_t sweep_bound;  // floor64(target) - 448, or the ring limit if that is before
+    logic sync_raise;  // highest PSN before the SYNC bound
+    psn_t limit_last;  // ring limit - 1
+    psn_t window_end;  // floor64(base) + 511
+    logic end_full;  // window end at or beyond the ring limit
+    logic epoch_ok;
+    logic sweep_in_block;  // sweep target inside the base block
+    bitmap_t sweep_mask;  // base block PSNs before the sweep target
   } classified_t;
 
   // Decided event, applied at write back
@@ -223,15 +227,21 @@ package sal_tracker_pkg;
     return below_mask(high) & ~below_mask(low);
   endfunction
 
+  // Count of set bits from bit 0 up to the first clear one, formed by a tree
+  // of halves so that no chain runs through all 64 bits
   function automatic prefix_t trailing_ones(input bitmap_t word);
-    prefix_t count;
-    count = prefix_t'(BLOCK_PSNS);
-    for (int i = BLOCK_PSNS - 1; i >= 0; i--) begin
-      if (!word[i]) begin
-        count = prefix_t'(i);
+    bitmap_t                                   full;
+    logic    [BLOCK_PSNS-1:0][BLOCK_SHIFT-1:0] count;
+    full  = word;
+    count = '0;
+    for (int level = 0; level < BLOCK_SHIFT; level++) begin
+      for (int k = 0; k < (BLOCK_PSNS >> (level + 1)); k++) begin
+        count[k]        = full[2*k] ? count[2*k+1] : count[2*k];
+        count[k][level] = full[2*k];
+        full[k]         = full[2*k] && full[2*k+1];
       end
     end
-    return count;
+    return full[0] ? prefix_t'(BLOCK_PSNS) : prefix_t'(count[0]);
   endfunction
 
   function automatic logic [BLOCK_SHIFT-1:0] lowest_set(input bitmap_t word);
@@ -257,47 +267,18 @@ package sal_tracker_pkg;
   endfunction
 
   // Upper end of the window bits of a block: high + 1 - floor64(base) less
-  // the block position, held to 0 to 64.
+  // the block position, held to 0 to 64. The position has no low bits, so a
+  // compare of the block numbers stands in for the subtraction.
   function automatic prefix_t cut_high(input rel_t high_rel, input block_idx_t position);
-    logic signed [REL_W+1:0] span;
-    span = $signed({2'b00, high_rel}) - $signed({2'b00, position, {BLOCK_SHIFT{1'b0}}});
-    if (span < 0) begin
+    logic [REL_W-BLOCK_SHIFT-1:0] high_block;
+    high_block = high_rel[REL_W-1:BLOCK_SHIFT];
+    if (high_block < (REL_W - BLOCK_SHIFT)'(position)) begin
       return '0;
-    end else if (span > $signed((REL_W + 2)'(BLOCK_PSNS))) begin
-      return prefix_t'(BLOCK_PSNS);
+    end else if (high_block == (REL_W - BLOCK_SHIFT)'(position)) begin
+      return prefix_t'(high_rel[BLOCK_SHIFT-1:0]);
     end else begin
-      return prefix_t'(span);
+      return prefix_t'(BLOCK_PSNS);
     end
-  endfunction
-
-  // SPLIT SUBTRACTION
-  // Synthesis builds ripple adders, so a 24-bit difference is formed from two
-  // halves, the upper one for both borrows, and the borrow picks one.
-  function automatic psn_t psn_diff(input psn_t a, input psn_t b);
-    logic [HALF_W:0]         lower;
-    logic [PSN_W-HALF_W-1:0] upper_plain;
-    logic [PSN_W-HALF_W-1:0] upper_borrow;
-    lower        = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
-    upper_plain  = a[PSN_W-1:HALF_W] - b[PSN_W-1:HALF_W];
-    upper_borrow = a[PSN_W-1:HALF_W] + ~b[PSN_W-1:HALF_W];
-    return {lower[HALF_W] ? upper_borrow : upper_plain, lower[HALF_W-1:0]};
-  endfunction
-
-  function automatic psn_t psn_sum(input psn_t a, input psn_t b);
-    logic [HALF_W:0]         lower;
-    logic [PSN_W-HALF_W-1:0] upper_plain;
-    logic [PSN_W-HALF_W-1:0] upper_carry;
-    lower       = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
-    upper_plain = a[PSN_W-1:HALF_W] + b[PSN_W-1:HALF_W];
-    upper_carry = a[PSN_W-1:HALF_W] + b[PSN_W-1:HALF_W] + 1'b1;
-    return {lower[HALF_W] ? upper_carry : upper_plain, lower[HALF_W-1:0]};
-  endfunction
-
-  // psn_before from the split difference
-  function automatic logic psn_earlier(input psn_t a, input psn_t b);
-    psn_t diff;
-    diff = psn_diff(b, a);
-    return (diff != '0) && !diff[PSN_W-1];
   endfunction
 
   // Window positions from block first to block last
@@ -323,23 +304,23 @@ package sal_tracker_pkg;
   // formed for both borrows from the lower half and checked before the
   // borrow picks one, so no check waits for the whole carry chain.
   typedef struct packed {
-    logic [HALF_W:0]              lower;  // carry out of the lower half on top
-    logic [1:0][PSN_W-HALF_W-1:0] upper;  // upper half without and with borrow
+    logic [PSN_HALF_W:0]              lower;  // carry out of the lower half on top
+    logic [1:0][PSN_W-PSN_HALF_W-1:0] upper;  // upper half without and with borrow
   } split_offset_t;
 
   function automatic split_offset_t split_offset(input psn_t psn, input psn_t limit);
     split_offset_t offset;
-    offset.lower    = {1'b0, psn[HALF_W-1:0]} - {1'b0, limit[HALF_W-1:0]};
-    offset.upper[0] = psn[PSN_W-1:HALF_W] - limit[PSN_W-1:HALF_W];
-    offset.upper[1] = psn[PSN_W-1:HALF_W] + ~limit[PSN_W-1:HALF_W];
+    offset.lower    = {1'b0, psn[PSN_HALF_W-1:0]} - {1'b0, limit[PSN_HALF_W-1:0]};
+    offset.upper[0] = psn[PSN_W-1:PSN_HALF_W] - limit[PSN_W-1:PSN_HALF_W];
+    offset.upper[1] = psn[PSN_W-1:PSN_HALF_W] + ~limit[PSN_W-1:PSN_HALF_W];
     return offset;
   endfunction
 
   // Offset below the ring entries, for either borrow
   function automatic logic below_entries(input split_offset_t offset, input int unsigned borrow,
                                          input logic [PSN_W-2:0] mask);
-    return (&(offset.upper[borrow][PSN_W-HALF_W-2:0] | mask[PSN_W-2:HALF_W]))
-        && (&(offset.lower[HALF_W-1:0] | mask[HALF_W-1:0]));
+    return (&(offset.upper[borrow][PSN_W-PSN_HALF_W-2:0] | mask[PSN_W-2:PSN_HALF_W]))
+        && (&(offset.lower[PSN_HALF_W-1:0] | mask[PSN_HALF_W-1:0]));
   endfunction
 
   // PSN at or beyond the ring limit: its offset from the consumer PSN lies in
@@ -347,43 +328,43 @@ package sal_tracker_pkg;
   // ring entries).
   function automatic logic at_limit(input psn_t psn, input psn_t limit,
                                     input logic [RING_LOG2_W-1:0] ring_log2);
-    logic [PSN_W-2:0] mask;
-    split_offset_t    offset;
-    logic [1:0]       result;
+    logic          [PSN_W-2:0] mask;
+    split_offset_t             offset;
+    logic          [      1:0] result;
     mask   = entries_low(ring_log2);
     offset = split_offset(psn, limit);
     for (int i = 0; i < 2; i++) begin
-      result[i] = !offset.upper[i][PSN_W-HALF_W-1] && !below_entries(offset, i, mask);
+      result[i] = !offset.upper[i][PSN_W-PSN_HALF_W-1] && !below_entries(offset, i, mask);
     end
-    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[HALF_W]];
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[PSN_HALF_W]];
   endfunction
 
   // Own ACK held at the limit less a window: the base lies less than a window
   // before the limit or at most 2^23 - ring entries past it.
   function automatic logic ack_limited(input psn_t base, input psn_t limit,
                                        input logic [RING_LOG2_W-1:0] ring_log2);
-    logic [PSN_W-2:0] mask;
-    split_offset_t    offset;
-    logic [1:0]       result;
+    logic          [PSN_W-2:0] mask;
+    split_offset_t             offset;
+    logic          [      1:0] result;
     mask   = entries_low(ring_log2);
     offset = split_offset(base, limit);
     for (int i = 0; i < 2; i++) begin
-      if (offset.upper[i][PSN_W-HALF_W-1]) begin
-        result[i] = (&offset.upper[i]) && (&offset.lower[HALF_W-1:WINDOW_W])
+      if (offset.upper[i][PSN_W-PSN_HALF_W-1]) begin
+        result[i] = (&offset.upper[i]) && (&offset.lower[PSN_HALF_W-1:WINDOW_W])
             && (offset.lower[WINDOW_W-1:0] != '0);
       end else begin
         result[i] = !below_entries(offset, i, mask);
       end
     end
-    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[HALF_W]];
+    return (ring_log2 < RING_LOG2_W'(RING_LOG2_MAX)) && result[offset.lower[PSN_HALF_W]];
   endfunction
 
   // Rotates a mask of window positions onto block slots
   function automatic block_mask_t position_to_slot(input block_mask_t positions,
                                                    input block_idx_t base_slot);
     block_mask_t slots;
-    for (int i = 0; i < WINDOW_BLOCKS; i++) begin
-      slots[BLOCK_IDX_W'(i)+base_slot] = positions[i];
+    for (int j = 0; j < WINDOW_BLOCKS; j++) begin
+      slots[j] = positions[BLOCK_IDX_W'(j)-base_slot];
     end
     return slots;
   endfunction

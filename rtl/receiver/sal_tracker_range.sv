@@ -25,9 +25,12 @@ module sal_tracker_range
   localparam int unsigned SCALE_W = TIMER_W + LEVEL_W;
   localparam int unsigned PRODUCT_W = LFSR_W + SCALE_W;
   localparam int unsigned PART_W = SCALE_W / 2;
-  localparam int unsigned PARTIAL_W = LFSR_W + PART_W;
+  localparam int unsigned VALUE_PART_W = LFSR_W / 2;
+  localparam int unsigned PARTIAL_W = VALUE_PART_W + PART_W;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+
+  typedef logic [PARTIAL_W-1:0] partial_t;
 
   range_update_t                 update;
 
@@ -72,11 +75,11 @@ module sal_tracker_range
   logic                          value_current;
   logic                          partial_compute;
   logic                          delay_write;
-  logic          [PARTIAL_W-1:0] partial_high_q;
-  logic          [PARTIAL_W-1:0] partial_low_q;
   logic          [  WHEEL_W-1:0] retry_delay;
   logic          [  WHEEL_W-1:0] arm_delay;
   logic          [  WHEEL_W-1:0] arm_slot;
+  partial_t      [          3:0] partials_d;  // value half, scale half
+  partial_t      [          3:0] partials_q;
 
   assign update    = pipe_range_update;
   assign gcfg_used = regs_range_gcfg;
@@ -154,7 +157,9 @@ module sal_tracker_range
   assign lfsr_step = {1'b0, lfsr_q[LFSR_W-1:1]} ^ (lfsr_q[0] ? LFSR_TAPS : '0);
   assign draw_value = lfsr_q ^ gcfg_used.node_ip[15:0] ^ gcfg_used.node_ip[31:16];
   assign draw_scale   = SCALE_W'(gcfg_used.supp_interval_us) * SCALE_W'(regs_range_grp_cfg[work_head.group].level);
-  assign draw_product = (PRODUCT_W'(partial_high_q) << PART_W) + PRODUCT_W'(partial_low_q);
+  assign draw_product = (PRODUCT_W'(partials_q[3]) << (VALUE_PART_W + PART_W)) +
+                        (PRODUCT_W'(partials_q[2]) << VALUE_PART_W) +
+                        (PRODUCT_W'(partials_q[1]) << PART_W) + PRODUCT_W'(partials_q[0]);
   assign draw_delay   = (draw_product[PRODUCT_W-1:LFSR_W] > SCALE_W'(DELAY_MAX)) ? DELAY_MAX
                         : draw_product[LFSR_W+:WHEEL_W];
   assign delay_compute = current_valid_q && !current_q.retry && !delay_ok_q && !current_load;
@@ -173,8 +178,9 @@ module sal_tracker_range
       .q    (lfsr_q)
   );
 
-  // The draw takes two cycles: the value times each half of the scale, then
-  // their sum and the cap.
+  // The draw takes two cycles: each half of the value times each half of the
+  // scale, then their sum and the cap. Products of halves keep the carry chain
+  // of the first cycle short.
   sal_reg u_partial_ok (
       .clk  (clk),
       .rst_n(rst_n),
@@ -194,16 +200,22 @@ module sal_tracker_range
       .q  (value_q)
   );
 
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      for (int h = 0; h < 2; h++) begin
+        partials_d[2*v+h] = PARTIAL_W'(value_q[v*VALUE_PART_W+:VALUE_PART_W]) *
+                            PARTIAL_W'(scale_q[h*PART_W+:PART_W]);
+      end
+    end
+  end
+
   sal_reg_nr #(
-      .WIDTH(2 * PARTIAL_W)
+      .WIDTH($bits(partials_d))
   ) u_partial (
       .clk(clk),
-      .en(partial_compute),
-      .d({
-        PARTIAL_W'(value_q) * PARTIAL_W'(scale_q[SCALE_W-1:PART_W]),
-        PARTIAL_W'(value_q) * PARTIAL_W'(scale_q[PART_W-1:0])
-      }),
-      .q({partial_high_q, partial_low_q})
+      .en (partial_compute),
+      .d  (partials_d),
+      .q  (partials_q)
   );
 
   sal_reg u_delay_ok (

@@ -8,6 +8,7 @@ rtl/common/sal_fifo.sv
 rtl/common/sal_skid.sv
 rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
+rtl/receiver/sal_aggr_address.sv
 rtl/receiver/sal_aggr_min.sv
 rtl/receiver/sal_aggr_table.sv
 rtl/receiver/sal_aggr.sv

@@ -221,6 +221,7 @@ module tb_aggr_bench;
   seq_t w_high[GROUPS];
   seq_t w_own[GROUPS];
   seq_t w_ack[GROUPS][CHILDREN];
+  bit w_partial[GROUPS][CHILDREN];  // the child's ACKs carry PARTIAL
   bit chatty[GROUPS][CHILDREN];
   bit refresh_queued[GROUPS][CHILDREN];
   int report_tick[GROUPS][CHILDREN];
@@ -1251,6 +1252,7 @@ module tb_aggr_bench;
         frame.group = group_t'(g);
         frame.child = child_t'(c);
         frame.psn = psn_t'(w_ack[g][c]);
+        frame.flags.partial = w_partial[g][c];
         frame.src_ip = m_ip[g][c];
         item.evt = frame;
         item.delay = 0;
@@ -1420,12 +1422,14 @@ module tb_aggr_bench;
 
   function automatic void child_ack(input int g, input int c, input seq_t value);
     w_ack[g][c] = value;
+    w_partial[g][c] = 1'b0;
     push_frame(g, c, OP_ACK, value, '0, m_ip[g][c], 0);
   endfunction
 
   function automatic void child_ack_partial(input int g, input int c, input seq_t value);
     rx_item_t item;
     w_ack[g][c] = value;
+    w_partial[g][c] = 1'b1;
     push_frame(g, c, OP_ACK, value, '0, m_ip[g][c], 0);
     item = rx_queue.pop_back();
     item.evt.flags.partial = 1'b1;
@@ -1498,6 +1502,7 @@ module tb_aggr_bench;
     pause_until[g] = 0;
     for (int c = 0; c < child_count; c++) begin
       w_ack[g][c] = start;
+      w_partial[g][c] = 1'b0;
       chatty[g][c] = 1'b0;
       refresh_queued[g][c] = 1'b0;
       report_tick[g][c] = NEVER;
@@ -2127,6 +2132,163 @@ module tb_aggr_bench;
     settle();
   endtask
 
+  // Waits for the next ACK of a group with the given value and returns its
+  // PARTIAL flag, or -1 on time-out.
+  task automatic ack_flag(input int g, input seq_t value, input int max_cycles, output int flag);
+    int mark;
+    int waited;
+    mark   = ack_log[g].size();
+    waited = 0;
+    flag   = -1;
+    while (flag < 0 && waited < max_cycles) begin
+      step();
+      waited++;
+      for (int index = mark; index < ack_log[g].size(); index++) begin
+        if (flag < 0 && ack_log[g][index].psn == value) flag = int'(ack_log[g][index].partial);
+      end
+    end
+  endtask
+
+  // Checks that every ACK from the mark on carries the value with PARTIAL,
+  // and returns their count.
+  function automatic int acks_held(input int g, input int mark, input seq_t value,
+                                   input string where);
+    for (int index = mark; index < ack_log[g].size(); index++) begin
+      check(ack_log[g][index].psn == value && ack_log[g][index].partial, $sformatf(
+            "readmit PARTIAL: %s, ACK %06h PARTIAL %0d, expected %06h PARTIAL 1",
+            where,
+            ack_log[g][index].psn,
+            ack_log[g][index].partial,
+            value
+            ));
+    end
+    return ack_log[g].size() - mark;
+  endfunction
+
+  // A child aggregator with a dropped input of its own comes back after its
+  // drop, so the ACK that readmits it carries PARTIAL. The node keeps its
+  // reported value and PARTIAL while the child waits, keeps PARTIAL once the
+  // child counts, and clears it when the child's ACKs do.
+  task automatic case_readmit_partial();
+    int   flag;
+    int   mark;
+    int   seen;
+    int   drops;
+    int   readmits;
+    int   wait_cycles;
+    seq_t start;
+    if (trace) $display("trace %0d/%0d: case_readmit_partial", cycle, now_tick);
+    start = 24'h020000;
+    wait_cycles = (interval() + 2 * TOL_TICKS + 2) * TICK_CYCLES + DUE_CYCLES;
+    set_ips(15);
+    open_group(15, start, 8'b0000_0011, 1'b0);
+    push_data(15, start + 24'hFF, 1'b0);
+    push_own_ack(15, start + 24'h20);
+    child_ack(15, 0, start + 24'h20);
+    child_ack(15, 1, start + 24'h20);
+    chatty[15][0] = 1'b1;
+    ack_flag(15, start + 24'h20, wait_cycles, flag);
+    check(flag == 0, $sformatf("readmit PARTIAL: first ACK 020020 without PARTIAL, flag %0d", flag
+          ));
+
+    // Child 1 falls silent and is dropped
+    drops = seen_stat[ST_CHILD_DROP];
+    settle();
+    run_until_tick(m_heard[15][1] + (limit() + 1) * interval() + TOL_TICKS + 2);
+    check(!m_alive[15][1] && seen_stat[ST_CHILD_DROP] == drops + 1,
+          "readmit PARTIAL: silent child 1 dropped");
+    push_own_ack(15, start + 24'h80);
+    child_ack(15, 0, start + 24'h80);
+    ack_flag(15, start + 24'h80, wait_cycles, flag);
+    check(flag == 1, $sformatf(
+          "readmit PARTIAL: ACK 020080 with child 1 dropped carries PARTIAL, flag %0d", flag));
+
+    // Readmission behind the reported value by an ACK with PARTIAL
+    readmits = seen_stat[ST_CHILD_READMIT];
+    mark = ack_log[15].size();
+    child_ack_partial(15, 1, start + 24'h50);
+    chatty[15][1] = 1'b1;
+    settle();
+    check(seen_stat[ST_CHILD_READMIT] == readmits + 1, "readmit PARTIAL: child 1 admitted again");
+    check(m_waiting[15][1] && m_partial[15][1],
+          "readmit PARTIAL: model holds child 1 behind the reported value with PARTIAL");
+    run_ticks(2 * interval() + TOL_TICKS);
+    seen = acks_held(15, mark, start + 24'h80, "child 1 waits at 020050");
+    check(seen >= 1, $sformatf("readmit PARTIAL: %0d keepalive ACKs while child 1 waits", seen));
+    sync_flag(15, flag);
+    check(flag == 1 && ack_log[15][$].psn == start + 24'h80, $sformatf(
+          "readmit PARTIAL: SYNC answer %06h PARTIAL %0d while child 1 waits",
+          ack_log[15][$].psn,
+          flag
+          ));
+
+    // Still behind, and still PARTIAL
+    mark = ack_log[15].size();
+    child_ack_partial(15, 1, start + 24'h70);
+    settle();
+    run_ticks(interval() + TOL_TICKS + 2);
+    check(m_waiting[15][1], "readmit PARTIAL: child 1 at 020070 still waits");
+    seen = acks_held(15, mark, start + 24'h80, "child 1 waits at 020070");
+    check(seen >= 1, $sformatf("readmit PARTIAL: %0d keepalive ACKs at 020070", seen));
+
+    // At the reported value the child counts, and its PARTIAL still goes up
+    mark = ack_log[15].size();
+    child_ack_partial(15, 1, start + 24'h80);
+    settle();
+    check(!m_waiting[15][1], "readmit PARTIAL: child 1 counts at the reported value");
+    void'(acks_held(15, mark, start + 24'h80, "child 1 reaches 020080"));
+    sync_flag(15, flag);
+    check(flag == 1 && ack_log[15][$].psn == start + 24'h80, $sformatf(
+          "readmit PARTIAL: SYNC answer %06h PARTIAL %0d once child 1 counts",
+          ack_log[15][$].psn,
+          flag
+          ));
+
+    // The counted child holds the minimum
+    push_own_ack(15, start + 24'hC0);
+    child_ack(15, 0, start + 24'hC0);
+    child_ack_partial(15, 1, start + 24'hA0);
+    ack_flag(15, start + 24'hA0, wait_cycles, flag);
+    check(flag == 1, $sformatf(
+          "readmit PARTIAL: child 1 holds the minimum at 0200A0, flag %0d", flag));
+    check(acks_not_past(15, mark, start + 24'hA0), "readmit PARTIAL: no ACK past child 1");
+
+    // Its subtree is whole again
+    child_ack(15, 1, start + 24'hC0);
+    ack_flag(15, start + 24'hC0, wait_cycles, flag);
+    check(flag == 0, $sformatf(
+          "readmit PARTIAL: PARTIAL clears with child 1 at 0200C0, flag %0d", flag));
+
+    // Dropped again and readmitted ahead of the reported value, so only the
+    // child's own flag holds PARTIAL
+    chatty[15][1] = 1'b0;
+    drops = seen_stat[ST_CHILD_DROP];
+    settle();
+    run_until_tick(m_heard[15][1] + (limit() + 1) * interval() + TOL_TICKS + 2);
+    check(!m_alive[15][1] && seen_stat[ST_CHILD_DROP] == drops + 1,
+          "readmit PARTIAL: child 1 dropped again");
+    readmits = seen_stat[ST_CHILD_READMIT];
+    child_ack_partial(15, 1, start + 24'hE0);
+    chatty[15][1] = 1'b1;
+    settle();
+    check(seen_stat[ST_CHILD_READMIT] == readmits + 1 && !m_waiting[15][1],
+          "readmit PARTIAL: child 1 counts at once ahead of the reported value");
+    sync_flag(15, flag);
+    check(flag == 1 && ack_log[15][$].psn == start + 24'hC0, $sformatf(
+          "readmit PARTIAL: SYNC answer %06h PARTIAL %0d after a readmission ahead",
+          ack_log[15][$].psn,
+          flag
+          ));
+    child_ack(15, 1, start + 24'hE0);
+    settle();
+    sync_flag(15, flag);
+    check(flag == 0, $sformatf("readmit PARTIAL: PARTIAL clears with child 1 whole, flag %0d", flag
+          ));
+    check_rest("readmit PARTIAL");
+    close_group(15);
+    settle();
+  endtask
+
   // A child that sends only NACKs, and a silent child that holds every PSN
   // up to the highest, both stay in the minimum.
   task automatic case_liveness();
@@ -2434,6 +2596,7 @@ module tb_aggr_bench;
     case_gate();
     case_readmit();
     case_acceptance();
+    case_readmit_partial();
     case_liveness();
     case_filter();
     case_source_ip();
@@ -2805,6 +2968,7 @@ module tb_aggr_bench;
       w_own[g]  = '0;
       for (int c = 0; c < child_count; c++) begin
         w_ack[g][c] = '0;
+        w_partial[g][c] = 1'b0;
         m_heard[g][c] = 0;
         m_drop_tick[g][c] = 0;
       end
