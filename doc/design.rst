@@ -295,9 +295,20 @@ Host DMA:
 - A segment whose group was closed while it waited for the frame
   transmitter is withdrawn and its slot freed, so ``valid`` towards the frame
   transmitter can fall without a handshake.
-- A read error always counts AXI_ERROR, but stops the group only if the job's
-  epoch is still current, so a drained read of a closed group never stops the
+- A read error counts AXI_ERROR at the first failed beat of each burst. The
+  first failed beat of a job whose epoch is still current also stops the
+  group. It is reported from the beat stage, so the stop does not wait for
+  the job's other bursts. A drained read of a closed group never stops the
   reopened group.
+- The failing job issues no further bursts but keeps its slot and tags until
+  the bursts already out have returned, as a canceled job does. The slot is
+  then freed without a segment.
+- The scheduler steps the epoch at the edge after the report. In the report
+  cycle a failed beat of another job of the same group is recognised by its
+  group and not reported again, and a segment of the group at the head of
+  the queue is dropped as stale.
+- A failed release write waits in the response stage, with BREADY low, while
+  a read error pulses, so the two error sources never pulse together.
 - The read count per group runs up to two bursts ahead of the AR handshake.
 - The placement unit takes the group's ring and record bases and the masked
   ring index with the job, and adds them in the setup cycle. The bits above

@@ -1026,7 +1026,11 @@ Errors and their outcome
    * - child frame from the wrong address
      - CHILD_BAD_IP, dropped
    * - AXI error response
-     - AXI_ERROR, GROUP_ERROR, error interrupt, that group stops
+     - AXI_ERROR, GROUP_ERROR, error interrupt, that group stops. For a read,
+       all of this takes effect two cycles after the first beat answered in
+       error is taken, however long the job's other bursts take, and a frame
+       of the group whose first beat has not been offered by then is never
+       sent
    * - APB access to an unmapped address or a write to a read-only register
      - ``pslverr``, no effect
 

@@ -72,7 +72,9 @@ bind sal_dma_read sal_dma_read_checker u_checker (
     .seg_ready      (tx_dma_seg_ready),
     .head_drop      (head_drop),
     .free_valid     (tx_dma_free_valid),
-    .free_slot      (tx_dma_free_slot)
+    .free_slot      (tx_dma_free_slot),
+    .error_valid    (read_error_valid),
+    .error_group    (read_error_group)
 );
 
 bind sal_dma_place sal_dma_place_checker #(

@@ -34,7 +34,9 @@ module sal_dma_read_checker
     input logic                       seg_ready,
     input logic                       head_drop,
     input logic                       free_valid,
-    input buf_slot_t                  free_slot
+    input buf_slot_t                  free_slot,
+    input logic                       error_valid,
+    input group_t                     error_group
 );
 
   // Starts off: a reset that is already low at time zero from a random start
@@ -122,6 +124,17 @@ module sal_dma_read_checker
   a_segment_slot_owned :
   assert property (@(posedge clk) disable iff (!checks_on)
       seg_valid |-> slot_busy[seg.slot] && !slot_fetch[seg.slot]);
+
+  // ERROR REPORT
+  a_error_reported_once :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      error_valid |=> !(error_valid && error_group == $past(
+      error_group
+  )));
+
+  a_no_segment_of_stopped_group :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      error_valid && seg_valid |-> seg.group != error_group);
 
   a_free_of_sent_slot :
   assert property (@(posedge clk) disable iff (!checks_on)

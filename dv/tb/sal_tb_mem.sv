@@ -206,7 +206,6 @@ module sal_tb_mem
         burst.beats = int'(arlen) + 1;
         burst.id = int'(arid);
         burst.resp = mem.response_for(araddr, burst.beats * 16, 1'b0);
-        if (burst.resp != 2'b00) model.on_read_error(NODE, araddr);
         burst.ready_cycle = latency();
         if (burst.ready_cycle < id_ready[arid]) burst.ready_cycle = id_ready[arid];
         id_ready[arid] = burst.ready_cycle;
@@ -217,6 +216,8 @@ module sal_tb_mem
 
       // READ DATA, in order per ID and interleaved across IDs
       if (rvalid && rready) begin
+        // the group stops from the first beat answered in error
+        if (r_current.done == 0 && r_current.resp != 2'b00) model.on_read_error(NODE, r_current.addr);
         r_current.done++;
         if (r_current.done == r_current.beats) begin
           foreach (mem.reads[i]) begin

@@ -2,7 +2,8 @@
 // software actions and what the network delivered, and judges every frame, record and
 // release against them.
 class sal_tb_model;
-  localparam longint unsigned ERROR_STOP_CYCLES = 64;
+  // A read error stops its group two cycles after the first beat answered in error
+  localparam longint unsigned ERROR_STOP_CYCLES = 2;
   // A NACK may have been built just before a record was written
   localparam longint unsigned NACK_GRACE_CYCLES = 1024;
   // Timers tick in microseconds and may start when a frame is picked, before it reaches the MAC

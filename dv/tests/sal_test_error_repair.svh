@@ -24,18 +24,25 @@ function automatic int unsigned error_repair_open(input psn_t lost);
   return count;
 endfunction
 
-// The memory model reports a read error to the reference model when it accepts the read,
-// which stops the group a few cycles later. Here the response is held back, so the group
-// runs on until the response returns. The stop is moved to the response.
+// True when the oldest open read of group 0 lies on a lost PSN's slot, so every DATA read
+// ahead of the REPAIRs has returned
+function automatic bit error_repair_at_head(input psn_t lost);
+  foreach (memory[0].reads[i]) begin
+    if (memory[0].reads[i].id != 0) continue;
+    for (int unsigned k = 0; k < 4; k++) begin
+      addr_t slot;
+      slot = error_repair_slot(lost + psn_t'(k));
+      if (memory[0].reads[i].addr >= slot && memory[0].reads[i].addr < slot + 48'd4096) return 1'b1;
+    end
+    return 1'b0;
+  end
+  return 1'b0;
+endfunction
+
+// The memory model reports a read error to the reference model at the first beat answered in
+// error, and the group stops a fixed number of cycles later.
 task automatic error_repair_follow();
   while (!model.stopped[0]) @(posedge clk);
-  model.enabled[0] = 1'b1;
-  model.stopped[0] = 1'b0;
-  forever begin
-    @(posedge clk);
-    if (rvalid[0] && rready[0] && rresp[0] != 2'b00) break;
-  end
-  model.source_disable(0, cycle + sal_tb_model::ERROR_STOP_CYCLES);
   $display("error_repair: read error returned at cycle %0d", cycle);
 
   // The model stops following the group's frames at once, while frames that start within
@@ -70,9 +77,14 @@ task automatic test_error_repair();
   longint unsigned limit;
   int unsigned open_reads;
   int unsigned repairs;
+  int unsigned latency;
 
   setup(1, 64'd2_000_000, 64'd2202);
   start();
+  if ($value$plusargs("READ_LATENCY_MIN=%d", latency)) memory[0].latency_min = latency;
+  if ($value$plusargs("READ_LATENCY_MAX=%d", latency)) memory[0].latency_max = latency;
+  $display("error_repair: source reads take %0d to %0d cycles", memory[0].latency_min,
+           memory[0].latency_max);
   network.log_on = 1'b1;
   first = psn_t'(random.next32());
   lost = psn_add(first, ERROR_REPAIR_LOST);
@@ -96,10 +108,14 @@ task automatic test_error_repair();
   join_none
 
   // HOLD THE REPAIR READS
+  // Group 0's read data is held only once a REPAIR read is the group's oldest. Held earlier,
+  // DATA jobs waiting for host data fill the parking limit and no REPAIR read is ever issued.
+  // The watchdog bounds both waits.
   while (model.received[0][OPC_NACK] == 0) @(posedge clk);
+  while (!error_repair_at_head(lost)) @(posedge clk);
   memory[0].read_hold_ids[0] = 1'b1;
-  limit = cycle + 64'd4000;
-  while (error_repair_open(lost) < 3 && cycle < limit) @(posedge clk);
+  $display("error_repair: REPAIR reads held from cycle %0d", cycle);
+  while (error_repair_open(lost) < 3) @(posedge clk);
   open_reads = error_repair_open(lost);
   $display("error_repair: %0d REPAIR reads open when the host answers", open_reads);
   check(open_reads >= 2, $sformatf("only %0d REPAIR reads in flight when the error comes", open_reads));

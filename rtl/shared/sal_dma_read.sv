@@ -18,7 +18,7 @@ module sal_dma_read
     output psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy,
 
     // ERROR EVENTS
-    input  logic   retire_hold,
+    output logic   read_error_next,
     output logic   read_error_valid,
     output group_t read_error_group,
     output logic   read_error_count,
@@ -341,6 +341,8 @@ module sal_dma_read
   assign dma_buf_wr_en = buf_wr_en_q;
 
   // TAGS
+  logic [TAGS-1:0] tag_error_q;  // burst already counted in error
+
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
     logic tag_alloc;
     logic tag_beat_step;
@@ -373,6 +375,14 @@ module sal_dma_read
         .en   (tag_alloc || tag_beat_step),
         .d    (tag_alloc ? '0 : tag_beat_q[tag] + 1'b1),
         .q    (tag_beat_q[tag])
+    );
+
+    sal_reg u_error (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (tag_alloc || (tag_beat_step && beat_error_q)),
+        .d    (!tag_alloc),
+        .q    (tag_error_q[tag])
     );
   end
 
@@ -417,6 +427,55 @@ module sal_dma_read
 
   assign dma_sched_inflight = group_inflight_q;
 
+  // ERROR REPORT
+  // The first failed beat of a burst is counted, and the first of a current
+  // job is reported from the beat stage, so the group stops while the job's
+  // other bursts are still out. The job keeps its slot and tags until they
+  // return.
+  logic   beat_error;
+  logic   error_burst_first;
+  logic   error_job_first;
+  logic   error_current;
+  logic   error_repeat;
+  logic   error_report;
+  logic   error_valid_q;
+  logic   error_count_q;
+  group_t error_group_q;
+
+  assign beat_error = beat_take && beat_error_q;
+  assign error_burst_first = beat_error && !(|(tag_hit & tag_error_q));
+  assign error_job_first = beat_error && !slot_error_q[hit_slot];
+  assign error_current = slot_job_q[hit_slot].epoch == sched_dma_epoch[beat_group];
+
+  // The epoch steps only at the edge after the report, so a failed beat of
+  // another job of the group in the report cycle is caught by the group compare.
+  assign error_repeat = error_valid_q && (error_group_q == beat_group);
+  assign error_report = error_job_first && error_current && !error_repeat;
+  assign read_error_next = error_burst_first;
+
+  sal_reg #(
+      .WIDTH(2)
+  ) u_error_event (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (error_burst_first || error_count_q),
+      .d    ({error_report, error_burst_first}),
+      .q    ({error_valid_q, error_count_q})
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_error_group (
+      .clk(clk),
+      .en (error_burst_first),
+      .d  (beat_group),
+      .q  (error_group_q)
+  );
+
+  assign read_error_valid = error_valid_q;
+  assign read_error_group = error_group_q;
+  assign read_error_count = error_count_q;
+
   // RETIREMENT
   logic      retire_any;
   buf_slot_t retire_slot;
@@ -427,15 +486,13 @@ module sal_dma_read
   logic      retire_keep;
   logic      retire_error;
   logic      done_valid_q;
-  logic      error_valid_q;
-  logic      error_count_q;
 
   always_comb begin
     retire_any  = 1'b0;
     retire_slot = '0;
     for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
       if (slot_complete[slot]) begin
-        retire_any  = !retire_hold;
+        retire_any  = 1'b1;
         retire_slot = buf_slot_t'(slot);
       end
     end
@@ -446,19 +503,17 @@ module sal_dma_read
   assign retire_error = slot_error_q[retire_slot];
   assign retire_keep = retire_current && !retire_error;
 
-  sal_reg #(
-      .WIDTH(3)
-  ) u_events (
-      .clk(clk),
+  sal_reg u_done_valid (
+      .clk  (clk),
       .rst_n(rst_n),
-      .en(retire_any || done_valid_q),
-      .d({retire_any, retire_any && retire_error && retire_current, retire_any && retire_error}),
-      .q({done_valid_q, error_valid_q, error_count_q})
+      .en   (retire_any || done_valid_q),
+      .d    (retire_any),
+      .q    (done_valid_q)
   );
 
   sal_reg_nr #(
       .WIDTH(GROUP_W)
-  ) u_event_group (
+  ) u_done_group (
       .clk(clk),
       .en (retire_any),
       .d  (retire_job.group),
@@ -466,9 +521,6 @@ module sal_dma_read
   );
 
   assign dma_sched_done_valid = done_valid_q;
-  assign read_error_valid = error_valid_q;
-  assign read_error_group = dma_sched_done_group;
-  assign read_error_count = error_count_q;
 
   // SEGMENT QUEUE
   logic                          ready_push;
@@ -498,9 +550,11 @@ module sal_dma_read
   );
 
   // A segment whose group changed epoch while it waited is freed here rather
-  // than sent, so its valid can fall without a handshake.
+  // than sent, so its valid can fall without a handshake. A group being
+  // reported in error counts as changed already, one cycle before its epoch.
   assign head_job = slot_job_q[head_slot];
-  assign head_stale = head_job.epoch != sched_dma_epoch[head_job.group];
+  assign head_stale = (head_job.epoch != sched_dma_epoch[head_job.group])
+      || (error_valid_q && (error_group_q == head_job.group));
   assign head_drop = head_valid && head_stale;
 
   assign dma_tx_seg_valid = head_valid && !head_stale;

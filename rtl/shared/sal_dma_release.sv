@@ -13,7 +13,7 @@ module sal_dma_release
     output logic       dma_repair_release_ready,
 
     // ERROR EVENTS
-    output logic   release_error_next,
+    input  logic   release_error_hold,
     output logic   release_error_valid,
     output group_t release_error_group,
 
@@ -88,6 +88,8 @@ module sal_dma_release
   logic b_valid_q;
   logic b_error_q;
   logic b_take;
+  logic b_stall;
+  logic error_next;
   logic error_valid_q;
 
   sal_fifo #(
@@ -100,19 +102,22 @@ module sal_dma_release
       .in_ready (track_in_ready),
       .in_data  (repair_dma_release.group),
       .out_valid(track_valid),
-      .out_ready(b_valid_q),
+      .out_ready(b_valid_q && !b_stall),
       .out_data (track_group),
       .count    (track_count)
   );
 
   // WRITE RESPONSE
-  assign dma_mem_bready = running && track_valid;
+  // A failed response waits here while the read side reports an error, so
+  // the two sources never pulse together. BREADY stays low meanwhile.
+  assign b_stall = b_valid_q && b_error_q && release_error_hold;
+  assign dma_mem_bready = running && track_valid && !b_stall;
   assign b_take = mem_dma_bvalid && dma_mem_bready;
 
   sal_reg u_b_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (b_take || b_valid_q),
+      .en   (b_take || (b_valid_q && !b_stall)),
       .d    (b_take),
       .q    (b_valid_q)
   );
@@ -124,13 +129,13 @@ module sal_dma_release
       .q  (b_error_q)
   );
 
-  assign release_error_next = b_valid_q && b_error_q;
+  assign error_next = b_valid_q && b_error_q && !release_error_hold;
 
   sal_reg u_error_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (release_error_next || error_valid_q),
-      .d    (release_error_next),
+      .en   (error_next || error_valid_q),
+      .d    (error_next),
       .q    (error_valid_q)
   );
 
@@ -138,7 +143,7 @@ module sal_dma_release
       .WIDTH(GROUP_W)
   ) u_error_group (
       .clk(clk),
-      .en (release_error_next),
+      .en (error_next),
       .d  (track_group),
       .q  (release_error_group)
   );

@@ -117,7 +117,7 @@ module sal_host_dma
   if (BUILD == BUILD_SOURCE) begin : g_source
 
     // SEGMENT READS
-    logic   retire_hold;
+    logic   read_error_next;
     logic   read_error_valid;
     group_t read_error_group;
     logic   read_error_count;
@@ -137,7 +137,7 @@ module sal_host_dma
         .dma_sched_done_valid(dma_sched_done_valid),
         .dma_sched_done_group(dma_sched_done_group),
         .dma_repair_busy     (dma_repair_busy),
-        .retire_hold         (retire_hold),
+        .read_error_next     (read_error_next),
         .read_error_valid    (read_error_valid),
         .read_error_group    (read_error_group),
         .read_error_count    (read_error_count),
@@ -171,7 +171,7 @@ module sal_host_dma
         .repair_dma_release_valid(repair_dma_release_valid),
         .repair_dma_release      (repair_dma_release),
         .dma_repair_release_ready(dma_repair_release_ready),
-        .release_error_next      (retire_hold),
+        .release_error_hold      (read_error_next),
         .release_error_valid     (release_error_valid),
         .release_error_group     (release_error_group),
         .dma_mem_awid            (dma_mem_awid),
@@ -189,7 +189,7 @@ module sal_host_dma
         .dma_mem_bready          (dma_mem_bready)
     );
 
-    // A release error holds back retirement for one cycle, so the two error
+    // A read error holds a release error back by a cycle, so the two error
     // sources never pulse together.
     assign unit_error_valid = read_error_valid || release_error_valid;
     assign unit_error_group = release_error_valid ? release_error_group : read_error_group;

@@ -65,11 +65,18 @@ module tb_dma_axi_mem
   logic [GROUPS-1:0] r_error_ids = '1;
   int unsigned b_error_pct = 0;
 
+  // One read burst at this address fails, and later bursts of its ID wait
+  // r_fail_hold cycles behind it
+  logic [ADDR_W-1:0] r_fail_addr = '0;
+  bit r_fail_armed = 1'b0;
+  int unsigned r_fail_hold = 0;
+
   // STATE
   logic [DATA_W-1:0] memory[word_t];
   burst_t read_queue[GROUPS][$];
   burst_t write_queue[$];
   burst_t response_queue[$];
+  logic [63:0] r_hold_until[GROUPS] = '{default: '0};
   logic [63:0] cycle = 0;
   int unsigned protocol_errors = 0;
   int unsigned reads_open = 0;
@@ -147,6 +154,7 @@ module tb_dma_axi_mem
   function automatic void reset_model();
     for (int id = 0; id < GROUPS; id++) begin
       read_queue[id].delete();
+      r_hold_until[id] = '0;
     end
     write_queue.delete();
     response_queue.delete();
@@ -180,6 +188,14 @@ module tb_dma_axi_mem
         burst.beat = '0;
         burst.ready_cycle = cycle + latency();
         burst.error = r_error_ids[arid] && draw(r_error_pct);
+        if (burst.ready_cycle < r_hold_until[arid]) begin
+          burst.ready_cycle = r_hold_until[arid];
+        end
+        if (r_fail_armed && araddr == r_fail_addr) begin
+          burst.error = 1'b1;
+          r_fail_armed = 1'b0;
+          r_hold_until[arid] = burst.ready_cycle + 64'(r_fail_hold);
+        end
         read_queue[arid].push_back(burst);
         reads_open++;
       end

@@ -12,6 +12,9 @@ module tb_sal_dma_source;
   localparam group_t STALE_GROUP = group_t'(3);
   localparam group_t OTHER_GROUP = group_t'(11);
   localparam int unsigned STALE_SEGMENTS = BUF_SLOTS - 1;
+  localparam group_t STOP_GROUP = group_t'(0);  // 4,096-byte segments, 16 bursts
+  localparam int unsigned STOP_HOLD_CYCLES = 600;
+  localparam longint unsigned STOP_BOUND_CYCLES = 2;  // error beat to the group's stop
 
   // Segment lengths per group, chosen around beat and burst edges
   localparam int unsigned SEG_LENS[GROUPS] = '{
@@ -48,6 +51,7 @@ module tb_sal_dma_source;
     int unsigned              returned;
     bit                       accepted;
     bit                       error;
+    longint unsigned          error_cycle;
     bit                       reported;
     bit                       delivered;
   endclass
@@ -274,7 +278,8 @@ module tb_sal_dma_source;
   release_t                 release_w                [        $];
   release_t                 release_b                [        $];
   read_job                  pending_busy             [        $];
-  int unsigned              error_jobs = 0;
+  int unsigned              error_bursts = 0;
+  bit                       burst_failed             [   GROUPS];
   int unsigned              axi_error_pulses = 0;
   int unsigned              release_error_count = 0;
   int unsigned              jobs_made = 0;
@@ -403,6 +408,7 @@ module tb_sal_dma_source;
   typedef struct {
     group_t          group;
     longint unsigned at;
+    longint unsigned delay;
   } release_error_t;
   release_error_t release_errors_at[$];
 
@@ -498,9 +504,14 @@ module tb_sal_dma_source;
       if (owner != null) begin
         if (rresp[1] && !owner.error) begin
           owner.error = 1'b1;
-          error_jobs++;
+          owner.error_cycle = cycle;
+        end
+        if (rresp[1] && !burst_failed[rid]) begin
+          burst_failed[rid] = 1'b1;
+          error_bursts++;
         end
         if (rlast) begin
+          burst_failed[rid] = 1'b0;
           void'(burst_jobs[rid].pop_front());
           owner.returned++;
           rlast_count[rid]++;
@@ -620,21 +631,33 @@ module tb_sal_dma_source;
             ));
     end
 
-    // A record error surfaces exactly two cycles after its response. A read
-    // error is checked against the epoch seen when the job retired.
+    // A record error surfaces two cycles after its response, one more for
+    // each cycle in which a read error pulses instead. A read error surfaces
+    // two cycles after the first failed beat of its job, while the job's epoch
+    // is still current.
     if (error_valid) begin
       bit matched;
       matched = 1'b0;
       foreach (release_errors_at[index]) begin
-        if (!matched && release_errors_at[index].group == error_group && release_errors_at[index].at + 2 == cycle) begin
+        if (!matched && release_errors_at[index].group == error_group
+            && release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
           release_errors_at.delete(index);
           matched = 1'b1;
+        end
+      end
+      if (!matched) begin
+        foreach (release_errors_at[index]) begin
+          if (release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
+            release_errors_at[index].delay++;
+          end
         end
       end
       for (int index = 0; index < open_jobs[error_group].size(); index++) begin
         read_job candidate;
         candidate = open_jobs[error_group][index];
-        if (!matched && candidate.error && !candidate.reported && candidate.generation == generation_seen[error_group]) begin
+        if (!matched && candidate.error && !candidate.reported
+            && candidate.generation == generation_seen[error_group]
+            && candidate.error_cycle + STOP_BOUND_CYCLES == cycle) begin
           candidate.reported = 1'b1;
           matched = 1'b1;
         end
@@ -643,6 +666,12 @@ module tb_sal_dma_source;
             ));
       if (error_stops_group) begin
         close_request[error_group]++;
+      end
+    end else if (stat[ST_AXI_ERROR]) begin
+      foreach (release_errors_at[index]) begin
+        if (release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
+          release_errors_at[index].delay++;
+        end
       end
     end
 
@@ -788,6 +817,54 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // READ ERROR STOP OBSERVER
+  bit              stop_case_on = 1'b0;
+  longint unsigned stop_beat_cycle;
+  longint unsigned stop_report_cycle;
+  longint unsigned stop_last_burst_cycle;
+  longint unsigned stop_done_cycle;
+  int unsigned     stop_reports;
+  int unsigned     stop_late_segments;
+  int unsigned     stop_done_count;
+
+  function automatic void clear_stop_case();
+    stop_beat_cycle = 0;
+    stop_report_cycle = 0;
+    stop_last_burst_cycle = 0;
+    stop_done_cycle = 0;
+    stop_reports = 0;
+    stop_late_segments = 0;
+    stop_done_count = 0;
+  endfunction
+
+  // The frame transmitter is released at the error beat, so a segment of the
+  // group that waits at the head would be taken at once if the stop missed it.
+  function automatic void monitor_stop_case();
+    if (!stop_case_on) return;
+    if (rvalid && rready && rid == STOP_GROUP) begin
+      if (rresp[1] && stop_beat_cycle == 0) begin
+        stop_beat_cycle = cycle;
+        seg_ready_pct   = 100;
+      end
+      if (rlast) begin
+        stop_last_burst_cycle = cycle;
+      end
+    end
+    if (error_valid && error_group == STOP_GROUP) begin
+      stop_reports++;
+      if (stop_report_cycle == 0) begin
+        stop_report_cycle = cycle;
+      end
+    end
+    if (seg_valid && seg_ready && seg.group == STOP_GROUP && stop_report_cycle != 0) begin
+      stop_late_segments++;
+    end
+    if (done_valid && done_group == STOP_GROUP && stop_beat_cycle != 0) begin
+      stop_done_count++;
+      stop_done_cycle = cycle;
+    end
+  endfunction
+
   // TESTBENCH PROCESS
   always @(posedge clk) begin
     job_valid_next = job_valid;
@@ -829,6 +906,7 @@ module tb_sal_dma_source;
       first_access = 1'b0;
       check_counts();
       monitor_reads();
+      monitor_stop_case();
       monitor_buffer();
       monitor_events();
       frame_engine();
@@ -867,9 +945,12 @@ module tb_sal_dma_source;
     release_errors_at.delete();
     pending_busy.delete();
     freed.delete();
-    error_jobs = 0;
+    error_bursts = 0;
     axi_error_pulses = 0;
     release_error_count = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      burst_failed[group] = 1'b0;
+    end
     presented = null;
   endtask
 
@@ -917,11 +998,11 @@ module tb_sal_dma_source;
     for (int slot = 0; slot < BUF_SLOTS; slot++) begin
       check(!repair_busy[slot].valid, $sformatf("%s: slot %0d still busy", phase, slot));
     end
-    check(axi_error_pulses == error_jobs + release_error_count, $sformatf(
-          "%s: %0d AXI_ERROR pulses for %0d failed jobs and %0d failed records",
+    check(axi_error_pulses == error_bursts + release_error_count, $sformatf(
+          "%s: %0d AXI_ERROR pulses for %0d failed bursts and %0d failed records",
           phase,
           axi_error_pulses,
-          error_jobs,
+          error_bursts,
           release_error_count
           ));
     check(release_errors_at.size() == 0, $sformatf(
@@ -929,7 +1010,7 @@ module tb_sal_dma_source;
     check(u_mem.protocol_errors == 0, $sformatf(
           "%s: %0d AXI protocol errors", phase, u_mem.protocol_errors));
     axi_error_pulses = 0;
-    error_jobs = 0;
+    error_bursts = 0;
     release_error_count = 0;
     $display("%0d: %s done, %0d sent, %0d dropped, %0d release records", cycle, phase,
              delivered_count, dropped_count, releases_written);
@@ -1076,6 +1157,119 @@ module tb_sal_dma_source;
       check(!stale_jobs[index].delivered, $sformatf(
             "stale segment: dropped job %0d was sent", stale_jobs[index].id));
     end
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
+  // READ ERROR STOP
+  // The first burst of a 16-burst REPAIR fails while the job's other bursts
+  // are held for hundreds of cycles. Two complete segments of the group wait
+  // for the frame transmitter, which is held back until the error beat.
+  task automatic read_error_stop_case();
+    read_job     waiting     [$];
+    read_job     fresh_jobs  [$];
+    read_job     failing;
+    psn_t        base;
+    int unsigned done_mark;
+    int unsigned taken;
+    longint unsigned stop_wait_start;
+
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 12;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 0;
+    hold_max = 0;
+    repeat (4) @(posedge clk);
+
+    // Segments waiting at the head
+    base = next_psn[STOP_GROUP];
+    next_psn[STOP_GROUP] = base + 24'd2;
+    done_mark = done_count[STOP_GROUP];
+    for (int index = 0; index < 2; index++) begin
+      waiting.push_back(directed_job(STOP_GROUP, base + psn_t'(index), 1'b0));
+      directed_jobs.push_back(waiting[index]);
+    end
+    wait_done(STOP_GROUP, done_mark + 2, "read error stop");
+    check(seg_valid && seg.group == STOP_GROUP && seg.psn == base, $sformatf(
+          "read error stop: group %0d PSN %h waits at the head", STOP_GROUP, base));
+
+    // Failing job
+    failing = directed_job(STOP_GROUP, base - 24'd1, 1'b1);
+    check(failing.bursts == BURSTS_PER_SEG, $sformatf(
+          "read error stop: the failing job has %0d bursts", failing.bursts));
+    u_mem.r_fail_addr = failing.page;
+    u_mem.r_fail_hold = STOP_HOLD_CYCLES;
+    u_mem.r_fail_armed = 1'b1;
+    clear_stop_case();
+    stop_case_on = 1'b1;
+    stop_wait_start = cycle;
+    directed_jobs.push_back(failing);
+
+    while (stop_report_cycle == 0 && stop_done_count == 0 && cycle < stop_wait_start + 64'(DRAIN_LIMIT)) begin
+      @(posedge clk);
+    end
+    repeat (STOP_HOLD_CYCLES / 2) @(posedge clk);
+    check(failing.returned < failing.issued, $sformatf(
+          "read error stop: %0d of %0d bursts back half way through the hold",
+          failing.returned,
+          failing.issued
+          ));
+    check(repair_shown(STOP_GROUP) && inflight[STOP_GROUP] != '0,
+          "read error stop: the failing job holds its slot and tags while its bursts are out");
+    check(stop_done_count == 0, "read error stop: the failing job retired with bursts out");
+    wait_done(STOP_GROUP, done_mark + 3, "read error stop");
+    repeat (20) @(posedge clk);
+    stop_case_on = 1'b0;
+
+    check(stop_beat_cycle != 0 && stop_report_cycle != 0, $sformatf(
+          "read error stop: error beat at %0d, report at %0d", stop_beat_cycle, stop_report_cycle));
+    check(stop_report_cycle <= stop_beat_cycle + STOP_BOUND_CYCLES, $sformatf(
+          "read error stop: the group stops %0d cycles after the error beat",
+          stop_report_cycle - stop_beat_cycle
+          ));
+    check(stop_last_burst_cycle >= stop_beat_cycle + 64'(STOP_HOLD_CYCLES), $sformatf(
+          "read error stop: the last burst returns %0d cycles after the error beat",
+          stop_last_burst_cycle - stop_beat_cycle
+          ));
+    check(stop_reports == 1, $sformatf("read error stop: %0d error reports", stop_reports));
+    check(stop_late_segments == 0, $sformatf(
+          "read error stop: %0d segments handed on after the stop", stop_late_segments));
+    check(stop_done_count == 1 && stop_done_cycle > stop_last_burst_cycle, $sformatf(
+          "read error stop: %0d retirements, the last at %0d, last burst at %0d",
+          stop_done_count,
+          stop_done_cycle,
+          stop_last_burst_cycle
+          ));
+    check(!waiting[1].delivered, "read error stop: the second waiting segment was sent");
+    check(!repair_shown(STOP_GROUP) && inflight[STOP_GROUP] == '0,
+          "read error stop: slot and tags free after the last burst");
+    $display("read error stop: report %0d cycles after the error beat, last burst %0d cycles after",
+             stop_report_cycle - stop_beat_cycle, stop_last_burst_cycle - stop_beat_cycle);
+    drain("read error stop");
+
+    // Every slot comes back once
+    seg_ready_pct = 0;
+    base = next_psn[STOP_GROUP];
+    next_psn[STOP_GROUP] = base + psn_t'(BUF_SLOTS + 1);
+    done_mark = done_count[STOP_GROUP];
+    for (int index = 0; index <= BUF_SLOTS; index++) begin
+      fresh_jobs.push_back(directed_job(STOP_GROUP, base + psn_t'(index), 1'b0));
+      directed_jobs.push_back(fresh_jobs[index]);
+    end
+    wait_done(STOP_GROUP, done_mark + BUF_SLOTS, "read error stop, slots back");
+    repeat (200) @(posedge clk);
+    taken = 0;
+    foreach (fresh_jobs[index]) taken += int'(fresh_jobs[index].accepted);
+    check(taken == BUF_SLOTS, $sformatf(
+          "read error stop: %0d jobs taken into %0d slots", taken, BUF_SLOTS));
+    seg_ready_pct = 100;
+    drain("read error stop, slots back");
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
     seg_ready_pct = 70;
     hold_max = 40;
   endtask
@@ -1239,6 +1433,7 @@ module tb_sal_dma_source;
     run_jobs(200);
     drain("after reset");
 
+    read_error_stop_case();
     stale_segment_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(

@@ -96,3 +96,36 @@ copy of its old base in its first active cycle. A group now sends no own ACK
 until the copies hold its new base, and the tracker's unit test checks that
 no own ACK passes the base. After the change all five tests pass in the
 simulator with the same seeds, and no ACK moves backwards.
+
+## F9. A REPAIR of a group stopped by a read error starts just after the model's allowance (`top_error_repair`, settled)
+
+- Stimulus: `top_error_repair` with the host memory's default read latency
+  (4 to 40 cycles) and the make seed 1. Group 0 streams 1,024-byte segments,
+  four PSNs from 0x622816 are lost, and the first burst of the REPAIR read of
+  0x622818 is answered with SLVERR. Group 0's read data is held from the
+  moment a REPAIR read is the group's oldest until three REPAIR reads are
+  open.
+- Expected: the error stops the group and drops its work as a disable would
+  (specification, "Reset, initialisation and group disable" and "Errors and
+  their outcome"). The specification gives no bound on how soon. The
+  reference model lets a frame of the group start up to 64 cycles after the
+  error response (`ERROR_STOP_CYCLES`).
+- Seen: the error beat is taken at cycle 5,880. The host DMA hands REPAIR
+  0x622816, whose data was already in the transmit buffer, to the frame
+  transmitter at cycle 5,934. The MAC takes the frame's first beat at about
+  5,945, 65 cycles after the error, and the group's epoch steps at 5,947.
+  The model reports the frame at its last beat (cycle 6,028). The earlier
+  version of the test, which held the reads from the NACK on, fails the
+  same way with read latencies of 2 to 10 and 3 to 20 cycles.
+- Suspected unit: the host DMA's read side, which reports the error only
+  when the failing job retires after its remaining bursts (here three bursts
+  of 16 beats), so the group runs on for 67 cycles. Either the group should
+  stop at the error beat, or the specification should bound the delay and
+  the model follow it.
+
+Outcome: the host DMA now stops the group from the beat stage, two cycles
+after the failed beat, while the failing job keeps its slot and tags until
+its bursts return, and the specification gives that bound ("Errors and their
+outcome"). The reference model now times the stop from the first beat answered
+in error and a source frame's start from its first offered beat, with an
+allowance of the same two cycles.
