@@ -70,7 +70,6 @@ Id   Unit     Line                             Class    Test               Outco
 6    dma      ``sal_dma_read.sv`` 519          control  dma_source         killed
 8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       killed
 10   tracker  ``sal_tracker_range.sv`` 100     control  tracker            killed
-13   aggr     ``sal_aggr_table.sv`` 82         control  aggr_random        killed
 15   aggr     ``sal_aggr_table.sv`` 523        data     aggr_random        killed
 16   aggr     ``sal_aggr_table.sv`` 281        data     aggr_random        killed
 17   wheel    ``sal_wheel.sv`` 90              control  wheel_lag          killed
@@ -92,10 +91,11 @@ Id   Unit     Line                             Class    Test               Outco
 36   dma      ``sal_dma_place.sv`` 190         data     dma_receiver       killed
 39   tracker  ``sal_tracker_place.sv`` 102     data     tracker            killed
 40   repair   ``sal_repair_tail.sv`` 80        data     repair_directed    killed
+41   aggr     ``sal_aggr.sv`` 266              control  aggr_random        killed
 ===  =======  ===============================  =======  =================  ==========
 
 Of the 30 rows, 27 were killed and three are proved equivalent. No row is
-waived. The hangs of rows 5, 8 and 13 now end at the cycle watchdogs of the
+waived. The hangs of rows 5 and 8 now end at the cycle watchdogs of the
 DMA and aggregator benches, and the checks that fired in those runs fail the
 test first.
 
@@ -125,6 +125,10 @@ Removed rows:
   Rows 35 (``sal_tracker_range.sv`` 238) and 37 (``sal_repair.sv`` 668)
   widen a generate loop and do not build, so rows 39 and 40 were drawn in
   their place.
+- Row 13 (``sal_aggr_table.sv`` 82) is gone, because the address table and
+  its initialisation moved into ``sal_aggr_address`` under a new signal
+  name. Row 41 was drawn to replace it, and the aggregator's new file is in
+  the draw pool.
 
 Mutant 17 (``sal_wheel.sv`` 90) inverts the lag test of the blocked slot
 advance and survived the original wheel test, which never sends commands

@@ -36,14 +36,16 @@ UNITS = {
               "rtl/shared/sal_frame_rx_check.sv": "frame_rx_receiver", "rtl/shared/sal_pacer.sv": "frame_tx_source"},
     "sched": {"rtl/source/sal_sched.sv": "sched_random"},
     "repair": {"rtl/source/sal_repair.sv": "repair_random", "rtl/source/sal_repair_ctl.sv": "repair_random",
-               "rtl/source/sal_repair_release.sv": "repair_random", "rtl/source/sal_repair_tail.sv": "repair_directed"},
+               "rtl/source/sal_repair_release.sv": "repair_random", "rtl/source/sal_repair_tail.sv": "repair_directed",
+               "rtl/source/sal_repair_classify.sv": "repair_random", "rtl/source/sal_repair_search.sv": "repair_random"},
     "dma": {"rtl/shared/sal_host_dma.sv": "dma_source", "rtl/shared/sal_dma_read.sv": "dma_source",
             "rtl/shared/sal_dma_release.sv": "dma_source", "rtl/shared/sal_dma_place.sv": "dma_receiver",
             "rtl/shared/sal_dma_wdata.sv": "dma_receiver"},
     "tracker": {f"rtl/receiver/sal_tracker{part}.sv": "tracker"
-                for part in ("", "_pipe", "_issue", "_place", "_range", "_groups", "_ack")},
+                for part in ("", "_pipe", "_issue", "_place", "_range", "_groups", "_ack", "_classify", "_decide")},
     "wheel": {"rtl/receiver/sal_wheel.sv": "wheel"},
-    "aggr": {"rtl/receiver/sal_aggr.sv": "aggr_random", "rtl/receiver/sal_aggr_table.sv": "aggr_random"},
+    "aggr": {"rtl/receiver/sal_aggr.sv": "aggr_random", "rtl/receiver/sal_aggr_table.sv": "aggr_random",
+             "rtl/receiver/sal_aggr_address.sv": "aggr_random", "rtl/receiver/sal_aggr_min.sv": "aggr_random"},
     "regs": {"rtl/shared/sal_regs.sv": "regs_receiver"},
 }
 
