@@ -309,10 +309,22 @@ Host DMA:
   the queue is dropped as stale.
 - A failed release write waits in the response stage, with BREADY low, while
   a read error pulses, so the two error sources never pulse together.
+- Each read slot compares its job's epoch with the scheduler's, and issue,
+  retirement and the segment queue only select that flag. Each tag likewise
+  compares its sequence number with the next one its group expects. The
+  path from a returning beat to the error report, which goes on through
+  the release unit's hold into the repair engine, then holds only the
+  group compare.
 - The read count per group runs up to two bursts ahead of the AR handshake.
-- The placement unit takes the group's ring and record bases and the masked
-  ring index with the job, and adds them in the setup cycle. The bits above
-  the index come from the base or its increment by the carry.
+- The read and placement units take the group's bases and the masked ring
+  index with the job, so the configuration select and the adds fall in
+  different cycles. The setup cycle adds each 12-bit half of the index to
+  the base with its own carry, and a slot or entry keeps both half sums
+  beside the upper bits of the base. Every slot or entry resolves the
+  carries from its own flops, ahead of the select that feeds AR or AW. A
+  24-bit carry chain followed by the increment above it did not fit the
+  setup cycle in the netlist as written, because synthesis builds adders as
+  ripple chains wherever the layout estimate shows time to spare.
 
 Receive tracker and timer wheel:
 

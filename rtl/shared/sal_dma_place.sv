@@ -50,6 +50,8 @@ module sal_dma_place
   localparam int unsigned COUNT_W = BURST_W + 1;
   localparam int unsigned PAGE_W = ADDR_W - SLOT_SHIFT;
   localparam int unsigned RECORD_ADDR_W = ADDR_W - RECORD_SHIFT;
+  localparam int unsigned PAGE_HIGH_W = PAGE_W - PSN_W;
+  localparam int unsigned RECORD_HIGH_W = RECORD_ADDR_W - PSN_W;
   localparam int unsigned RECORD_W = 64;
   localparam int unsigned AW_W = ADDR_W + AXI_LEN_W;
   localparam int unsigned TRACK_W = 2 + ENTRY_W;
@@ -63,13 +65,27 @@ module sal_dma_place
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [PAGE_HIGH_W-1:0] page_high_t;
+  typedef logic [RECORD_HIGH_W-1:0] record_high_t;
+
+  // Base plus ring index, held as two half sums with their own carries
+  typedef struct packed {
+    logic [PSN_HALF_W:0] upper;
+    logic [PSN_HALF_W:0] lower;
+  } index_sum_t;
+
+  localparam int unsigned ADDR_FIELDS_W = PAGE_HIGH_W + RECORD_HIGH_W + 2 * $bits(index_sum_t);
 
   // ENTRY TABLE
   // Entries are taken in job order. Four pointers walk the table: payload
   // issue, record issue and retirement follow the allocation pointer.
   place_job_t   [ENTRIES-1:0] entry_job_q;
-  page_t        [ENTRIES-1:0] entry_page_q;
-  record_addr_t [ENTRIES-1:0] entry_record_addr_q;
+  page_high_t   [ENTRIES-1:0] entry_page_high_q;
+  index_sum_t   [ENTRIES-1:0] entry_page_sum_q;
+  record_high_t [ENTRIES-1:0] entry_record_high_q;
+  index_sum_t   [ENTRIES-1:0] entry_record_sum_q;
+  page_t        [ENTRIES-1:0] entry_page;
+  record_addr_t [ENTRIES-1:0] entry_record_addr;
   count_t       [ENTRIES-1:0] entry_bursts_q;
   beat_t        [ENTRIES-1:0] entry_tail_arlen_q;
   count_t       [ENTRIES-1:0] entry_acked_q;
@@ -99,21 +115,28 @@ module sal_dma_place
   len_t                       setup_len;
   count_t                     setup_bursts;
   beat_t                      setup_tail_arlen;
-  page_t                      setup_page;
-  record_addr_t               setup_record_addr;
+  index_sum_t                 setup_page_sum;
+  index_sum_t                 setup_record_sum;
   ptr_t                       entry_count;
 
-  // Base plus ring index, with the bits above the index taken from the base
-  // or its increment by the carry
-  function automatic record_addr_t index_add(input record_addr_t base, input psn_t index);
-    logic [PSN_W:0] low;
-    logic [RECORD_ADDR_W-PSN_W-1:0] high;
-    low  = {1'b0, base[PSN_W-1:0]} + {1'b0, index};
-    high = base[RECORD_ADDR_W-1:PSN_W];
-    if (low[PSN_W]) begin
-      high = high + 1'b1;
-    end
-    return {high, low[PSN_W-1:0]};
+  // Ring addresses
+  // The halves of base plus index are added at setup, and each entry resolves
+  // the carries from its own flops ahead of the issue select. A 24-bit carry
+  // chain and the increment above it did not fit in the setup cycle.
+  function automatic index_sum_t index_sum(input psn_t base, input psn_t index);
+    index_sum_t sum;
+    sum.lower = {1'b0, base[PSN_HALF_W-1:0]} + {1'b0, index[PSN_HALF_W-1:0]};
+    sum.upper = {1'b0, base[PSN_W-1:PSN_HALF_W]} + {1'b0, index[PSN_W-1:PSN_HALF_W]};
+    return sum;
+  endfunction
+
+  // An upper half of all ones can only come without its own carry.
+  function automatic record_addr_t index_join(input record_high_t high, input index_sum_t sum);
+    logic [PSN_HALF_W-1:0] upper;
+    logic                  upper_carry;
+    upper = sum.upper[PSN_HALF_W-1:0] + PSN_HALF_W'(sum.lower[PSN_HALF_W]);
+    upper_carry = sum.upper[PSN_HALF_W] || (sum.lower[PSN_HALF_W] && (&sum.upper[PSN_HALF_W-1:0]));
+    return {high + RECORD_HIGH_W'(upper_carry), upper, sum.lower[PSN_HALF_W-1:0]};
   endfunction
 
   assign entry_count = tail_q - head_q;
@@ -198,7 +221,7 @@ module sal_dma_place
 
   assign setup_stale = setup_stale_q || group_event[setup_job_q.group];
 
-  // Ring and record addresses are latched one cycle after the job is taken.
+  // Lengths and address sums are latched one cycle after the job is taken.
   assign setup_payload = setup_job_q.status == CPL_OK;
   assign setup_len = setup_job_q.len[LEN_W-1] ? SEG_LEN_LIMIT : setup_job_q.len;
   assign setup_bursts = setup_payload
@@ -219,8 +242,8 @@ module sal_dma_place
     setup_entry_job.len = setup_len;
   end
 
-  assign setup_page = page_t'(index_add(record_addr_t'(setup_ring_base_q), setup_index_q));
-  assign setup_record_addr = index_add(setup_record_base_q, setup_index_q);
+  assign setup_page_sum   = index_sum(setup_ring_base_q[PSN_W-1:0], setup_index_q);
+  assign setup_record_sum = index_sum(setup_record_base_q[PSN_W-1:0], setup_index_q);
 
   // PAYLOAD ISSUE
   logic       pay_pending;
@@ -314,10 +337,10 @@ module sal_dma_place
   assign pay_advance = pay_skip || cut_push || (pay_push && pay_final);
   assign aw_push = record_push || pay_push;
 
-  assign pay_addr = {entry_page_q[pay_entry], pay_burst_q, 8'h00};
+  assign pay_addr = {entry_page[pay_entry], pay_burst_q, 8'h00};
   assign pay_len = AXI_LEN_W'(pay_final ? entry_tail_arlen_q[pay_entry] : beat_t'(BURST_BEATS - 1));
   assign aw_in_data = record_push
-      ? {entry_record_addr_q[record_entry], RECORD_SHIFT'(0), AXI_LEN_W'(0)}
+      ? {entry_record_addr[record_entry], RECORD_SHIFT'(0), AXI_LEN_W'(0)}
       : {pay_addr, pay_len};
 
   sal_skid #(
@@ -549,17 +572,33 @@ module sal_dma_place
     assign entry_alloc = setup_valid_q && (entry_t'(tail_q) == entry_t'(entry));
     assign entry_ack = b_payload && (track_entry == entry_t'(entry));
     assign entry_closed = group_event[entry_job_q[entry].group];
+    assign entry_page[entry] = page_t'(index_join(
+        record_high_t'(entry_page_high_q[entry]), entry_page_sum_q[entry]
+    ));
+    assign entry_record_addr[entry] = index_join(
+        entry_record_high_q[entry], entry_record_sum_q[entry]
+    );
 
     sal_reg_nr #(
-        .WIDTH($bits(place_job_t) + PAGE_W + RECORD_ADDR_W + COUNT_W + BEAT_W)
+        .WIDTH($bits(place_job_t) + ADDR_FIELDS_W + COUNT_W + BEAT_W)
     ) u_fields (
         .clk(clk),
         .en(entry_alloc),
-        .d({setup_entry_job, setup_page, setup_record_addr, setup_bursts, setup_tail_arlen}),
+        .d({
+          setup_entry_job,
+          page_high_t'(setup_ring_base_q[PAGE_W-1:PSN_W]),
+          setup_page_sum,
+          record_high_t'(setup_record_base_q[RECORD_ADDR_W-1:PSN_W]),
+          setup_record_sum,
+          setup_bursts,
+          setup_tail_arlen
+        }),
         .q({
           entry_job_q[entry],
-          entry_page_q[entry],
-          entry_record_addr_q[entry],
+          entry_page_high_q[entry],
+          entry_page_sum_q[entry],
+          entry_record_high_q[entry],
+          entry_record_sum_q[entry],
           entry_bursts_q[entry],
           entry_tail_arlen_q[entry]
         })

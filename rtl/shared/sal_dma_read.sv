@@ -54,6 +54,7 @@ module sal_dma_read
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
   localparam int unsigned COUNT_W = BURST_W + 1;
   localparam int unsigned PAGE_W = ADDR_W - SLOT_SHIFT;
+  localparam int unsigned PAGE_HIGH_W = PAGE_W - PSN_W;
   localparam int unsigned AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
   localparam int unsigned QUEUE_COUNT_W = $clog2(BUF_SLOTS + 1);
   localparam len_t SEG_LEN_LIMIT = len_t'(SEG_BYTES_MAX);
@@ -64,6 +65,14 @@ module sal_dma_read
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [SEQ_W-1:0] seq_t;
 
+  // Ring page as the high bits of the base and the two halves of base plus
+  // index, each with its own carry
+  typedef struct packed {
+    logic [PAGE_HIGH_W-1:0] high;
+    logic [PSN_HALF_W:0]    upper;
+    logic [PSN_HALF_W:0]    lower;
+  } page_sum_t;
+
   // SLOT TABLE
   logic      [BUF_SLOTS-1:0] slot_busy_q;
   logic      [BUF_SLOTS-1:0] slot_fetch_q;
@@ -73,7 +82,8 @@ module sal_dma_read
   count_t    [BUF_SLOTS-1:0] slot_returned_q;
   tx_job_t   [BUF_SLOTS-1:0] slot_job_q;
   len_t      [BUF_SLOTS-1:0] slot_len_q;
-  page_t     [BUF_SLOTS-1:0] slot_page_q;
+  page_sum_t [BUF_SLOTS-1:0] slot_page_q;
+  page_t     [BUF_SLOTS-1:0] slot_page;
   count_t    [BUF_SLOTS-1:0] slot_bursts_q;
   beat_t     [BUF_SLOTS-1:0] slot_tail_arlen_q;
 
@@ -86,6 +96,7 @@ module sal_dma_read
   logic      [BUF_SLOTS-1:0] slot_retire;
   logic      [BUF_SLOTS-1:0] slot_free;
   logic      [BUF_SLOTS-1:0] slot_complete;
+  logic      [BUF_SLOTS-1:0] slot_stale;
 
   // TAG TABLE
   logic      [     TAGS-1:0] tag_valid_q;
@@ -94,6 +105,7 @@ module sal_dma_read
   buf_slot_t [     TAGS-1:0] tag_slot_q;
   burst_t    [     TAGS-1:0] tag_burst_q;
   beat_t     [     TAGS-1:0] tag_beat_q;
+  logic      [     TAGS-1:0] tag_next;
   logic      [     TAGS-1:0] tag_hit;
 
   // GROUP COUNTERS
@@ -109,16 +121,39 @@ module sal_dma_read
   buf_slot_t                 setup_slot_q;
   // Whole records are selected here and only some of their fields are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t                   setup_job;
-  grp_cfg_t                  setup_cfg;
+  grp_cfg_t                  intake_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  psn_t                      intake_psn_mask;
+  psn_t                      intake_index;
+  page_t                     setup_ring_base_q;
+  psn_t                      setup_index_q;
+  len_t                      setup_seg_len_q;
   len_t                      setup_len;
   count_t                    setup_bursts;
   beat_t                     setup_tail_arlen;
-  psn_t                      setup_psn_mask;
-  psn_t                      setup_index;
-  page_t                     setup_page;
+  page_sum_t                 setup_page;
   logic                      setup_no_read;
+
+  // Ring page
+  // The halves of base plus index are added at setup, and each slot resolves
+  // the carries from its own flops ahead of the issue select. A 24-bit carry
+  // chain and the increment above it did not fit in the setup cycle.
+  function automatic page_sum_t page_sum(input page_t base, input psn_t index);
+    page_sum_t sum;
+    sum.high  = base[PAGE_W-1:PSN_W];
+    sum.upper = {1'b0, base[PSN_W-1:PSN_HALF_W]} + {1'b0, index[PSN_W-1:PSN_HALF_W]};
+    sum.lower = {1'b0, base[PSN_HALF_W-1:0]} + {1'b0, index[PSN_HALF_W-1:0]};
+    return sum;
+  endfunction
+
+  // An upper half of all ones can only come without its own carry.
+  function automatic page_t page_join(input page_sum_t sum);
+    logic [PSN_HALF_W-1:0] upper;
+    logic                  upper_carry;
+    upper = sum.upper[PSN_HALF_W-1:0] + PSN_HALF_W'(sum.lower[PSN_HALF_W]);
+    upper_carry = sum.upper[PSN_HALF_W] || (sum.lower[PSN_HALF_W] && (&sum.upper[PSN_HALF_W-1:0]));
+    return {sum.high + PAGE_HIGH_W'(upper_carry), upper, sum.lower[PSN_HALF_W-1:0]};
+  endfunction
 
   always_comb begin
     free_slot_any = 1'b0;
@@ -151,11 +186,30 @@ module sal_dma_read
       .q  (setup_slot_q)
   );
 
-  // Segment length and ring page are latched here, one cycle after the job
-  // is taken, so that a later configuration write never changes a fetch.
-  assign setup_job = slot_job_q[setup_slot_q];
-  assign setup_cfg = regs_dma_grp_cfg[setup_job.group];
-  assign setup_len = setup_cfg.seg_len[LEN_W-1] ? SEG_LEN_LIMIT : setup_cfg.seg_len;
+  // The group's ring base, segment length and masked ring index are taken
+  // with the job, so that the configuration select and the page add fall in
+  // different cycles. A later configuration write never changes a fetch.
+  assign intake_cfg = regs_dma_grp_cfg[sched_dma_job.group];
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
+      intake_psn_mask[bit_index] = intake_cfg.ring_log2 > RING_LOG2_W'(bit_index);
+    end
+  end
+
+  assign intake_index = sched_dma_job.psn & intake_psn_mask;
+
+  sal_reg_nr #(
+      .WIDTH(PAGE_W + PSN_W + LEN_W)
+  ) u_setup_cfg (
+      .clk(clk),
+      .en (job_accept),
+      .d  ({intake_cfg.ring_base, intake_index, intake_cfg.seg_len}),
+      .q  ({setup_ring_base_q, setup_index_q, setup_seg_len_q})
+  );
+
+  // Segment length and ring page of the slot
+  assign setup_len = setup_seg_len_q[LEN_W-1] ? SEG_LEN_LIMIT : setup_seg_len_q;
   assign setup_bursts = count_t'(setup_len[LEN_W-1:8]) + count_t'(|setup_len[7:0]);
   assign setup_no_read = setup_bursts == '0;
 
@@ -169,14 +223,7 @@ module sal_dma_read
     end
   end
 
-  always_comb begin
-    for (int bit_index = 0; bit_index < PSN_W; bit_index++) begin
-      setup_psn_mask[bit_index] = setup_cfg.ring_log2 > RING_LOG2_W'(bit_index);
-    end
-  end
-
-  assign setup_index = setup_job.psn & setup_psn_mask;
-  assign setup_page  = setup_cfg.ring_base + page_t'(setup_index);
+  assign setup_page = page_sum(setup_ring_base_q, setup_index_q);
 
   // ISSUE ORDER
   logic                          issue_valid;
@@ -217,7 +264,7 @@ module sal_dma_read
   );
 
   assign issue_job = slot_job_q[issue_slot];
-  assign issue_stale = issue_job.epoch != sched_dma_epoch[issue_job.group];
+  assign issue_stale = slot_stale[issue_slot];
   assign issue_burst = burst_t'(slot_issued_q[issue_slot]);
   assign issue_final = slot_issued_q[issue_slot] + 1'b1 == slot_bursts_q[issue_slot];
 
@@ -241,7 +288,7 @@ module sal_dma_read
 
   assign ar_in_data = {
     AXI_ID_W'(issue_job.group),
-    slot_page_q[issue_slot],
+    slot_page[issue_slot],
     issue_burst,
     8'h00,
     AXI_LEN_W'(issue_final ? slot_tail_arlen_q[issue_slot] : beat_t'(BURST_BEATS - 1))
@@ -300,7 +347,9 @@ module sal_dma_read
 
   // TAG LOOKUP
   // Bursts of one ID return in order, so the beat belongs to the tag whose
-  // sequence number is the group's next to return.
+  // sequence number is the group's next to return. Every tag compares its
+  // own sequence number ahead of the beat, which leaves only the group
+  // compare on the path from the beat register to the error report.
   assign beat_group = group_t'(beat_id_q);
 
   always_comb begin
@@ -308,8 +357,7 @@ module sal_dma_read
     hit_burst = '0;
     hit_beat  = '0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      tag_hit[tag] = tag_valid_q[tag] && (tag_group_q[tag] == beat_group)
-          && (tag_seq_q[tag] == group_return_seq_q[beat_group]);
+      tag_hit[tag] = tag_valid_q[tag] && tag_next[tag] && (tag_group_q[tag] == beat_group);
       hit_slot |= tag_hit[tag] ? tag_slot_q[tag] : '0;
       hit_burst |= tag_hit[tag] ? tag_burst_q[tag] : '0;
       hit_beat |= tag_hit[tag] ? tag_beat_q[tag] : '0;
@@ -349,6 +397,7 @@ module sal_dma_read
 
     assign tag_alloc = ar_push && (tag_free == TAG_W'(tag));
     assign tag_beat_step = beat_take && tag_hit[tag];
+    assign tag_next[tag] = tag_seq_q[tag] == group_return_seq_q[tag_group_q[tag]];
 
     sal_reg u_valid (
         .clk  (clk),
@@ -499,7 +548,7 @@ module sal_dma_read
   end
 
   assign retire_job = slot_job_q[retire_slot];
-  assign retire_current = retire_job.epoch == sched_dma_epoch[retire_job.group];
+  assign retire_current = !slot_stale[retire_slot];
   assign retire_error = slot_error_q[retire_slot];
   assign retire_keep = retire_current && !retire_error;
 
@@ -527,7 +576,9 @@ module sal_dma_read
   logic                          ready_in_ready;
   logic                          head_valid;
   buf_slot_t                     head_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
   tx_job_t                       head_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          head_stale;
   logic                          head_drop;
   logic      [QUEUE_COUNT_W-1:0] ready_count;
@@ -553,8 +604,7 @@ module sal_dma_read
   // than sent, so its valid can fall without a handshake. A group being
   // reported in error counts as changed already, one cycle before its epoch.
   assign head_job = slot_job_q[head_slot];
-  assign head_stale = (head_job.epoch != sched_dma_epoch[head_job.group])
-      || (error_valid_q && (error_group_q == head_job.group));
+  assign head_stale = slot_stale[head_slot] || (error_valid_q && (error_group_q == head_job.group));
   assign head_drop = head_valid && head_stale;
 
   assign dma_tx_seg_valid = head_valid && !head_stale;
@@ -582,6 +632,10 @@ module sal_dma_read
         || (tx_dma_free_valid && (tx_dma_free_slot == buf_slot_t'(slot)));
     assign slot_complete[slot] = slot_fetch_q[slot] && slot_issue_done_q[slot]
         && (slot_returned_q[slot] == slot_issued_q[slot]);
+
+    // Each slot compares its own epoch, so issue, retirement and the queue
+    // head only select a flag.
+    assign slot_stale[slot] = slot_job_q[slot].epoch != sched_dma_epoch[slot_job_q[slot].group];
 
     sal_reg u_busy (
         .clk  (clk),
@@ -645,13 +699,15 @@ module sal_dma_read
     );
 
     sal_reg_nr #(
-        .WIDTH(LEN_W + PAGE_W + COUNT_W + BEAT_W)
+        .WIDTH(LEN_W + $bits(page_sum_t) + COUNT_W + BEAT_W)
     ) u_setup (
         .clk(clk),
         .en (slot_setup[slot]),
         .d  ({setup_len, setup_page, setup_bursts, setup_tail_arlen}),
         .q  ({slot_len_q[slot], slot_page_q[slot], slot_bursts_q[slot], slot_tail_arlen_q[slot]})
     );
+
+    assign slot_page[slot] = page_join(slot_page_q[slot]);
 
     assign dma_repair_busy[slot] = '{
             valid: slot_busy_q[slot] && slot_job_q[slot].repair,
