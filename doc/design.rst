@@ -164,17 +164,53 @@ Frame engine:
 
 Register block:
 
-- The group configuration (addresses, ring and record bases, sizes, level
-  and child index) is 217 bits per group, 3,472 bits in all. We keep it in
-  flops rather than in a RAM, because every unit reads it at once and a RAM
-  would need a four-way read arbiter. The child addresses, 4,096 bits, sit
-  with the aggregator's tables.
+- Most of the block's flops are the group registers. Each group keeps 277
+  writable bits: the configuration that the units read (addresses, ring and
+  record bases, sizes, level and child index, 217 bits), START_PSN and
+  DOORBELL (24 bits each), CHILD_MASK (8 bits) and SHARE (4 bits). The
+  global registers add 225 bits, and the APB slave keeps its decode and read
+  value in flops.
+- Both builds keep every writable bit, because every group and global
+  register decodes in either build and reads back what was written. Fields
+  that only the other build uses stay as plain storage, such as PARENT_IP,
+  PARENT_MAC_LO, PARENT_MAC_HI and CHILD_MASK in the source, and SEG_LEN,
+  SHARE, PACE_RATE and PARK_LIMIT in the receiver.
+- We keep the group registers in flops rather than in a RAM. The units read
+  the configuration of every group at once, so a RAM would need a read
+  arbiter and would change when a write takes effect. Only the fields that
+  the build never puts to use could move without that, which is 88 bits per
+  group in the source and 17 in the receiver. The source's 1,408 bits would
+  take two 64 x 64 macros of about 50,500 µm² each, while a flop with its
+  enable multiplexer takes about 67 µm² of cells, so they stay in flops too.
+  The child addresses, 4,096 bits, sit with the aggregator's tables.
+- The block builds only the statistics counters that its build moves. The
+  tops pass ``SOURCE_STATS`` or ``RECEIVER_STATS`` from the package to the
+  ``STATS_PRESENT`` parameter. An absent counter has no flops and no enable,
+  reads 0 and ignores its event input. The source keeps 30 counters and the
+  receiver 37.
 - Each statistics pulse is registered beside its counter, and each counter
   is split into two 16-bit halves with a flag flop that marks a full lower
   half. A count therefore lands a cycle later than the pulse alone would
   put it, and no path runs from a unit through a 32-bit increment.
 - The group registers are clocked every cycle and hold with their enables.
   The idle target is met that way, so we use no clock gate.
+
+.. list-table:: Statistics counters left out of each build
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Build
+     - Counters
+     - Why no unit moves them
+   * - source
+     - TX_NACK, TX_ACK, RX_DATA, RX_REPAIR, RX_CONFIRM, RX_SYNC, and 28 to 38
+       (DUPLICATE to ACK_IGNORED)
+     - The source sends no NACK or ACK, its frame receiver takes only NACKs
+       and ACKs, and it has no tracker or aggregator.
+   * - receiver
+     - TX_DATA, TX_REPAIR, TX_CONFIRM, TX_SYNC, 39 to 41 (REPAIR_HELD to
+       BEYOND_NEXT_ERROR) and 43 to 45 (ACK_ERROR to TAIL_PROBE)
+     - The receiver sends only NACKs and ACKs and has no repair engine.
 
 Repair engine:
 
