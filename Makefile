@@ -317,7 +317,8 @@ mutants:
 # fails, ends undecided or runs out of time counts as failed.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 2700
-FORMAL_TASKS := window-prove cancel-bmc cancel-cover aggr-minimum aggr-union aggr-cover \
+# The longest task goes first, so the other slot works through the rest
+FORMAL_TASKS := aggr-minimum window-prove cancel-bmc cancel-cover aggr-union aggr-cover \
   release-cumack release-holds release-cover
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix /result,$(FORMAL_TASKS)))
 

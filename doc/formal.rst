@@ -9,91 +9,106 @@ Every harness sits in ``formal/`` as a module ``sal_<name>_formal`` with one
 ``N passed, N failed`` summary, and it exits non-zero when a task fails, ends
 undecided or runs out of time (``FORMAL_TIMEOUT``, 2,700 s per task).
 
-The RTL is proved as written. The harnesses drive the unit's ports, watch a
-few internal signals by hierarchical name, and state their properties as
-immediate assertions, which is the form the frontend takes.
+The units are proved as written. Only the behavioural model behind the RAM
+wrapper is replaced (see RAM stand-in below). The harnesses drive the unit's
+ports, watch a few internal signals by hierarchical name, and state their
+properties as immediate assertions, which is the form the frontend takes.
 
 Results
 -------
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
-time, against the RTL after the tracker, the wheel and the aggregator were
-pipelined for timing, on an eight-core machine that other jobs kept at a
-load average of 15 to 40. The whole run took 44 min. ``cancel-cover`` failed
-in that run, because the tracker's deeper pipeline moved one of its covers
-past the 16 cycles it then had, and its row comes from a run of that task
-alone at 20 cycles. ``aggr-minimum`` used 2,392 s of its 2,700 s, so on a
-busier machine it can run out of time.
+time, on an eight-core machine that other jobs kept at a load average of 5
+to 13. The whole run took 16.5 min and 33 CPU-minutes, 16 of them
+``aggr-minimum``, and every task passed. The last column names the
+concurrent assertion that carries the same property in simulation (see
+Assertions for the bound checkers).
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 16 14 14 10
+   :widths: 13 24 15 11 11 10 16
 
    * - Task
      - Property
-     - Harness
+     - Harness and size
      - Engine
      - Depth
      - Time, result
+     - Twin in simulation
    * - ``window-prove``
      - PSN window and ring limit arithmetic
-     - ``sal_window_formal``
+     - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 35 s, pass
+     - 7 s, pass
+     - ``a_data_in_window``, ``a_high_inside_window``,
+       ``a_limit_follows_consumer``
    * - ``cancel-bmc``
      - a canceled range never produces a NACK
-     - ``sal_cancel_formal``
+     - ``sal_cancel_formal``, groups 0 and 1, one watched range
      - smtbmc yices
      - bounded, 20 cycles
-     - 398 s, pass
+     - 317 s, pass
+     - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
-     - ``sal_cancel_formal``
+     - same
      - smtbmc yices
      - 20 cycles
-     - 130 s, pass
+     - 119 s, pass
+     - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
        behind the previous ACK
-     - ``sal_aggr_formal``, two children, ACKs only
+     - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
      - smtbmc bitwuzla
      - bounded, 12 cycles
-     - 2,392 s, pass
+     - 947 s, pass
+     - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
-     - ``sal_aggr_formal``
+     - ``sal_aggr_formal``, groups 0 and 1, eight children
      - smtbmc yices
      - bounded, 18 cycles
-     - 780 s, pass
+     - 296 s, pass
+     - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
-     - ``sal_aggr_formal``
+     - same
      - smtbmc yices
      - 10 cycles
-     - 55 s, pass
+     - 42 s, pass
+     - none
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
-     - ``sal_release_formal``
+     - ``sal_release_formal``, groups 0 and 1
      - smtbmc yices
      - full proof (3-induction)
-     - 141 s, pass
+     - 54 s, pass
+     - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
-     - ``sal_release_formal``
+     - same
      - smtbmc yices
      - bounded, 16 cycles
-     - 280 s, pass
+     - 131 s, pass
+     - ``a_released_behind_pop``, ``a_released_behind_offer``,
+       ``a_released_behind_fetch``
    * - ``release-cover``
      - reach of the above
-     - ``sal_release_formal``
+     - same
      - smtbmc yices
      - 14 cycles
-     - 115 s, pass
+     - 46 s, pass
+     - none
 
 A cover task fails when any of its cover statements is not reached, so a
 bounded proof whose interesting events lie beyond its depth does not pass
-quietly.
+quietly. Four tasks are still bounded (``cancel-bmc``, ``aggr-minimum``,
+``aggr-union`` and ``release-holds``). Run as proofs with ``abc pdr`` and
+the RAM stand-in, ``cancel-bmc`` and ``release-holds`` had proved none of
+their assertions after 15 minutes each. The aggregator section below says
+what we tried for the minimum.
 
 Start state
 -----------
@@ -114,6 +129,33 @@ checked for both groups, and the units treat all groups alike. Settings are
 constant during a run, except GROUP_ENABLE in the aggregator and repair
 harnesses, which changes through register writes at most every other cycle,
 with the open and close pulses that the register file makes.
+
+RAM stand-in
+------------
+
+Every RAM of the proved units sits behind ``sal_ram_1p`` and is addressed
+with the group in its upper bits. The harnesses give stimulus to groups 0
+and 1 only, so after the init sweep only the lowest eighth of each RAM is
+used. ``formal/sal_ram_1p_formal.sv`` is read instead of the wrapper in every
+sequential task except ``release-cumack``. It holds only that eighth, which
+is 2 of the 16 rows of the child table and 16 of the 128 words of every other
+RAM (child addresses, NACK filter and holdoff entries, tracker range words,
+pending words of the repair engine). It reads and writes those words exactly
+as the wrapper's model does, and asserts that no other word is requested.
+That assertion is checked with the task's own properties from the start
+state on. The init sweep writes every word, so the simulation that builds
+the start state reports it as failing, and those warnings are expected.
+
+The row check is not inductive on its own, because an induction may start
+with a group above 1 in a pipeline stage. The induction of
+``release-cumack`` therefore keeps the wrapper's full model.
+
+The stand-in removes the rows that no stimulus reaches but that the solver
+had to carry as state, which is most of the RAM bits of every model. At the
+same depths it brought ``aggr-minimum`` from 2,392 s to 947 s, ``aggr-union``
+from 780 s to 296 s and ``release-holds`` from 280 s to 131 s. The earlier
+figures come from a run at a load of 15 to 40, so part of the gain is the
+quieter machine.
 
 PSN window arithmetic
 ---------------------
@@ -216,15 +258,22 @@ tasks, which keep all eight children and NACKs:
 In that configuration the minimum holds to 12 cycles. A child's report
 reaches a committed ACK after nine cycles at the earliest (see the covers
 below), so the depth covers a first report and a commit, or two reports in
-flight, but not the long drop and readmission sequences the simulation
-runs. The
-same task with all eight children and NACKs had not finished cycle 7 after
-2,700 s, on the RTL before the pipelining. An induction over six cycles in
-the smaller configuration, helped by facts on the send state, the stored
-ACK of each known child (RAM lane or write-back register), the bounds of
-counted ACKs and the settled minimum of a quiet group, passed its base case,
-but its last step was still open after 30 minutes, so the task stays
-bounded.
+flight, but not the long drop and readmission sequences the simulation runs.
+
+A full proof is still open. With the RAM stand-in, ``abc pdr`` ran for eight
+minutes to frame 17 without proving any of the assertions. ``abc bmc3`` and
+``btormc`` were no faster than the SMT solvers past cycle 9, and yices, which
+was ahead of bitwuzla up to cycle 10, spent over 15 minutes on cycle 11, so
+the task keeps bitwuzla. Restricting every PSN input to 1,024 values above a
+free anchor, or giving stimulus to one group only, did not make the deeper
+cycles cheap either, and we dropped both. Before the child table was split,
+an induction over six cycles helped by facts on the send state, the stored
+ACK of each known child, the bounds of counted ACKs and the settled minimum
+of a quiet group passed its base case, but its last step was still open
+after 30 minutes. It needs further facts for the two minimum stages and for
+the groups without stimulus, whose state an induction leaves free, and we
+have not written them. The task therefore stays bounded at the depth it
+had.
 
 The aggregator takes the minimum from the child table and the own value
 once the table holds no event of the group, registers it, and commits no
@@ -332,6 +381,9 @@ Limits
   say nothing about settings changed while a group is enabled.
 - The minimum is proved with two of the eight children and without NACKs
   (see above). The union and the covers use all eight.
+- The RAMs hold only the rows of groups 0 and 1 (see RAM stand-in). A request
+  for any other row fails the task, so the cut loses no behaviour of the
+  groups under stimulus.
 - The release proof leaves out REPAIRs of an old epoch, which the simulation
   checker handles with its stale flag. It also holds the ACK flags and
   ACK_INTERVAL at zero and TAIL_INTERVAL at 1 µs, so the PARTIAL backoff and

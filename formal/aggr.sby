@@ -28,9 +28,10 @@ sal_post_init.tcl
 ../rtl/common/sal_pkg.sv
 ../rtl/common/sal_reg.sv
 ../rtl/common/sal_reg_nr.sv
-../rtl/common/sal_ram_1p.sv
+sal_ram_1p_formal.sv
 ../rtl/common/sal_fifo.sv
 ../rtl/common/sal_held.sv
+../rtl/receiver/sal_aggr_address.sv
 ../rtl/receiver/sal_aggr_min.sv
 ../rtl/receiver/sal_aggr_table.sv
 ../rtl/receiver/sal_aggr.sv
@@ -40,9 +41,10 @@ sal_aggr_formal.sv
 sal_pkg.sv
 sal_reg.sv
 sal_reg_nr.sv
-sal_ram_1p.sv
+sal_ram_1p_formal.sv
 sal_fifo.sv
 sal_held.sv
+sal_aggr_address.sv
 sal_aggr_min.sv
 sal_aggr_table.sv
 sal_aggr.sv

@@ -21,7 +21,7 @@ sal_post_init.tcl
 ../rtl/common/sal_pkg.sv
 ../rtl/common/sal_reg.sv
 ../rtl/common/sal_reg_nr.sv
-../rtl/common/sal_ram_1p.sv
+sal_ram_1p_formal.sv
 ../rtl/common/sal_fifo.sv
 ../rtl/receiver/sal_tracker_pkg.sv
 ../rtl/receiver/sal_tracker.sv
@@ -39,7 +39,7 @@ sal_cancel_formal.sv
 sal_pkg.sv
 sal_reg.sv
 sal_reg_nr.sv
-sal_ram_1p.sv
+sal_ram_1p_formal.sv
 sal_fifo.sv
 sal_tracker_pkg.sv
 sal_tracker.sv

@@ -26,9 +26,12 @@ sal_post_init.tcl
 ../rtl/common/sal_pkg.sv
 ../rtl/common/sal_reg.sv
 ../rtl/common/sal_reg_nr.sv
-../rtl/common/sal_ram_1p.sv
+cumack: ../rtl/common/sal_ram_1p.sv
+~cumack: sal_ram_1p_formal.sv
 ../rtl/common/sal_fifo.sv
 ../rtl/common/sal_held.sv
+../rtl/source/sal_repair_classify.sv
+../rtl/source/sal_repair_search.sv
 ../rtl/source/sal_repair.sv
 ../rtl/source/sal_repair_ctl.sv
 ../rtl/source/sal_repair_tail.sv
@@ -39,9 +42,12 @@ sal_release_formal.sv
 sal_pkg.sv
 sal_reg.sv
 sal_reg_nr.sv
-sal_ram_1p.sv
+cumack: sal_ram_1p.sv
+~cumack: sal_ram_1p_formal.sv
 sal_fifo.sv
 sal_held.sv
+sal_repair_classify.sv
+sal_repair_search.sv
 sal_repair.sv
 sal_repair_ctl.sv
 sal_repair_tail.sv

@@ -227,6 +227,18 @@ begin
   return tracker[2 * a].mode = DOWN;
 end;
 
+-- FAULTS
+-- With no fault left, which kinds were spent no longer matters, so the kind
+-- counters are set to their limits to merge those states.
+procedure count_fault();
+begin
+  faults := faults + 1;
+  if faults = FAULT_BUDGET then
+    resets := RESET_LIMIT;
+    stalls := STALL_LIMIT;
+  end;
+end;
+
 -- SOURCE
 function window_open(): boolean;
 var
@@ -663,15 +675,18 @@ begin
   alias g: aggregator[a] do
     alias c: g.child[i] do
       if !c.alive then
-        -- a dropped input is counted again once it has caught up
-        c.known := true;
-        c.ack := v;
-        c.partial := flagged;
+        -- a dropped input is counted again once it has caught up, and until
+        -- then it keeps nothing
         if isundefined(g.reported) then
           c.alive := true;
         elsif offset(v, g.reported) >= 0 then
           cover "dropped input counted again" true;
           c.alive := true;
+        end;
+        if c.alive then
+          c.known := true;
+          c.ack := v;
+          c.partial := flagged;
         end;
       elsif !c.known then
         -- a first report may lie up to one window behind the reported minimum
@@ -771,7 +786,7 @@ end;
 procedure send_ack(t: tracker_t; again: boolean; lost: boolean);
 begin
   if lost then
-    faults := faults + 1;
+    count_fault();
   elsif is_leaf(t) then
     child_ack(home(t), LEAF_INPUT, ack_value(t), false);
   else
@@ -856,13 +871,13 @@ begin
   end;
 
   if fate = LOST_EVERYWHERE then
-    faults := faults + 1;
+    count_fault();
     return;
   end;
 
   for t: tracker_t do
     if fate = t + LOST_AT then
-      faults := faults + 1;
+      count_fault();
     else
       take_frame(t, f, fate >= ACK_LOST_AT & t = 2 * (fate - ACK_LOST_AT) + 1);
       if fate = t + TWICE_AT then
@@ -1046,6 +1061,8 @@ rule "faults end"
 begin
   faults := FAULT_BUDGET;
   dups := DUP_BUDGET;
+  resets := RESET_LIMIT;
+  stalls := STALL_LIMIT;
 end;
 
 rule "source holdoff ends"
@@ -1090,7 +1107,7 @@ ruleset l: link_t do
   ==>
   begin
     clear_ack(l);
-    faults := faults + 1;
+    count_fault();
   end;
 
   rule "ACK to parent duplicated"
@@ -1113,7 +1130,7 @@ ruleset l: link_t do
   ==>
   begin
     clear_nack(l);
-    faults := faults + 1;
+    count_fault();
   end;
 end;
 
@@ -1136,7 +1153,7 @@ ruleset t: tracker_t do
   begin
     tracker[t].stalled := true;
     stalls := stalls + 1;
-    faults := faults + 1;
+    count_fault();
   end;
 
   rule "software catches up"
@@ -1162,7 +1179,7 @@ ruleset t: tracker_t do
       restart_aggregator(home(t));
     end;
     resets := resets + 1;
-    faults := faults + 1;
+    count_fault();
   end;
 
   rule "node leaves reset"
@@ -1190,7 +1207,7 @@ ruleset t: tracker_t do
         tracker[t].range[k] := IDLE;
       elsif lose then
         tracker[t].range[k] := WAIT;
-        faults := faults + 1;
+        count_fault();
       else
         tracker[t].range[k] := WAIT;
         child_nack(home(t), b, bits);
@@ -1206,6 +1223,9 @@ ruleset a: aggregator_t; i: input_t do
   ==>
   begin
     aggregator[a].child[i].alive := false;
+    aggregator[a].child[i].known := false;
+    undefine aggregator[a].child[i].ack;
+    undefine aggregator[a].child[i].partial;
     open_gate(a);
     report(a, false);
   end;
