@@ -106,7 +106,9 @@ test first.
    iteration in twenty, and expects nothing to be offered from that pick
    and the next pick to follow the model.
 2. Proved with ``scripts/mutants.py prove``, which took 2 min (row 31), 24 min
-   (row 30) and 22 min (row 32) on a loaded machine. In rows 30 and 32 the written value is
+   (row 30) and 22 min (row 32) on a loaded machine. Rows 30 and 32 were proved
+   again, in about 4 min each, after the register block dropped the counters
+   a build never moves. In rows 30 and 32 the written value is
    masked to the field (``GROUP_WMASK``), so a value equal to the bound is
    the bound itself. In row 31 a sum equal to the lower bound has that bound
    in its low bits.
