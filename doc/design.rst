@@ -247,6 +247,10 @@ Repair engine:
   never lets the released PSN pass a hold. Open and close pulses arrive late
   from APB and do not steer the choice. A group chosen in its reset cycle is
   dropped before stage 1.
+- The round-robin choices of the release unit mask the groups below the
+  pointer and take the lowest group left, or the lowest of all when none is
+  left. No rotate or add of the pointer then sits ahead of the select of the
+  group's released PSN and cumulative ACK.
 - Release offsets are split at bit 11, with the upper part classed from a
   short subtract and the lower borrow. The minimum of the seven terms
   compares every pair at once and selects the lowest, because a tree of
@@ -266,9 +270,12 @@ Repair engine:
   start of the cycle. A head dropped by an open or close in that cycle can
   therefore put the SYNC behind the next CONFIRM, which keeps the late pulse
   away from the SYNC choice and the tail spacing.
-- A pop's lowest pending bit is found with a prefix OR of log depth. Whether
-  the block is empty after the clear is decided in stage 4 from the pending
-  bits kept with the clear mask, because the RAM data arrives late in stage 3.
+- A pop's lowest pending bit is found in stage 3 as an index, by a tree of
+  pairs six selects deep. Stage 3 registers the word split at the search
+  start, and stage 4 builds the clear mask from the index and the bits below
+  the start and decides whether the block is empty. The RAM's read data
+  arrives about 5 ns after the clock edge at the slow corner, and a one-hot
+  word from a prefix OR behind it missed 96 MHz in the netlist as written.
 - The stage 2 classification of ACKs and NACKs sits in
   ``sal_repair_classify``, and the pop's block choice and lowest-bit search
   in ``sal_repair_search``. Both are combinational, and the pipeline
@@ -346,12 +353,19 @@ Host DMA:
 - A failed release write waits in the response stage, with BREADY low, while
   a read error pulses, so the two error sources never pulse together.
 - Each read slot compares its job's epoch with the scheduler's, and issue,
-  retirement and the segment queue only select that flag. Each tag likewise
-  compares its sequence number with the next one its group expects. The
-  path from a returning beat to the error report, which goes on through
-  the release unit's hold into the repair engine, then holds only the
-  group compare.
+  retirement and the segment queue only select that flag. Each tag keeps in
+  a flop whether its sequence number is the next one its group expects. The
+  flag is loaded at allocation, counting a burst of the group that ends in
+  that cycle, and again whenever a burst of the group ends. The path from a
+  returning beat to the error report, which goes on through the release
+  unit's hold into the repair engine, then holds only the group compare.
+  With the compare left combinational, that path missed 96 MHz by 0.34 ns
+  in the netlist as written.
 - The read count per group runs up to two bursts ahead of the AR handshake.
+- The source read path is split in two modules. ``sal_dma_read_tags`` holds
+  the tag table, the beat stage, the buffer write and the read counts of
+  each group. ``sal_dma_read`` keeps the slots and their setup, the issue
+  order, the error report, retirement and the segment queue.
 - The read and placement units take the group's bases and the masked ring
   index with the job, so the configuration select and the adds fall in
   different cycles. The setup cycle adds each 12-bit half of the index to

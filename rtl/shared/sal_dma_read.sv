@@ -47,9 +47,6 @@ module sal_dma_read
     output logic                 dma_mem_rready
 );
 
-  localparam int unsigned TAGS = READS_MAX;
-  localparam int unsigned TAG_W = $clog2(TAGS);
-  localparam int unsigned SEQ_W = $clog2(READS_MAX);
   localparam int unsigned BURST_W = $clog2(BURSTS_PER_SEG);
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
   localparam int unsigned COUNT_W = BURST_W + 1;
@@ -63,7 +60,6 @@ module sal_dma_read
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
-  typedef logic [SEQ_W-1:0] seq_t;
 
   // Ring page as the high bits of the base and the two halves of base plus
   // index, each with its own carry
@@ -98,19 +94,11 @@ module sal_dma_read
   logic      [BUF_SLOTS-1:0] slot_complete;
   logic      [BUF_SLOTS-1:0] slot_stale;
 
-  // TAG TABLE
-  logic      [     TAGS-1:0] tag_valid_q;
-  group_t    [     TAGS-1:0] tag_group_q;
-  seq_t      [     TAGS-1:0] tag_seq_q;
-  buf_slot_t [     TAGS-1:0] tag_slot_q;
-  burst_t    [     TAGS-1:0] tag_burst_q;
-  beat_t     [     TAGS-1:0] tag_beat_q;
-  logic      [     TAGS-1:0] tag_next;
-  logic      [     TAGS-1:0] tag_hit;
-
-  // GROUP COUNTERS
-  seq_t      [   GROUPS-1:0] group_issue_seq_q;
-  seq_t      [   GROUPS-1:0] group_return_seq_q;
+  // TAGS
+  // The tag valids are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [READS_MAX-1:0] tag_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   inflight_t [   GROUPS-1:0] group_inflight_q;
 
   // JOB INTAKE
@@ -240,7 +228,6 @@ module sal_dma_read
   logic                          issue_final;
   burst_t                        issue_burst;
   logic                          tag_free_any;
-  logic      [        TAG_W-1:0] tag_free;
   logic                          ar_push;
   logic                          ar_in_ready;
   logic      [         AR_W-1:0] ar_in_data;
@@ -272,17 +259,6 @@ module sal_dma_read
   // held until the bursts already issued have returned.
   assign issue_cancel = issue_valid && (issue_stale || slot_error_q[issue_slot]);
 
-  always_comb begin
-    tag_free_any = 1'b0;
-    tag_free     = '0;
-    for (int tag = TAGS - 1; tag >= 0; tag--) begin
-      if (!tag_valid_q[tag]) begin
-        tag_free_any = 1'b1;
-        tag_free     = TAG_W'(tag);
-      end
-    end
-  end
-
   assign ar_push = issue_valid && !issue_cancel && tag_free_any && ar_in_ready;
   assign issue_pop = issue_cancel || (ar_push && issue_final);
 
@@ -309,170 +285,48 @@ module sal_dma_read
 
   assign {dma_mem_arid, dma_mem_araddr, dma_mem_arlen} = ar_out_data;
 
-  // READ DATA CAPTURE
-  logic                     read_take;
-  logic                     beat_valid_q;
-  logic      [AXI_ID_W-1:0] beat_id_q;
-  logic      [  DATA_W-1:0] beat_data_q;
-  logic                     beat_error_q;
-  logic                     beat_last_q;
-  group_t                   beat_group;
-  logic                     beat_hit;
-  logic                     beat_take;
-  logic                     burst_done;
-  buf_slot_t                hit_slot;
-  burst_t                   hit_burst;
-  beat_t                    hit_beat;
-  logic                     buf_wr_en_q;
+  // TAGS AND BEAT STAGE
+  // The beat valid and hit are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      beat_valid_q;
+  logic      beat_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      beat_take;
+  logic      beat_error_q;
+  logic      error_burst_first;
+  logic      burst_done;
+  group_t    beat_group;
+  buf_slot_t hit_slot;
 
-  assign dma_mem_rready = running && (|tag_valid_q);
-  assign read_take = mem_dma_rvalid && dma_mem_rready;
-
-  sal_reg u_beat_valid (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (read_take || beat_valid_q),
-      .d    (read_take),
-      .q    (beat_valid_q)
+  sal_dma_read_tags u_tags (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running            (running),
+      .issue_tags_valid   (ar_push),
+      .issue_tags_group   (issue_job.group),
+      .issue_tags_slot    (issue_slot),
+      .issue_tags_burst   (issue_burst),
+      .tags_issue_free    (tag_free_any),
+      .tags_valid         (tag_valid_q),
+      .tags_sched_inflight(group_inflight_q),
+      .mem_dma_rid        (mem_dma_rid),
+      .mem_dma_rdata      (mem_dma_rdata),
+      .mem_dma_rresp      (mem_dma_rresp),
+      .mem_dma_rlast      (mem_dma_rlast),
+      .mem_dma_rvalid     (mem_dma_rvalid),
+      .dma_mem_rready     (dma_mem_rready),
+      .beat_valid         (beat_valid_q),
+      .beat_hit           (beat_hit),
+      .beat_take          (beat_take),
+      .beat_error         (beat_error_q),
+      .beat_error_first   (error_burst_first),
+      .beat_burst_done    (burst_done),
+      .beat_group         (beat_group),
+      .beat_slot          (hit_slot),
+      .dma_buf_wr_en      (dma_buf_wr_en),
+      .dma_buf_wr_addr    (dma_buf_wr_addr),
+      .dma_buf_wr_data    (dma_buf_wr_data)
   );
-
-  sal_reg_nr #(
-      .WIDTH(AXI_ID_W + DATA_W + 2)
-  ) u_beat (
-      .clk(clk),
-      .en (read_take),
-      .d  ({mem_dma_rid, mem_dma_rdata, mem_dma_rresp[1], mem_dma_rlast}),
-      .q  ({beat_id_q, beat_data_q, beat_error_q, beat_last_q})
-  );
-
-  // TAG LOOKUP
-  // Bursts of one ID return in order, so the beat belongs to the tag whose
-  // sequence number is the group's next to return. Every tag compares its
-  // own sequence number ahead of the beat, which leaves only the group
-  // compare on the path from the beat register to the error report.
-  assign beat_group = group_t'(beat_id_q);
-
-  always_comb begin
-    hit_slot  = '0;
-    hit_burst = '0;
-    hit_beat  = '0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      tag_hit[tag] = tag_valid_q[tag] && tag_next[tag] && (tag_group_q[tag] == beat_group);
-      hit_slot |= tag_hit[tag] ? tag_slot_q[tag] : '0;
-      hit_burst |= tag_hit[tag] ? tag_burst_q[tag] : '0;
-      hit_beat |= tag_hit[tag] ? tag_beat_q[tag] : '0;
-    end
-  end
-
-  assign beat_hit   = |tag_hit;
-  assign beat_take  = beat_valid_q && beat_hit;
-  assign burst_done = beat_take && beat_last_q;
-
-  // BUFFER WRITE
-  sal_reg u_buf_wr_en (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (beat_take || buf_wr_en_q),
-      .d    (beat_take),
-      .q    (buf_wr_en_q)
-  );
-
-  sal_reg_nr #(
-      .WIDTH(BUF_ADDR_W + DATA_W)
-  ) u_buf_wr (
-      .clk(clk),
-      .en (beat_take),
-      .d  ({hit_slot, hit_burst, hit_beat, beat_data_q}),
-      .q  ({dma_buf_wr_addr, dma_buf_wr_data})
-  );
-
-  assign dma_buf_wr_en = buf_wr_en_q;
-
-  // TAGS
-  logic [TAGS-1:0] tag_error_q;  // burst already counted in error
-
-  for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
-    logic tag_alloc;
-    logic tag_beat_step;
-
-    assign tag_alloc = ar_push && (tag_free == TAG_W'(tag));
-    assign tag_beat_step = beat_take && tag_hit[tag];
-    assign tag_next[tag] = tag_seq_q[tag] == group_return_seq_q[tag_group_q[tag]];
-
-    sal_reg u_valid (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (tag_alloc || (burst_done && tag_hit[tag])),
-        .d    (tag_alloc),
-        .q    (tag_valid_q[tag])
-    );
-
-    sal_reg_nr #(
-        .WIDTH(GROUP_W + SEQ_W + BUF_SLOT_W + BURST_W)
-    ) u_fields (
-        .clk(clk),
-        .en (tag_alloc),
-        .d  ({issue_job.group, group_issue_seq_q[issue_job.group], issue_slot, issue_burst}),
-        .q  ({tag_group_q[tag], tag_seq_q[tag], tag_slot_q[tag], tag_burst_q[tag]})
-    );
-
-    sal_reg #(
-        .WIDTH(BEAT_W)
-    ) u_beat_count (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (tag_alloc || tag_beat_step),
-        .d    (tag_alloc ? '0 : tag_beat_q[tag] + 1'b1),
-        .q    (tag_beat_q[tag])
-    );
-
-    sal_reg u_error (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (tag_alloc || (tag_beat_step && beat_error_q)),
-        .d    (!tag_alloc),
-        .q    (tag_error_q[tag])
-    );
-  end
-
-  // GROUPS
-  for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    logic group_issue;
-    logic group_return;
-
-    assign group_issue  = ar_push && (issue_job.group == group_t'(group));
-    assign group_return = burst_done && (beat_group == group_t'(group));
-
-    sal_reg #(
-        .WIDTH(SEQ_W)
-    ) u_issue_seq (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (group_issue),
-        .d    (group_issue_seq_q[group] + 1'b1),
-        .q    (group_issue_seq_q[group])
-    );
-
-    sal_reg #(
-        .WIDTH(SEQ_W)
-    ) u_return_seq (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (group_return),
-        .d    (group_return_seq_q[group] + 1'b1),
-        .q    (group_return_seq_q[group])
-    );
-
-    sal_reg #(
-        .WIDTH(INFLIGHT_W)
-    ) u_inflight (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (group_issue ^ group_return),
-        .d    (group_issue ? group_inflight_q[group] + 1'b1 : group_inflight_q[group] - 1'b1),
-        .q    (group_inflight_q[group])
-    );
-  end
 
   assign dma_sched_inflight = group_inflight_q;
 
@@ -482,7 +336,6 @@ module sal_dma_read
   // other bursts are still out. The job keeps its slot and tags until they
   // return.
   logic   beat_error;
-  logic   error_burst_first;
   logic   error_job_first;
   logic   error_current;
   logic   error_repeat;
@@ -492,7 +345,6 @@ module sal_dma_read
   group_t error_group_q;
 
   assign beat_error = beat_take && beat_error_q;
-  assign error_burst_first = beat_error && !(|(tag_hit & tag_error_q));
   assign error_job_first = beat_error && !slot_error_q[hit_slot];
   assign error_current = slot_job_q[hit_slot].epoch == sched_dma_epoch[beat_group];
 
@@ -719,9 +571,5 @@ module sal_dma_read
   // Both queues hold at most one entry per slot, so their input is never refused.
   logic unused_queue_state;
   assign unused_queue_state = ^{issue_in_ready, issue_count, ready_in_ready, ready_count};
-
-  // OKAY and EXOKAY differ only in bit 0
-  logic unused_rresp;
-  assign unused_rresp = mem_dma_rresp[0];
 
 endmodule

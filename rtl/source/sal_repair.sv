@@ -77,15 +77,16 @@ module sal_repair
     logic      flag;
   } stage3_t;
 
-  // Stage 4 holds a NACK's live bits, or a pop's clear mask and result.
+  // Stage 4 holds a NACK's live bits, or a pop's result and the pending bits
+  // on either side of the search start.
   typedef struct packed {
     evt_kind_e kind;
     group_t    group;
     psn_t      psn;
-    bitmap_t   bits;
+    bitmap_t   bits;   // pop: pending bits below the search start
     logic      flag;
     logic      found;
-    bitmap_t   rest;   // pop: pending bits from the start of the search
+    bitmap_t   rest;   // pop: pending bits from the search start
   } stage4_t;
 
   typedef struct packed {
@@ -165,9 +166,7 @@ module sal_repair
   stage3_t                      s3_q;
   bitmap_t                      ram_rdata;
   logic                         pop_found;
-  bitmap_t                      pop_onehot;
   logic       [BLOCK_SHIFT-1:0] pop_bit;
-  bitmap_t                      pop_clear;
   logic                         advance_s3;
   stage4_t                      stage4_d;
 
@@ -176,6 +175,8 @@ module sal_repair
   logic                         live_s4_q;
   logic                         live_s4;
   stage4_t                      s4_q;
+  bitmap_t                      pop_found_bit_s4;
+  bitmap_t                      clear_mask_s4;
   logic                         ram_write_s4;
   logic                         pop_clear_s4;
   logic                         pop_empty_s4;
@@ -388,18 +389,17 @@ module sal_repair
 
   // The block choice serves stage 2 and the lowest-bit search stage 3.
   sal_repair_search u_search (
-      .summary     (pop_summary),
-      .cumack      (cumack_s2_q),
-      .found_block (pop_found_block),
-      .block       (pop_block),
-      .block_start (pop_block_base),
-      .first_mask  (pop_first_mask),
-      .word        (ram_rdata),
-      .word_mask   (s3_q.bits_a),
-      .word_valid  (s3_q.flag),
-      .found       (pop_found),
-      .onehot      (pop_onehot),
-      .onehot_index(pop_bit)
+      .summary    (pop_summary),
+      .cumack     (cumack_s2_q),
+      .found_block(pop_found_block),
+      .block      (pop_block),
+      .block_start(pop_block_base),
+      .first_mask (pop_first_mask),
+      .word       (ram_rdata),
+      .word_mask  (s3_q.bits_a),
+      .word_valid (s3_q.flag),
+      .found      (pop_found),
+      .found_index(pop_bit)
   );
 
   always_comb begin
@@ -440,8 +440,9 @@ module sal_repair
   );
 
   // STAGE 3
-  assign live_s3   = live_s3_q && !group_reset[s3_q.group];
-  assign pop_clear = pop_onehot | (ram_rdata & ~s3_q.bits_a);
+  // A pop's clear mask is built in stage 4 from the found index, because the
+  // RAM data arrives late in this stage.
+  assign live_s3 = live_s3_q && !group_reset[s3_q.group];
 
   always_comb begin
     stage4_d.kind  = s3_q.kind;
@@ -453,7 +454,7 @@ module sal_repair
     stage4_d.rest  = '0;
     if (s3_q.kind == EVT_POP) begin
       stage4_d.psn   = {s3_q.psn[PSN_W-1:BLOCK_SHIFT], pop_bit};
-      stage4_d.bits  = pop_clear;
+      stage4_d.bits  = ram_rdata & ~s3_q.bits_a;
       stage4_d.found = pop_found;
       stage4_d.rest  = ram_rdata & s3_q.bits_a;
     end
@@ -479,12 +480,14 @@ module sal_repair
   );
 
   // STAGE 4: POP WRITE AND ANSWER
-  // The block is empty when no bit is left once the clear mask is applied.
-  // The test waits for this stage because the RAM data arrives late.
-  assign pop_empty_s4 = (s4_q.rest & ~s4_q.bits) == '0;
+  // The clear mask is the found bit and every pending bit below the search
+  // start. The block is empty when no bit is left once it is applied.
+  assign pop_found_bit_s4 = BLOCK_PSNS'(s4_q.found) << s4_q.psn[BLOCK_SHIFT-1:0];
+  assign clear_mask_s4 = pop_found_bit_s4 | s4_q.bits;
+  assign pop_empty_s4 = (s4_q.rest & ~clear_mask_s4) == '0;
   assign live_s4 = live_s4_q && !group_reset[s4_q.group];
   assign ram_write_s4 = valid_s4_q && (s4_q.kind == EVT_POP) && live_s4 && s4_q.flag
-      && (s4_q.bits != '0);
+      && (clear_mask_s4 != '0);
   assign pop_clear_s4 = valid_s4_q && (s4_q.kind == EVT_POP) && live_s4 && s4_q.flag && pop_empty_s4;
 
   assign repair_sched_rsp_valid = valid_s4_q && (s4_q.kind == EVT_POP);
@@ -534,7 +537,7 @@ module sal_repair
       ram_wmask = summary_bit_s5 ? held_rsp_fresh : '1;
     end else if (ram_write_s4) begin
       ram_addr  = {s4_q.group, block_idx(s4_q.psn)};
-      ram_wmask = s4_q.bits;
+      ram_wmask = clear_mask_s4;
     end else begin
       ram_we = 1'b0;
     end

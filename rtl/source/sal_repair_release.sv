@@ -77,16 +77,23 @@ module sal_repair_release
   group_psn_t                record_q;
 
   // Round-robin choice: the first requester at or after the pointer.
+  // Requesters below the pointer are masked off and the lowest one left wins,
+  // or the lowest of all when none is left. A rotate and an add of the pointer
+  // put the group select too late for the release choice.
   function automatic logic [GROUP_W:0] rr_pick(input logic [GROUPS-1:0] request,
                                                input group_t start);
-    logic [2*GROUPS-1:0] doubled;
-    doubled = {request, request} >> start;
-    for (int unsigned step = 0; step < GROUPS; step++) begin
-      if (doubled[step]) begin
-        return {1'b1, start + group_t'(step)};
+    logic   [GROUPS-1:0] upper;
+    logic   [GROUPS-1:0] choice;
+    group_t              index;
+    upper  = request & ({GROUPS{1'b1}} << start);
+    choice = (upper != '0) ? upper : request;
+    index  = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (choice[group]) begin
+        index = group_t'(group);
       end
     end
-    return '0;
+    return {request != '0, index};
   endfunction
 
   // A term before the released PSN holds it where it is. Terms are capped so

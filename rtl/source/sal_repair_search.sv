@@ -12,8 +12,7 @@ module sal_repair_search
     input  bitmap_t                        word_mask,
     input  logic                           word_valid,
     output logic                           found,
-    output bitmap_t                        onehot,
-    output logic       [  BLOCK_SHIFT-1:0] onehot_index
+    output logic       [  BLOCK_SHIFT-1:0] found_index
 );
 
   localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
@@ -23,11 +22,9 @@ module sal_repair_search
   logic       [    BLOCK_IDX_W:0] block_sum;
   logic       [  BLOCK_NUM_W-1:0] block_num;
   bitmap_t                        candidates;
-  bitmap_t                        lower_bits;
 
   // Index of the lowest set bit, from a tree of pairs in which the lower half
-  // wins. This is six selects deep, where encoding the one-hot word would
-  // add an OR tree behind the prefix OR.
+  // wins. It is six selects deep and needs no prefix OR or one-hot word.
   function automatic logic [BLOCK_SHIFT-1:0] lowest_index(input bitmap_t bits);
     bitmap_t                                   valid;
     logic    [BLOCK_PSNS-1:0][BLOCK_SHIFT-1:0] index;
@@ -79,22 +76,11 @@ module sal_repair_search
   end
 
   assign block_start = {block_num, {BLOCK_SHIFT{1'b0}}};
-  assign first_mask  = (step == '0) ? {BLOCK_PSNS{1'b1}} << cumack[BLOCK_SHIFT-1:0] : '1;
+  assign first_mask = (step == '0) ? {BLOCK_PSNS{1'b1}} << cumack[BLOCK_SHIFT-1:0] : '1;
 
   // LOWEST CANDIDATE
-  // The lowest candidate is found with a prefix OR of log depth, because
-  // the carry of a two's complement isolate runs through all 64 bits.
-  assign candidates  = word & word_mask & {BLOCK_PSNS{word_valid}};
-
-  always_comb begin
-    lower_bits = candidates << 1;
-    for (int unsigned span = 1; span < BLOCK_PSNS; span = span * 2) begin
-      lower_bits = lower_bits | (lower_bits << span);
-    end
-  end
-
+  assign candidates = word & word_mask & {BLOCK_PSNS{word_valid}};
   assign found = candidates != '0;
-  assign onehot = candidates & ~lower_bits;
-  assign onehot_index = lowest_index(candidates);
+  assign found_index = lowest_index(candidates);
 
 endmodule
