@@ -60,12 +60,16 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-a
   --coverage-line --coverage-user $(VERILATOR_COVERAGE) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench holds 21 identical receivers, so the receiver is a
-# hierarchical block (lint/hierarchical.vlt), verilated and compiled once.
-VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt
-# With every test included, the model around the receivers verilates for over
-# 8 CPU-minutes (README). Verilator runs the unit benches only, unless
-# VERILATOR_SKIPPED is cleared on the command line.
-VERILATOR_SKIPPED ?= dv-tests-sal_tests.sal_tb_top
+# hierarchical block (lint/hierarchical.vlt), verilated and compiled once. Loops
+# of the tests around inlined tasks are left rolled, which halved the
+# verilation of ten tests. Its largest C++ file is 3 MB against the unit
+# benches' 50 MB functions, so its C++ is optimized for the long runs.
+VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt --unroll-stmts 100 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# With every test included, the model around the receivers verilates for about
+# 14 minutes on one thread. A bench named in VERILATOR_SKIPPED runs in the
+# simulator only.
+VERILATOR_SKIPPED ?=
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
 # TEST_PLUSARGS go to every test run.

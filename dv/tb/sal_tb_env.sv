@@ -2,19 +2,20 @@
 module sal_tb_env
   import sal_pkg::*;
   import sal_tb_pkg::*;
+  import sal_tb_apb_pkg::*;
 #(
   parameter int unsigned RECEIVERS_BUILT = NODES_MAX - 1
 ) ();
 
   localparam int unsigned NODES = RECEIVERS_BUILT + 1;
   localparam int unsigned INIT_CYCLES_MAX = 300;
-  localparam int unsigned APB_WAIT_MAX = 4096;
 
   // CLOCK AND RESETS
   logic clk;
   logic node_clk[NODES];
   logic rst_n[NODES];
   logic model_rst_n[NODES];  // same reset for the models, which sample it on the clock
+  sal_tb_apb_if apb_bus ();
 
   // NODE CLOCK GATES
   // A node beyond the test's receivers keeps its clock stopped and its reset
@@ -28,16 +29,29 @@ module sal_tb_env
   // itself. The simulator keeps the latch gates, which it runs faster.
   initial begin
     clk = 1'b0;
+    apb_bus.clk = 1'b0;
     for (int n = 0; n < NODES; n++) node_clk[n] = 1'b0;
+  end
+
+  // The node clocks change one step after clk, as the latch-gated clocks do in
+  // the simulator. Processes on a node clock then read the cycle count after
+  // its increment in both simulators.
+  always #5.208 begin
+    clk = ~clk;
+    apb_bus.clk = clk;
+    #0;
+    for (int n = 0; n < NODES; n++) node_clk[n] = clk & node_on[n];
+  end
+`else
+  initial begin
+    clk = 1'b0;
+    apb_bus.clk = 1'b0;
   end
 
   always #5.208 begin
     clk = ~clk;
-    for (int n = 0; n < NODES; n++) node_clk[n] = clk & node_on[n];
+    apb_bus.clk = clk;
   end
-`else
-  initial clk = 1'b0;
-  always #5.208 clk = ~clk;
 
   for (genvar n = 0; n < NODES; n++) begin : g_clock
     logic open;
@@ -90,15 +104,6 @@ module sal_tb_env
   logic                 rlast          [NODES];
   logic                 rvalid         [NODES];
   logic                 rready         [NODES];
-  logic                 apb_psel       [NODES];
-  logic                 apb_penable    [NODES];
-  logic                 apb_pwrite     [NODES];
-  logic [APB_ADDR_W-1:0] apb_paddr     [NODES];
-  logic [APB_DATA_W-1:0] apb_pwdata    [NODES];
-  logic [3:0]           apb_pstrb      [NODES];
-  logic [APB_DATA_W-1:0] apb_prdata    [NODES];
-  logic                 apb_pready     [NODES];
-  logic                 apb_pslverr    [NODES];
   logic                 host_irq       [NODES];
 
   // DESIGNS
@@ -144,15 +149,15 @@ module sal_tb_env
     .mem_sal_rlast  (rlast[0]),
     .mem_sal_rvalid (rvalid[0]),
     .sal_mem_rready (rready[0]),
-    .apb_sal_psel   (apb_psel[0]),
-    .apb_sal_penable(apb_penable[0]),
-    .apb_sal_pwrite (apb_pwrite[0]),
-    .apb_sal_paddr  (apb_paddr[0]),
-    .apb_sal_pwdata (apb_pwdata[0]),
-    .apb_sal_pstrb  (apb_pstrb[0]),
-    .sal_apb_prdata (apb_prdata[0]),
-    .sal_apb_pready (apb_pready[0]),
-    .sal_apb_pslverr(apb_pslverr[0]),
+    .apb_sal_psel   (apb_bus.psel[0]),
+    .apb_sal_penable(apb_bus.penable[0]),
+    .apb_sal_pwrite (apb_bus.pwrite[0]),
+    .apb_sal_paddr  (apb_bus.paddr[0]),
+    .apb_sal_pwdata (apb_bus.pwdata[0]),
+    .apb_sal_pstrb  (apb_bus.pstrb[0]),
+    .sal_apb_prdata (apb_bus.prdata[0]),
+    .sal_apb_pready (apb_bus.pready[0]),
+    .sal_apb_pslverr(apb_bus.pslverr[0]),
     .sal_host_irq   (host_irq[0])
   );
 
@@ -199,15 +204,15 @@ module sal_tb_env
       .mem_sal_rlast  (rlast[n]),
       .mem_sal_rvalid (rvalid[n]),
       .sal_mem_rready (rready[n]),
-      .apb_sal_psel   (apb_psel[n]),
-      .apb_sal_penable(apb_penable[n]),
-      .apb_sal_pwrite (apb_pwrite[n]),
-      .apb_sal_paddr  (apb_paddr[n]),
-      .apb_sal_pwdata (apb_pwdata[n]),
-      .apb_sal_pstrb  (apb_pstrb[n]),
-      .sal_apb_prdata (apb_prdata[n]),
-      .sal_apb_pready (apb_pready[n]),
-      .sal_apb_pslverr(apb_pslverr[n]),
+      .apb_sal_psel   (apb_bus.psel[n]),
+      .apb_sal_penable(apb_bus.penable[n]),
+      .apb_sal_pwrite (apb_bus.pwrite[n]),
+      .apb_sal_paddr  (apb_bus.paddr[n]),
+      .apb_sal_pwdata (apb_bus.pwdata[n]),
+      .apb_sal_pstrb  (apb_bus.pstrb[n]),
+      .sal_apb_prdata (apb_bus.prdata[n]),
+      .sal_apb_pready (apb_bus.pready[n]),
+      .sal_apb_pslverr(apb_bus.pslverr[n]),
       .sal_host_irq   (host_irq[n])
     );
   end
@@ -269,6 +274,7 @@ module sal_tb_env
   end
 
   // TESTBENCH STATE
+  sal_tb_apb       apb;
   string           test_name;
   int unsigned     receivers;
   int unsigned     nodes;
@@ -304,6 +310,7 @@ module sal_tb_env
 
   initial begin
     // every variable starts from a random value, so the testbench sets its own
+    apb = new(apb_bus);
     errors = 0;
     checks = 0;
     cycle = 0;
@@ -322,12 +329,12 @@ module sal_tb_env
       for (int g = 0; g < GROUPS; g++) consumer_hold[n][g] = 1'b0;
       rst_n[n] = 1'b1;
       model_rst_n[n] = 1'b0;
-      apb_psel[n] = 1'b0;
-      apb_penable[n] = 1'b0;
-      apb_pwrite[n] = 1'b0;
-      apb_paddr[n] = '0;
-      apb_pwdata[n] = '0;
-      apb_pstrb[n] = '0;
+      apb_bus.psel[n] = 1'b0;
+      apb_bus.penable[n] = 1'b0;
+      apb_bus.pwrite[n] = 1'b0;
+      apb_bus.paddr[n] = '0;
+      apb_bus.pwdata[n] = '0;
+      apb_bus.pstrb[n] = '0;
       init_pending[n] = 1'b1;
       parent_of[n] = n == 0 ? -1 : (n == 1 ? 0 : 1);
       mac_ready_percent[n] = 100;
@@ -422,31 +429,9 @@ module sal_tb_env
   task automatic apb_access(input int node, input bit write, input logic [15:0] addr,
                             input logic [31:0] data, input logic [3:0] strobe,
                             output logic [31:0] read_data, output bit error);
-    int unsigned waited;
     while (apb_busy[node]) @(posedge clk);
     apb_busy[node] = 1'b1;
-    apb_psel[node] <= 1'b1;
-    apb_penable[node] <= 1'b0;
-    apb_pwrite[node] <= write;
-    apb_paddr[node] <= addr;
-    apb_pwdata[node] <= data;
-    apb_pstrb[node] <= write ? strobe : 4'h0;
-    @(posedge clk);
-    apb_penable[node] <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > APB_WAIT_MAX) begin
-        fail($sformatf("node %0d APB access to 0x%03x never completes", node, addr));
-        $fatal(1, "TEST FAILED");
-      end
-    end while (!apb_pready[node]);
-    read_data = apb_prdata[node];
-    error = apb_pslverr[node];
-    apb_waits[node] = waited - 1;
-    apb_psel[node] <= 1'b0;
-    apb_penable[node] <= 1'b0;
+    apb.access(node, write, addr, data, strobe, read_data, error, apb_waits[node]);
     apb_done_cycle[node] = cycle;
     init_pending[node] = 1'b0;
     apb_busy[node] = 1'b0;

@@ -50,6 +50,8 @@ dv/checkers/sal_sched_cover_bind.sv
 dv/checkers/sal_tracker_cover_bind.sv
 dv/checkers/sal_wheel_cover_bind.sv
 dv/tb/sal_tb_pkg.sv
+dv/tb/sal_tb_apb_if.sv
+dv/tb/sal_tb_apb.sv
 dv/tb/sal_tb_mac.sv
 dv/tb/sal_tb_mem.sv
 dv/tb/sal_tb_env.sv

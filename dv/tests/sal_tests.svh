@@ -1,6 +1,8 @@
 // TOP-LEVEL TESTS
 // Each test is a task of the environment, chosen by +TEST=<name>. A new test
-// needs its include here and its item in the case below.
+// needs its include here and its item in the case below. Every test is forked,
+// so that Verilator compiles it as a function of its own rather than into one
+// function holding every test.
 `include "sal_test_stream.svh"
 `include "sal_test_backpressure.svh"
 `include "sal_test_rx_drops.svh"
@@ -44,49 +46,50 @@
 
 task automatic run_test(input string name);
   case (name)
-    "stream": test_stream();
-    "backpressure": test_backpressure();
-    "rx_drops": test_rx_drops();
-    "reset": test_reset();
-    "disable": test_disable();
-    "window_wrap": test_window_wrap();
-    "control_burst": test_control_burst();
-    "loss": test_loss();
-    "tree": test_tree();
-    "goodput": test_goodput();
-    "repair": test_repair();
-    "repair_loss": test_repair_loss();
-    "idle": test_idle();
-    "idle_readmit": test_idle_readmit();
-    "ack_load": test_ack_load();
-    "wrap_burst": test_wrap_burst();
-    "lost_confirm": test_lost_confirm();
-    "expiry_repair": test_expiry_repair();
-    "silent_child": test_silent_child();
-    "rejoin": test_rejoin();
-    "released_nack": test_released_nack();
-    "disable_writes": test_disable_writes();
-    "error_repair": test_error_repair();
-    "release_hold": test_release_hold();
-    "aggr_reset": test_aggr_reset();
-    "stream_probes": test_stream_probes();
-    "latency_shares": test_latency_shares();
-    "lost_final_ack": test_lost_final_ack();
-    "root_rejoin": test_root_rejoin();
-    "readmit_tail": test_readmit_tail();
-    "window_ahead": test_window_ahead();
-    "ring_limit": test_ring_limit();
-    "long_outage": test_long_outage();
-    "subtree_readmit": test_subtree_readmit();
-    "sync_sweep": test_sync_sweep();
-    "probe_idle": test_probe_idle();
-    "multi_group_ack_rate": test_multi_group_ack_rate();
-    "registers": test_registers();
-    "reopen_holdoff": test_reopen_holdoff();
-    "stop_backpressure": test_stop_backpressure();
+    "stream": fork test_stream(); join_none
+    "backpressure": fork test_backpressure(); join_none
+    "rx_drops": fork test_rx_drops(); join_none
+    "reset": fork test_reset(); join_none
+    "disable": fork test_disable(); join_none
+    "window_wrap": fork test_window_wrap(); join_none
+    "control_burst": fork test_control_burst(); join_none
+    "loss": fork test_loss(); join_none
+    "tree": fork test_tree(); join_none
+    "goodput": fork test_goodput(); join_none
+    "repair": fork test_repair(); join_none
+    "repair_loss": fork test_repair_loss(); join_none
+    "idle": fork test_idle(); join_none
+    "idle_readmit": fork test_idle_readmit(); join_none
+    "ack_load": fork test_ack_load(); join_none
+    "wrap_burst": fork test_wrap_burst(); join_none
+    "lost_confirm": fork test_lost_confirm(); join_none
+    "expiry_repair": fork test_expiry_repair(); join_none
+    "silent_child": fork test_silent_child(); join_none
+    "rejoin": fork test_rejoin(); join_none
+    "released_nack": fork test_released_nack(); join_none
+    "disable_writes": fork test_disable_writes(); join_none
+    "error_repair": fork test_error_repair(); join_none
+    "release_hold": fork test_release_hold(); join_none
+    "aggr_reset": fork test_aggr_reset(); join_none
+    "stream_probes": fork test_stream_probes(); join_none
+    "latency_shares": fork test_latency_shares(); join_none
+    "lost_final_ack": fork test_lost_final_ack(); join_none
+    "root_rejoin": fork test_root_rejoin(); join_none
+    "readmit_tail": fork test_readmit_tail(); join_none
+    "window_ahead": fork test_window_ahead(); join_none
+    "ring_limit": fork test_ring_limit(); join_none
+    "long_outage": fork test_long_outage(); join_none
+    "subtree_readmit": fork test_subtree_readmit(); join_none
+    "sync_sweep": fork test_sync_sweep(); join_none
+    "probe_idle": fork test_probe_idle(); join_none
+    "multi_group_ack_rate": fork test_multi_group_ack_rate(); join_none
+    "registers": fork test_registers(); join_none
+    "reopen_holdoff": fork test_reopen_holdoff(); join_none
+    "stop_backpressure": fork test_stop_backpressure(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
     end
   endcase
+  wait fork;
 endtask

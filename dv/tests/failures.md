@@ -129,3 +129,36 @@ its bursts return, and the specification gives that bound ("Errors and their
 outcome"). The reference model now times the stop from the first beat answered
 in error and a source frame's start from its first offered beat, with an
 allowance of the same two cycles.
+
+## F10. `top_stream` and `top_disable` differ in Verilator from the simulator (settled)
+
+- Stimulus: one Verilator build of the top-level bench with every test and
+  21 receivers, run with `+TEST=stream` and `+TEST=disable` at the make
+  seed 1. `top_stream` was also run with every flop starting at zero, at
+  one and at random with seed 7.
+- Expected: the results of the simulator, where both tests pass with the
+  same test seeds.
+- Seen in `top_stream`: the first 39 frames match the simulator's capture,
+  each one cycle earlier. The receiver then reports a different set of
+  segments it had no buffer for (NACK bitmap 0xcc9032 at PSN 0x6cfe00
+  against 0x380f40), sends no ACK before that NACK, and at cycle 41,297 the
+  source's TAIL_PROBE counter is 2 where the test allows 0. The result is
+  the same for every start state.
+- Seen in `top_disable`: the first 57 frames match, and an ACK of group 2
+  leaves about 50 cycles earlier than in the simulator. After group 2 is
+  restarted, its receiver NACKs the whole window from PSN 0xf5d140 on, and
+  the source repairs it again and again. The capture held 5,591 frames,
+  3,499 of them REPAIR, when the run was stopped, against 572 frames in
+  the simulator.
+- Suspected unit: the testbench. In the simulator every model on a node
+  clock reads the cycle count after its increment, because the gated clocks
+  change a step after `clk`. Under Verilator the clock process set the node
+  clocks in the same step, so the models could read it before the
+  increment.
+
+Outcome: under Verilator the clock process now sets the node clocks after a
+`#0`. From that build `top_stream` and `top_disable` pass in Verilator, and
+`top_idle` measures the source over 28,800 cycles as the simulator does,
+where the earlier build measured 28,801. The simulator's branch
+of the clock process is unchanged apart from the copy of `clk` for the APB
+class.
