@@ -58,26 +58,23 @@ all passed.
      - Result
      - Target
    * - RTL lines
-     - 1,620 of 1,657 (97.8 %)
+     - 1,637 of 1,675 (97.7 %)
      - 90 %
    * - RTL branches
-     - 2,299 of 2,341 (98.2 %)
+     - 2,374 of 2,423 (98.0 %)
      - 90 %
    * - Cover points
-     - 88 of 92 hit, 4 waived
+     - 92 of 93 hit, 1 waived
      - every point hit or waived
 
-Four points are not reached by any unit test and are waived. Each needs a
-directed case in its unit bench:
+One point is waived:
 
-- ``aggr.c_readmit_partial`` needs a dropped child that comes back with an ACK
-  carrying PARTIAL, as a child aggregator with a silent input of its own would
-  send.
-- ``dma.c_stale_segment_dropped`` needs a group closed while its fetched
-  segments wait for the transmitter (``tx_dma_seg_ready`` held low).
-- ``regs.c_count_carry`` needs 65,536 events of one counter before it is read.
-- ``repair.c_release_held_by_pop`` needs an ACK past a pending REPAIR in the
-  cycle the scheduler pops that REPAIR.
+- ``repair.c_release_held_by_pop`` cannot occur. An ACK of a group waits
+  while that group's pop is in stage 3 or 4, so the popped PSN is never
+  behind the cumulative ACK that the release compares it with. The assertion
+  ``a_pop_not_behind_cumack`` in the repair checker holds this, and a
+  directed case of ``repair_directed`` sends the ACK at every offset around
+  a pop.
 
 Points
 ------
@@ -224,7 +221,7 @@ The test column names the unit tests that hit the point in the last run.
      - aggr
      - A dropped child is readmitted by an ACK that carries PARTIAL
      - P2, P4
-     - Not reached. No aggregator test readmits a child whose own subtree still has a dropped input.
+     - ``aggr_directed``
    * - ``c_readmit_behind_reported``
      - aggr
      - A child is readmitted behind the reported minimum
@@ -274,7 +271,7 @@ The test column names the unit tests that hit the point in the last run.
      - repair
      - The released PSN is held back by a REPAIR just popped for the scheduler
      - S2
-     - Not reached. No repair test moves the cumulative ACK past a REPAIR in the cycle the scheduler pops it.
+     - Cannot occur (waived, see above).
    * - ``c_release_record_stalled``
      - repair
      - A release record waits for the DMA
@@ -359,7 +356,7 @@ The test column names the unit tests that hit the point in the last run.
      - dma
      - A segment of an old epoch is dropped at the queue head and never sent
      - R3
-     - Not reached. The source tests close a group only while its segments leave at once, so no stale segment waits at the head of the ready queue.
+     - ``dma_source``
    * - ``c_error_beat``
      - dma
      - A read beat returns an error response
@@ -524,7 +521,12 @@ The test column names the unit tests that hit the point in the last run.
      - regs
      - A count carries into the upper half of a counter
      - Registers
-     - Not reached. No register test counts past 65,535 events of one counter.
+     - ``regs_receiver``, ``regs_source``
+   * - ``c_read_meets_carry``
+     - regs
+     - An APB read is in its access phase in the cycle of a counter's carry
+     - Requests that meet (APB read of a statistics counter)
+     - ``regs_receiver``, ``regs_source``
    * - ``c_access_wait``
      - regs
      - An APB access waits for pready
