@@ -54,8 +54,9 @@ synthesis.
 Results
 -------
 
-Every figure in the tables of this section comes from ``make synth``, run on
-the RTL as it stood for this trial. The figures move with each RTL change.
+Every figure in the tables of this section comes from one ``make synth`` run
+on the RTL of the tree as it stands. The figures move with each RTL change,
+and two runs of the same RTL gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -64,14 +65,14 @@ the RTL as it stood for this trial. The figures move with each RTL change.
      - Source build
      - Receiver build
    * - Cells
-     - 98,598
-     - 160,841
+     - 98,098
+     - 162,177
    * - Registers
-     - 15,058
-     - 27,202
+     - 14,858
+     - 27,302
    * - Area (um2)
-     - 2,933,340
-     - 4,450,779
+     - 2,917,282
+     - 4,458,719
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -82,17 +83,14 @@ the RTL as it stood for this trial. The figures move with each RTL change.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.325
-     - +0.281
+     - +0.024
+     - +0.010
    * - Worst setup slack, netlist as written (ns)
-     - +0.272
-     - -0.910
-   * - Total negative slack, netlist as written (ns)
-     - 0.0
-     - -16.6
+     - +0.015
+     - +0.110
    * - Failing endpoints, netlist as written
      - 0
-     - 51
+     - 0
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -103,11 +101,10 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Results of this synthesis move from run to run by a few tenths of a
-nanosecond on a path, because synthesis trades spare time for area where the
-clock looks loose. Runs of the same receiver RTL with other RTL of the tree
-still in change gave between +0.115 ns and -0.910 ns in the netlist as
-written.
+Both builds meet 96 MHz in both figures, with little margin. Synthesis
+trades spare time for area, so the worst slack sits close to zero whenever a
+build meets the clock, and a change anywhere in a build can move its worst
+path to another unit.
 
 Flops by unit
 -------------
@@ -122,28 +119,28 @@ that holds them (``registers.tsv`` of each build).
      - Source build
      - Receiver build
    * - ``u_regs`` (``sal_regs``)
-     - 6,295
-     - 6,333
+     - 5,717
+     - 5,993
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,700
+     - 8,779
    * - ``u_aggr`` (``sal_aggr``)
      - \
-     - 5,234
+     - 5,563
    * - ``u_repair`` (``sal_repair``)
-     - 3,182
+     - 3,431
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
      - 2,971
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 1,530
-     - 2,539
+     - 1,647
+     - 2,571
    * - ``u_sched`` (``sal_sched``)
      - 1,251
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
-     - 1,217
+     - 1,229
      - 995
    * - ``u_wheel`` (``sal_wheel``)
      - \
@@ -152,32 +149,35 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 15,058
-     - 27,202
+     - 14,858
+     - 27,302
 
-These units hold more than 2,000 flops (counts from the same ``make synth``):
+These units hold more than 2,000 flops:
 
-- ``u_regs``: the group registers (4,432), the 47 statistics counters with
-  their pulse and carry flops (1,598) and the global registers (425 in the
-  source build, 225 in the receiver build). Every counter is kept in both
-  builds, including those that the build never moves.
+- ``u_regs``: the group registers (4,432), the statistics counters with
+  their pulse and carry flops (1,020 for the 30 counters of the source, 1,258
+  for the 37 of the receiver) and the global registers (225). The APB slave
+  and the interrupt status take the rest (40 in the source, 78 in the
+  receiver, which also holds a child-address access).
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
-  pipeline stages (1,911, of which the fetch stage's copy of the group state
+  pipeline stages (1,978, of which the fetch stage's copy of the group state
   is most), and the done, placement, LOST and NACK queues.
 - ``u_aggr``: the per-group ACK state (1,200) and child-table state
   (1,184), the minimum's two stages (676), the registered subtree minimum
-  and own limit of every group (768), the NACK queue (368) and the table's
-  pipeline registers (504).
+  and own limit of every group (768), the NACK queue (375), the NACK filter
+  (427) and the table's pipeline registers (585, of which 81 carry the
+  group's child state into stage C).
 - ``u_repair``: the tail timers (624), the CONFIRM queue (432), the released
-  PSN (400) and cumulative ACK (384) of every group, and the pipeline stages
-  (465).
+  PSN (400) and cumulative ACK (384) of every group, the pipeline stages,
+  and the two age flops of each of the 128 held-PSN entries (256).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
   eight events each (1,088 and 816), the header capture (382), the segment
   queue (212), the check stage (182) and the input beat (147).
-- ``u_host_dma`` (receiver): the placement entries (1,216), the write data
-  path with its W beat queue (875) and the job setup stage (161).
+- ``u_host_dma`` (receiver): the placement entries with their split address
+  sums, the write data path with its W beat queue (875) and the job setup
+  stage.
 
 Memories
 --------
@@ -204,7 +204,7 @@ bits.
      - 1 x RM_IHPSG13_1P_256x64
    * - source
      - ``u_repair.u_held.u_table``
-     - 128 x 155
+     - 128 x 146
      - 3 x RM_IHPSG13_1P_256x64
    * - receiver
      - ``u_rx_buffer``
@@ -220,10 +220,10 @@ bits.
      - 2 x RM_IHPSG13_1P_256x64
    * - receiver
      - ``u_aggr.u_filter.u_table``
-     - 128 x 155
+     - 128 x 146
      - 3 x RM_IHPSG13_1P_256x64
    * - receiver
-     - ``u_aggr.u_table.u_address_ram``
+     - ``u_aggr.u_table.u_address.u_address_ram``
      - 128 x 32
      - 1 x RM_IHPSG13_1P_256x32
    * - receiver
@@ -248,36 +248,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.272
-     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
-     - ``u_repair.u_stage4.q[133]`` (``sal_repair``)
-   * - +0.276
-     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
-     - ``u_repair.u_stage4.q[130]`` (``sal_repair``)
-   * - +0.304
-     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
-     - ``u_repair.u_stage4.q[135]`` (``sal_repair``)
-   * - +0.305
-     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
-     - ``u_repair.u_stage4.q[134]`` (``sal_repair``)
-   * - +0.352
-     - ``apb_sal_penable`` (``sal_source_top``)
-     - ``u_repair.u_ctl.u_entry.q[234]`` (``sal_repair_ctl``)
-   * - +0.381
-     - ``u_repair.u_pending.g_macros.g_tile[0].g_256.u_macro`` (``sal_ram_1p``)
-     - ``u_repair.u_stage4.q[132]`` (``sal_repair``)
-   * - +0.383
-     - ``u_host_dma.g_source.u_read.u_setup_slot.q[1]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[3].u_data.q[0]`` (``sal_fifo``)
-   * - +0.383
-     - ``u_host_dma.g_source.u_read.u_setup_slot.q[1]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[3].u_data.q[1]`` (``sal_fifo``)
-   * - +0.412
+   * - +0.015
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[0]`` (``sal_fifo``)
+   * - +0.017
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[1]`` (``sal_fifo``)
+   * - +0.121
+     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
+     - ``u_repair.g_group[7].u_cumack.q[4]`` (``sal_repair``)
+   * - +0.146
      - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[2].u_spacing.q[10]`` (``sal_repair_tail``)
-   * - +0.416
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[2].u_spacing.q[12]`` (``sal_repair_tail``)
+     - ``u_repair.u_tail.g_group[12].u_spacing.q[6]`` (``sal_repair_tail``)
+   * - +0.147
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[0].u_data.q[0]`` (``sal_fifo``)
+   * - +0.149
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[0].u_data.q[1]`` (``sal_fifo``)
+   * - +0.155
+     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
+     - ``u_repair.g_group[12].u_cumack.q[19]`` (``sal_repair``)
+   * - +0.155
+     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
+     - ``u_repair.g_group[12].u_cumack.q[22]`` (``sal_repair``)
+   * - +0.159
+     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
+     - ``u_repair.g_group[7].u_cumack.q[17]`` (``sal_repair``)
+   * - +0.160
+     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
+     - ``u_repair.g_group[12].u_cumack.q[17]`` (``sal_repair``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -285,71 +285,75 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.910
-     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
-     - ``u_aggr.u_table.g_state[14].u_state.q[1]`` (``sal_aggr_table``)
-   * - -0.880
-     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
-     - ``u_aggr.u_table.g_state[15].u_state.q[1]`` (``sal_aggr_table``)
-   * - -0.730
-     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[310]`` (``sal_tracker_pipe``)
-   * - -0.702
-     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
-     - ``u_aggr.u_table.g_state[6].u_state.q[1]`` (``sal_aggr_table``)
-   * - -0.696
-     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
-     - ``u_aggr.u_table.g_state[7].u_state.q[1]`` (``sal_aggr_table``)
-   * - -0.678
-     - ``u_aggr.u_table.u_c_event.q[257]`` (``sal_aggr_table``)
-     - ``u_aggr.u_table.g_state[5].u_state.q[1]`` (``sal_aggr_table``)
-   * - -0.397
-     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[347]`` (``sal_tracker_pipe``)
-   * - -0.394
-     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[353]`` (``sal_tracker_pipe``)
-   * - -0.385
-     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[352]`` (``sal_tracker_pipe``)
-   * - -0.385
-     - ``u_tracker.u_pipe.u_s3.q[255]`` (``sal_tracker_pipe``)
+   * - +0.110
+     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
+     - ``u_wheel.u_slot_ram.g_macros.g_tile[0].g_256.u_macro.A_MEN`` (``sal_ram_1p``)
+   * - +0.110
+     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
+     - ``u_wheel.u_slot_ram.g_macros.g_tile[1].g_256.u_macro.A_MEN`` (``sal_ram_1p``)
+   * - +0.123
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
      - ``u_tracker.u_pipe.u_s4.q[297]`` (``sal_tracker_pipe``)
+   * - +0.133
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[301]`` (``sal_tracker_pipe``)
+   * - +0.175
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[298]`` (``sal_tracker_pipe``)
+   * - +0.186
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[304]`` (``sal_tracker_pipe``)
+   * - +0.232
+     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
+     - ``u_wheel.u_slot_ram.g_macros.g_tile[0].g_256.u_macro.A_REN`` (``sal_ram_1p``)
+   * - +0.232
+     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
+     - ``u_wheel.u_slot_ram.g_macros.g_tile[1].g_256.u_macro.A_REN`` (``sal_ram_1p``)
+   * - +0.252
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[303]`` (``sal_tracker_pipe``)
+   * - +0.269
+     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[299]`` (``sal_tracker_pipe``)
 
-Ten endpoints often share one register word, so ``summary.txt`` also groups
-every failing endpoint by register word, with the worst slack and the number
-of endpoints in each group. The RTL fixes are planned from those groups.
+``summary.txt`` also groups every failing endpoint by register word, with
+the worst slack and the number of endpoints in each group.
 
 Notes
 -----
 
-The slacks and counts in these notes come from the same ``make synth`` run.
-
 - Each statistics pulse is registered beside its counter, and the counter
-  counts in two 16-bit halves whose carry comes from a flag flop. No counter
-  register fails in either build.
-- The APB slave registers its address decode in the setup phase, so no path
-  runs from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``, or to the
-  group open and close pulses. Interrupt causes are registered before the
-  status merge.
-- No failing path touches ``sal_regs``. The pacer registers its rate terms
-  when PACE_RATE changes, and the aggregator's statistics pulses and
-  interrupt cause leave it from flops.
-- The source build meets the clock in both figures. Its worst paths run
-  from the repair-pending macro into the repair engine's fourth stage
-  (+0.272 ns).
-- The receiver build meets the clock in the layout estimate (+0.281 ns) and
-  misses it in the netlist as written on 51 endpoints in three groups: the
-  aggregator's compute stage into the per-group drop flags (-0.910 ns, 31
-  endpoints, and -0.127 ns into the minimum's first stage), the tracker's
-  decide stage into the write-back register (-0.730 ns, 17 endpoints), and
-  the range delay's partial product (-0.251 ns, 2 endpoints). Before this
-  pipelining the receiver missed by 3.856 ns on 3,082 endpoints.
-- Synthesis warns once, in the receiver build, that an unknown value can
-  reach the slots of a ``sal_fifo`` by way of the tracker's decide stage and
-  248 further places, where simulation and the netlist could then differ.
-  This was not traced further. The simulations start from a random state in
-  both simulators, which would show a decision taken on such a value.
+  counts in two 16-bit halves whose carry comes from a flag flop. The APB
+  slave registers its address decode in the setup phase, so no path runs
+  from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``. The pacer
+  registers its rate terms when PACE_RATE changes.
+- The source's worst path runs from the read pointer of the DMA's issue
+  order queue through the issue decision into the queue's own slots,
+  because the queue's input ready waits on its output ready. The input is
+  never refused there, so a ``sal_fifo`` whose ready does not wait on the
+  output would take the path away. It meets the clock and was left.
+- The repair engine's stage 3 registers the pending word split at the
+  search start, and stage 4 builds the clear mask from the found index. The
+  path from the pending macro into stage 4 used to be the source's worst.
+- The DMA forms ring addresses as two 12-bit half sums with their own
+  carries, resolved from each entry's flops, and registers the group's ring
+  base and segment length when a read job is accepted. The placement setup
+  into the entries missed by up to 1.3 ns before.
+- In the receiver, stage R of the aggregator's table registers the group's
+  child state and the child's lane for stage C, the tracker's classify stage
+  decodes the sweep's cut of the base block, and the delay draw multiplies
+  halves of the value by halves of the scale. The tracker's PSN order test,
+  highest-PSN clamp, count of leading ones and window upper end are built
+  without carry chains. Before these changes the receiver missed the clock
+  in the netlist as written by 0.910 ns on 51 endpoints, and before the
+  units were pipelined by 3.856 ns on 3,082 endpoints.
+- Synthesis used to warn, in the receiver build, that an unknown value
+  could reach the slots of a ``sal_fifo`` by way of the tracker's decide
+  stage. The source was ``position_to_slot`` of the tracker package, which
+  rotated a mask of window positions onto block slots by writing each bit at
+  a computed index, so synthesis could not show that every bit is written.
+  The rotation now writes every bit at a fixed index and reads the position
+  at a computed one, which is the same function, and the warning is gone.
 
 Layout settings
 ---------------
