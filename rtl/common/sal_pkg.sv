@@ -234,6 +234,30 @@ package sal_pkg;
     return (a != b) && !(a[PSN_W-1] ^ b[PSN_W-1] ^ below[0]);
   endfunction
 
+  // Base plus index kept as two half sums with their own carries, so that a
+  // sum can be registered before its carries are resolved
+  typedef struct packed {
+    logic [PSN_HALF_W:0] upper;
+    logic [PSN_HALF_W:0] lower;
+  } psn_halves_t;
+
+  function automatic psn_halves_t psn_halves(input psn_t base, input psn_t index);
+    psn_halves_t sum;
+    sum.lower = {1'b0, base[PSN_HALF_W-1:0]} + {1'b0, index[PSN_HALF_W-1:0]};
+    sum.upper = {1'b0, base[PSN_W-1:PSN_HALF_W]} + {1'b0, index[PSN_W-1:PSN_HALF_W]};
+    return sum;
+  endfunction
+
+  // Carry out and sum. An upper half of all ones can only come without its
+  // own carry.
+  function automatic logic [PSN_W:0] psn_halves_join(input psn_halves_t sum);
+    logic [PSN_HALF_W-1:0] upper;
+    logic                  carry;
+    upper = sum.upper[PSN_HALF_W-1:0] + PSN_HALF_W'(sum.lower[PSN_HALF_W]);
+    carry = sum.upper[PSN_HALF_W] || (sum.lower[PSN_HALF_W] && (&sum.upper[PSN_HALF_W-1:0]));
+    return {carry, upper, sum.lower[PSN_HALF_W-1:0]};
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CONFIGURATION

@@ -68,22 +68,16 @@ module sal_dma_place
   typedef logic [PAGE_HIGH_W-1:0] page_high_t;
   typedef logic [RECORD_HIGH_W-1:0] record_high_t;
 
-  // Base plus ring index, held as two half sums with their own carries
-  typedef struct packed {
-    logic [PSN_HALF_W:0] upper;
-    logic [PSN_HALF_W:0] lower;
-  } index_sum_t;
-
-  localparam int unsigned ADDR_FIELDS_W = PAGE_HIGH_W + RECORD_HIGH_W + 2 * $bits(index_sum_t);
+  localparam int unsigned ADDR_FIELDS_W = PAGE_HIGH_W + RECORD_HIGH_W + 2 * $bits(psn_halves_t);
 
   // ENTRY TABLE
   // Entries are taken in job order. Four pointers walk the table: payload
   // issue, record issue and retirement follow the allocation pointer.
   place_job_t   [ENTRIES-1:0] entry_job_q;
   page_high_t   [ENTRIES-1:0] entry_page_high_q;
-  index_sum_t   [ENTRIES-1:0] entry_page_sum_q;
+  psn_halves_t  [ENTRIES-1:0] entry_page_sum_q;
   record_high_t [ENTRIES-1:0] entry_record_high_q;
-  index_sum_t   [ENTRIES-1:0] entry_record_sum_q;
+  psn_halves_t  [ENTRIES-1:0] entry_record_sum_q;
   page_t        [ENTRIES-1:0] entry_page;
   record_addr_t [ENTRIES-1:0] entry_record_addr;
   count_t       [ENTRIES-1:0] entry_bursts_q;
@@ -115,28 +109,18 @@ module sal_dma_place
   len_t                       setup_len;
   count_t                     setup_bursts;
   beat_t                      setup_tail_arlen;
-  index_sum_t                 setup_page_sum;
-  index_sum_t                 setup_record_sum;
+  psn_halves_t                setup_page_sum;
+  psn_halves_t                setup_record_sum;
   ptr_t                       entry_count;
 
   // Ring addresses
   // The halves of base plus index are added at setup, and each entry resolves
   // the carries from its own flops ahead of the issue select. A 24-bit carry
   // chain and the increment above it did not fit in the setup cycle.
-  function automatic index_sum_t index_sum(input psn_t base, input psn_t index);
-    index_sum_t sum;
-    sum.lower = {1'b0, base[PSN_HALF_W-1:0]} + {1'b0, index[PSN_HALF_W-1:0]};
-    sum.upper = {1'b0, base[PSN_W-1:PSN_HALF_W]} + {1'b0, index[PSN_W-1:PSN_HALF_W]};
-    return sum;
-  endfunction
-
-  // An upper half of all ones can only come without its own carry.
-  function automatic record_addr_t index_join(input record_high_t high, input index_sum_t sum);
-    logic [PSN_HALF_W-1:0] upper;
-    logic                  upper_carry;
-    upper = sum.upper[PSN_HALF_W-1:0] + PSN_HALF_W'(sum.lower[PSN_HALF_W]);
-    upper_carry = sum.upper[PSN_HALF_W] || (sum.lower[PSN_HALF_W] && (&sum.upper[PSN_HALF_W-1:0]));
-    return {high + RECORD_HIGH_W'(upper_carry), upper, sum.lower[PSN_HALF_W-1:0]};
+  function automatic record_addr_t index_join(input record_high_t high, input psn_halves_t sum);
+    logic [PSN_W:0] joined;
+    joined = psn_halves_join(sum);
+    return {high + RECORD_HIGH_W'(joined[PSN_W]), joined[PSN_W-1:0]};
   endfunction
 
   assign entry_count = tail_q - head_q;
@@ -242,8 +226,8 @@ module sal_dma_place
     setup_entry_job.len = setup_len;
   end
 
-  assign setup_page_sum   = index_sum(setup_ring_base_q[PSN_W-1:0], setup_index_q);
-  assign setup_record_sum = index_sum(setup_record_base_q[PSN_W-1:0], setup_index_q);
+  assign setup_page_sum   = psn_halves(setup_ring_base_q[PSN_W-1:0], setup_index_q);
+  assign setup_record_sum = psn_halves(setup_record_base_q[PSN_W-1:0], setup_index_q);
 
   // PAYLOAD ISSUE
   logic       pay_pending;

@@ -65,8 +65,7 @@ module sal_dma_read
   // index, each with its own carry
   typedef struct packed {
     logic [PAGE_HIGH_W-1:0] high;
-    logic [PSN_HALF_W:0]    upper;
-    logic [PSN_HALF_W:0]    lower;
+    psn_halves_t            halves;
   } page_sum_t;
 
   // SLOT TABLE
@@ -128,19 +127,15 @@ module sal_dma_read
   // chain and the increment above it did not fit in the setup cycle.
   function automatic page_sum_t page_sum(input page_t base, input psn_t index);
     page_sum_t sum;
-    sum.high  = base[PAGE_W-1:PSN_W];
-    sum.upper = {1'b0, base[PSN_W-1:PSN_HALF_W]} + {1'b0, index[PSN_W-1:PSN_HALF_W]};
-    sum.lower = {1'b0, base[PSN_HALF_W-1:0]} + {1'b0, index[PSN_HALF_W-1:0]};
+    sum.high   = base[PAGE_W-1:PSN_W];
+    sum.halves = psn_halves(base[PSN_W-1:0], index);
     return sum;
   endfunction
 
-  // An upper half of all ones can only come without its own carry.
   function automatic page_t page_join(input page_sum_t sum);
-    logic [PSN_HALF_W-1:0] upper;
-    logic                  upper_carry;
-    upper = sum.upper[PSN_HALF_W-1:0] + PSN_HALF_W'(sum.lower[PSN_HALF_W]);
-    upper_carry = sum.upper[PSN_HALF_W] || (sum.lower[PSN_HALF_W] && (&sum.upper[PSN_HALF_W-1:0]));
-    return {sum.high + PAGE_HIGH_W'(upper_carry), upper, sum.lower[PSN_HALF_W-1:0]};
+    logic [PSN_W:0] joined;
+    joined = psn_halves_join(sum.halves);
+    return {sum.high + PAGE_HIGH_W'(joined[PSN_W]), joined[PSN_W-1:0]};
   endfunction
 
   always_comb begin
