@@ -10,10 +10,10 @@ specification, except where the fix column says otherwise.
 
 The last column names the test, assertion or run that covers the row. A name
 marked "planned" does not exist yet, and the row is open until it does. For
-the top-level tests of rows S1 to P5 it also gives the result in the
-simulator on the current RTL. They have not yet run in Verilator,
-whose build of the top-level bench did not complete. A test that fails is
-listed in the known issues with its case in the failure notes.
+the top-level tests of rows S1 to P5 it also gives the result on the
+current RTL. Every test of the column runs in Verilator and in the
+simulator in ``make test``. A test that fails is listed in the known issues
+with its case in the failure notes.
 
 .. list-table::
    :header-rows: 1
