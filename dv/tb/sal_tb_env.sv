@@ -48,9 +48,11 @@ module sal_tb_env
     apb_bus.clk = 1'b0;
   end
 
+  // The APB copy of the clock changes first, so that a register access ends
+  // before the cycle count moves, as when it waited on clk itself.
   always #5.208 begin
+    apb_bus.clk = ~clk;
     clk = ~clk;
-    apb_bus.clk = clk;
   end
 
   for (genvar n = 0; n < NODES; n++) begin : g_clock
