@@ -48,8 +48,8 @@ must be hit or waived.
 Results
 -------
 
-The figures below come from ``make coverage`` over the 29 unit tests, which
-all passed.
+The figures below come from ``make ci`` on a clean clone, over the 29 unit
+tests and the 40 top-level tests in Verilator, which all passed.
 
 .. list-table::
    :header-rows: 1
@@ -58,10 +58,10 @@ all passed.
      - Result
      - Target
    * - RTL lines
-     - 1,637 of 1,675 (97.7 %)
+     - 1,753 of 1,782 (98.4 %)
      - 90 %
    * - RTL branches
-     - 2,374 of 2,423 (98.0 %)
+     - 6,359 of 6,521 (97.5 %)
      - 90 %
    * - Cover points
      - 92 of 93 hit, 1 waived

@@ -38,7 +38,7 @@ mutants. `.ci/run` installs the Debian packages it needs and calls it.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and on every common module |
-| `make test` | every unit test in Verilator and in the simulator, and every top-level test in the simulator, from a random start state; `TESTS="name ..."` picks tests, `SEED=n` overrides every test's own seed |
+| `make test` | every unit and top-level test in Verilator and in the simulator, from a random start state; `TESTS="name ..."` picks tests, `SEED=n` overrides every test's own seed |
 | `make elab` | synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line faults of `dv/mutants.tsv` of the units in `MUTANT_UNITS`, each applied to a copy and run against its unit test (`doc/mutants.rst`) |
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
@@ -60,13 +60,27 @@ parallel up to `NPROC`. Each test has `TEST_TIMEOUT` seconds (1,800) of
 wall-clock time, and its log, capture and timing sit in
 `build/test/<simulator>/<name>/`.
 
-The top-level tests run in the simulator only (see Known issues). Verilator
-compiles its benches without C++ optimization, because the tracker and
-repair benches each hold their tests in one function of about 50 MB. For
-the top-level bench the Makefile verilates the receiver as a hierarchical
-block, once for all 21 instances (`lint/hierarchical.vlt`). That build is
-left out of `make test` by `VERILATOR_SKIPPED` and can be tried with
-`make test VERILATOR_SKIPPED=`.
+Verilator compiles the unit benches without C++ optimization, because the
+tracker and repair benches each hold their tests in one function of about
+50 MB. The top-level bench is built once with every test and all 21
+receivers, and each test picks its receivers with `setup()`. Its build
+differs from the unit benches' in four ways:
+
+- The receiver is a hierarchical block, verilated and compiled once for all
+  its instances (`lint/hierarchical.vlt`).
+- The register access of the software model is a method of the class in
+  `dv/tb/sal_tb_apb.sv`, because Verilator copies a module's task into every
+  call.
+- Every test runs in a forked process of its own, so it becomes a C++
+  function of its own, and loops of more than 100 statements stay rolled
+  (`--unroll-stmts 100`).
+- Its C++ is compiled with `-O1`, since its largest file is 3 MB.
+
+On eight cores shared with other work, and with four build jobs, the build
+took 21 to 22.5 minutes of wall time. Verilating the model around the
+receivers took about 14 minutes on one thread, and the C++ 4.5 and 7.
+A bench named in `VERILATOR_SKIPPED` runs in the simulator only. The list
+is empty by default.
 
 Every Verilator bench is built with line and branch coverage of the RTL
 and with the cover points of the test plan (`doc/test_plan.rst`), which
@@ -82,11 +96,14 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-On a clean clone with eight cores, `.ci/run` took 17.4 minutes from start
-to end. The builds and runs of `make test` add up to 88 CPU-minutes, 57 of
-them the simulator's runs of the top-level tests (`top_repair` alone takes
-13.6 CPU-minutes), and `make mutants` ran its 27 rows within that time. On
-two cores we expect about an hour.
+On a clean clone with eight cores, `.ci/run` took 48.3 minutes from start
+to end and 198 CPU-minutes. `make test` ran 138 tests, 69 in each
+simulator. Its builds took 54 CPU-minutes, 33 of them the top-level bench in
+Verilator (22 minutes of wall time), and its runs 124 CPU-minutes: 68 for
+the top-level tests in Verilator, 48 for them in the simulator. The longest
+path is the top-level build followed by `top_repair` in Verilator (21
+minutes). `make mutants` then ran its 27 rows. On two cores we expect about
+1 h 45 min.
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -126,27 +143,28 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 98,598 | 160,841 | `make synth` |
-| area, of which SRAM macros (µm²) | 2,933,340, 1,429,391 | 4,450,779, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.325 ns | +0.281 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | +0.272 ns | -0.910 ns, 51 endpoints | `make synth` |
+| cells | 98,098 | 162,177 | `make synth` |
+| area, of which SRAM macros (µm²) | 2,917,282, 1,429,391 | 4,458,719, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.024 ns | +0.010 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | +0.015 ns | +0.110 ns, no failing endpoint | `make synth` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
-| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.010 (197 repairs for 195 PSNs), 95 % upper bound 1.023 | | `make test TESTS=top_repair_loss` |
+| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
-| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.2 µs and 31.6 µs | | `make test TESTS=top_repair` |
-| peak queue at an aggregator's port in the goodput and reference-tree runs | | 2,368 to 4,608 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.039 % | 0.025 % | `make test TESTS=top_idle` |
+| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.1 µs and 31.5 µs | | `make test TESTS=top_repair` |
+| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,608 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss"` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.039 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.039 %, no RAM access | 0.025 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.039 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the 29 unit tests in Verilator (target 90 %) | 97.8 % (1,618 of 1,655), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 98.2 % (2,295 of 2,337) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 88 of 92, 4 waived with reasons | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 98.4 % (1,753 of 1,782), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 97.5 % (6,359 of 6,521) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 92 of 93, 1 waived with its reason | | `make test coverage-check` |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. The
-goodput, repair, idle and ACK-load figures come from the simulator, one seed
-each, with the network's hop delay at 1 µs. The idle and ACK-load figures are
+goodput, repair, idle and ACK-load figures come from the simulator's runs in
+`make ci`, one seed each, with the network's hop delay at 1 µs. The same
+tests also pass in Verilator. The idle and ACK-load figures are
 single measurements. The goodput and repair tests are sized to show their
 targets with 95 % confidence, and each fails when its bound misses the
 target:
@@ -172,84 +190,79 @@ found as soon as it would be with full segments at line rate. Each group has
 a loss every 30 PSNs (100 µs), and the losses of the groups are spread
 evenly in between. A trial is therefore over before the next loss of its
 group, and every trial stays an isolated loss within its group. The bound on
-repairs per lost PSN rests on only two groups with an extra repair, and a
-Poisson bound on those two extra repairs gives 1.032, which also meets the
-target.
+repairs per lost PSN rests on only three extra repairs, and a Poisson bound
+on those three gives 1.042, which also meets the target.
 
-With `SEED=7` the three tests also pass. The goodput is then 89.8 % by
-completion and 90.4 % as sent, with a lower bound of 88.3 %, so its margin
-depends on the seed. The repair count is 1.019 with an upper bound of 1.037,
-and the repair trials again have no miss.
+On the RTL before the last round of changes, with `SEED=7`, the three
+tests also passed. The goodput was then 89.8 % by completion and 90.4 % as
+sent, with a lower bound of 88.3 %, so its margin depends on the seed. The
+repair count was 1.019 with an upper bound of 1.037, and the repair trials
+again had no miss.
 
-In the simulator, `top_repair` takes about 15 CPU-minutes, `top_repair_loss`
-7.5 and `top_goodput` 3.5, each including its compilation.
+In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
+6.5 and `top_goodput` 3, each including its compilation.
 
 ## Known issues
 
-- The top-level tests run in the simulator only, so the coverage figures
-  come from the unit tests alone. Latch-gated node clocks made Verilator's
-  scheduling grow past 16 GB. Under `VERILATOR` the clock process now
-  gates the node clocks itself, and with the receiver as a hierarchical
-  block the model around the designs stays under 650 MB. Its verilation
-  time then grows with the number of tests included (about 15 CPU-seconds
-  for one test and 85 for ten, with one receiver), and with 21 receivers
-  and all 38 tests it had not finished after 8 CPU-minutes, so the bench
-  stays out of `make test` (`VERILATOR_SKIPPED`). A one-receiver build ran
-  `top_stream` to its end in 298 s against 37 s in the simulator, and then
-  crashed while writing its coverage file, because a hierarchical block
-  frees its model first. The testbench now writes the file before
-  `$finish`, which no build has run yet. One earlier Verilator run of
-  `top_stream`, on RTL that was changing at the time, reported
-  TAIL_PROBE 2 where 0 was expected. It was not repeated.
-- The receiver build meets 96 MHz in the layout estimate (+0.281 ns) but
-  not in the netlist as written, which misses by up to 0.910 ns on 51
-  endpoints: the aggregator's compute stage into its per-group drop flags,
-  the tracker's decide stage into its write-back register, and a partial
-  product of the range delay (`doc/synthesis.rst`). Runs of the same RTL
-  gave between +0.115 ns and -0.910 ns, because synthesis trades spare time
-  for area. The DMA setup paths also move from run to run. In other runs of
-  nearly the same RTL, the source's read setup missed by up to 0.87 ns in
-  the netlist as written, and the receiver's placement setup by up to
-  1.89 ns. So the source's pass in the table is one run's result. This is
-  the third round of pipelining, and no further round was made.
+- `make ci` on two cores is estimated at about 1 h 45 min from its 198
+  CPU-minutes (see Use), which is inside CI's two-hour limit but not well
+  inside it, and on eight cores it took 48 minutes against an aim of half an
+  hour. Most of the growth is the top-level bench in Verilator: its build
+  takes about 22 minutes, most of it verilation on one thread, and its runs
+  68 CPU-minutes. The verilation grows faster than the number of tests (21
+  CPU-seconds for the model around the receivers without tests, 49 with ten
+  tests, about 14 CPU-minutes with all of them), because Verilator copies
+  every task of the environment into each call. Moving more of the
+  environment's tasks into classes, as was done for the register access, is
+  the next step.
 - `make formal` and `make model` are not part of CI. The nine proofs take
-  about 44 CPU-minutes, 40 of them `aggr-minimum`, which is too long for
-  CI's two-hour limit on two cores. The proofs passed in their last runs
-  (`doc/formal.rst`).
+  33 CPU-minutes, and `aggr-minimum` alone runs for 16 minutes of wall time,
+  which would take `make ci` on two cores past two hours. All nine passed
+  in one run (`doc/formal.rst`), and the three release tasks passed again
+  after the last change to the repair engine.
 - `aggr-minimum` (the upstream ACK never passes a counted child or the own
   value and never moves back) is proved only to 12 cycles, with two of the
   eight children and without NACKs. A child's report reaches a committed ACK
-  after nine cycles, so the proof covers little more than one report. The
-  same properties run as concurrent assertions in `sal_aggr_checker` in
-  every simulation.
-- The message model takes 141 s on an idle machine and 569 s on a loaded
-  one, over the five-minute limit of `make model`. It is not cut down,
-  because a smaller ring never reaches the ring-limit cases.
-- Four cover points of the test plan are waived because no test reaches
-  them yet: a readmission whose ACK carries PARTIAL in the aggregator's unit
-  test, a stale segment dropped at the head of the DMA's queue, a release
-  held by a repair popped in the cycle of the ACK, and the carry into a
-  statistics counter's upper half (`doc/test_plan.rst`).
+  after nine cycles, so the proof covers little more than one report.
+  `cancel-bmc`, `aggr-union` and `release-holds` are bounded proofs as well.
+  The same properties run as concurrent assertions in the checkers in every
+  simulation.
+- The message model took 125 s at a load average of about 14. A run on an
+  idle machine took 141 s before its idle states were merged, and 569 s on a
+  more heavily loaded one, so on a busy machine it can still pass the
+  five-minute limit of `make model`.
+- One cover point of the test plan is waived because it cannot occur: a
+  release held by a repair popped in the cycle of the ACK. An ACK waits
+  while a pop of its group is in the repair pipeline, so the popped PSN is
+  never behind the cumulative ACK, which `sal_repair_checker` asserts
+  (`doc/test_plan.rst`).
+- Both builds meet 96 MHz with little margin: +0.024 ns and +0.010 ns in
+  the layout estimate, +0.015 ns and +0.110 ns in the netlist as written.
+  The source's worst path runs from the read pointer of the DMA's issue
+  order queue into its own slots, because a `sal_fifo` input ready waits on
+  its output ready (`doc/synthesis.rst`). The read error of the DMA still
+  reaches the release unit's hold and, through the release queue's ready,
+  the repair engine without a register in between.
 - The repair latency is measured with 64-byte segments. A full-segment
   repair also waits behind full frames on the way to the receivers, and that
   case is not measured at the requirements' confidence. The idle and
   ACK-load figures come from one seed each. A permanently dropped child's
-  12.8 ms probe interval at the default TAIL_INTERVAL is not measured; the
+  12.8 ms probe interval at the default TAIL_INTERVAL is not measured. The
   back-off was measured with TAIL_INTERVAL at 1 µs.
-- `top_error_repair` counts the REPAIR reads in flight within a fixed
-  window, so one more cycle of DMA read latency can make it see none.
-- Read from the RTL and not tested: with `tready` held low, a DATA frame
-  that the frame transmitter has taken behind a frame waiting on the MAC
-  counts as started, so stopping its group does not withdraw it.
-- The held-PSN table's epoch number is 8 bits, so an entry left untouched for
-  a multiple of 256 epochs with the same tag can hold its old PSNs for up to
-  two more epochs. A closed and quickly reopened group keeps its holdoff
-  entries, so a NACK within two holdoff times of the close is confirmed but
-  not repaired until the receiver retries.
-- The register block holds about 6,300 flops in each build: the group
-  configuration registers, the doorbells and start PSNs, and all 47
-  statistics counters, including about 1,000 flops of counters that a build
-  never moves.
-- Synthesis warns that an unknown value can reach a FIFO's slots by way of
-  the tracker's decide stage, where simulation and the netlist could
-  differ. It was not traced further.
+- The reference model checks a completion record against the receiver's
+  group state when the record's data beat arrives, not when its address was
+  taken. A record whose address was taken just before the group closed is
+  then reported as written for a disabled group. `top_stop_backpressure`
+  waits 10 µs before it closes a receiver group to stay clear of this.
+- The register block keeps every group register in flops in both builds
+  (4,432 flops), including the fields that only the other build uses,
+  because each of them reads back what was written.
+- The register accesses of the top-level bench wait on a copy of the clock
+  in an interface, and the order in which the simulator resumes the waiters
+  of the two clock edges decides the cycle count an access ends on. The
+  copy changes first, as the clock did when the access waited on it
+  directly. With the copy changing second, `top_expiry_repair` failed in the
+  simulator. The bench therefore depends on the order of events within one
+  time step.
+- `make test-lint` reports four warnings on the top-level bench that its
+  build waives, because it does not read `lint/hierarchical.vlt`.
