@@ -381,19 +381,7 @@ module tb_sal_dma_source;
       next_psn[group]++;
     end
 
-    made = new();
-    made.id = jobs_made++;
-    made.group = group;
-    made.psn = psn;
-    made.repair = repair;
-    made.last = chance(30);
-    made.generation = generation[group];
-    made.epoch = epoch_t'(generation[group]);
-    made.len = SEG_LENS[group];
-    made.page = page_of(group, psn);
-    made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
-    open_jobs[group].push_back(made);
-    return made;
+    return new_job(group, psn, repair, chance(30));
   endfunction
 
   read_job     presented;
@@ -425,13 +413,17 @@ module tb_sal_dma_source;
 
   // Jobs of a directed case go ahead of the random source
   function automatic read_job directed_job(group_t group, psn_t psn, bit repair);
+    return new_job(group, psn, repair, 1'b0);
+  endfunction
+
+  function automatic read_job new_job(group_t group, psn_t psn, bit repair, bit last);
     read_job made;
     made = new();
     made.id = jobs_made++;
     made.group = group;
     made.psn = psn;
     made.repair = repair;
-    made.last = 1'b0;
+    made.last = last;
     made.generation = generation[group];
     made.epoch = epoch_t'(generation[group]);
     made.len = SEG_LENS[group];
