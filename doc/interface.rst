@@ -571,134 +571,167 @@ has no effect. RING_LOG2 is clamped to 9 to 24 and SEG_LEN to 4,096 on
 write. A write takes effect
 for frames that start after its ``pready``.
 
+A register whose Build column names one build, and a field marked "source
+only" or "receiver only", belong to that build alone. The other build holds
+no storage for them. There they read 0, also after reset, and a write to
+them has no effect and completes without ``pslverr``, as for a statistics
+counter that the build never moves. Only an address that the build does not
+decode at all, such as a child address in the source, answers with
+``pslverr``.
+
 .. list-table:: Global registers
    :header-rows: 1
-   :widths: 10 20 8 12 50
+   :widths: 10 20 8 12 10 40
 
    * - Offset
      - Name
      - Access
      - Reset
+     - Build
      - Fields
    * - 0x000
      - ID
      - RO
      - 0x5341_01xx
+     - both
      - [7:0] build (1 source, 2 receiver), [15:8] version 1, [31:16] 0x5341
    * - 0x004
      - STATUS
      - RO
      - 0
+     - both
      - [0] INIT_DONE
    * - 0x008
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] COMPLETION, [1] ERROR, [2] CHILD_DROP
+     - both
+     - [0] COMPLETION, [1] ERROR, [2] CHILD_DROP (receiver only)
    * - 0x00C
      - IRQ_ENABLE
      - RW
      - 0
+     - both
      - same bits
    * - 0x010
      - NODE_MAC_LO
      - RW
      - 0
+     - both
      - node MAC bits 31:0
    * - 0x014
      - NODE_MAC_HI
      - RW
      - 0
+     - both
      - [15:0] node MAC bits 47:32
    * - 0x018
      - NODE_IP
      - RW
      - 0
+     - both
      - node IPv4 address
    * - 0x01C
      - UDP_PORT
      - RW
      - 0xD5A0
+     - both
      - [15:0] UDP port sent and accepted
    * - 0x020
      - IP_TTL
      - RW
      - 64
+     - both
      - [7:0]
    * - 0x024
      - PRESCALE
      - RW
      - 95
+     - both
      - [6:0] clock cycles per microsecond minus one
    * - 0x028
      - SUPP_INTERVAL
      - RW
      - 16
+     - receiver
      - [7:0] suppression interval per level, µs
    * - 0x02C
      - RETRY_DELAY
      - RW
      - 80
+     - receiver
      - [7:0] µs
    * - 0x030
      - HOLDOFF
      - RW
      - 24
+     - both
      - [7:0] repair holdoff (source) or NACK holdoff (receiver), µs
    * - 0x034
      - ACK_INTERVAL
      - RW
      - 256
+     - both
      - [11:0] µs
    * - 0x038
      - ACK_QUIET
      - RW
      - 8
+     - receiver
      - [7:0] µs
    * - 0x03C
      - MISSED_LIMIT
      - RW
      - 4
+     - receiver
      - [3:0] ACK intervals
    * - 0x040
      - TAIL_INTERVAL
      - RW
      - 50
+     - source
      - [11:0] µs
    * - 0x044
      - PACE_RATE
      - RW
      - 0x0CDD
-     - [15:0] wire bytes per clock cycle, 8.8 fixed point (source)
+     - source
+     - [15:0] wire bytes per clock cycle, 8.8 fixed point
    * - 0x048
      - PARK_LIMIT
      - RW
      - 2
-     - [2:0] jobs (source)
+     - source
+     - [2:0] jobs
    * - 0x04C
      - GROUP_ENABLE
      - RW
      - 0
+     - both
      - [15:0] one bit per group
    * - 0x050
      - GROUP_JOIN
      - RW
      - 0
-     - [15:0] join mode, sampled when the group is enabled (receiver)
+     - receiver
+     - [15:0] join mode, sampled when the group is enabled
    * - 0x054
      - GROUP_DISABLE_DONE
      - RO
      - 0xFFFF
+     - both
      - [15:0] group disabled with nothing in flight
    * - 0x058
      - GROUP_ERROR
      - RO
      - 0
+     - both
      - [15:0] group stopped by an AXI error, cleared when it is enabled
    * - 0x05C
      - STATS_CLEAR
      - WO
      - 
+     - both
      - writing bit 0 as 1 clears every statistics counter
 
 Per-group registers sit at 0x400 + group x 0x40. Fields other than
@@ -708,77 +741,94 @@ after it and has no other defined effect.
 
 .. list-table:: Group registers
    :header-rows: 1
-   :widths: 10 20 8 62
+   :widths: 10 20 8 10 52
 
    * - Offset
      - Name
      - Access
+     - Build
      - Fields (reset 0, RING_LOG2 resets to 9)
    * - 0x00
      - GROUP_IP
      - RW
+     - both
      - group IPv4 address
    * - 0x04
      - PARENT_IP
      - RW
-     - parent IPv4 address (receiver)
+     - receiver
+     - parent IPv4 address
    * - 0x08
      - PARENT_MAC_LO
      - RW
-     - parent MAC bits 31:0 (receiver)
+     - receiver
+     - parent MAC bits 31:0
    * - 0x0C
      - PARENT_MAC_HI
      - RW
-     - [15:0] parent MAC bits 47:32 (receiver)
+     - receiver
+     - [15:0] parent MAC bits 47:32
    * - 0x10
      - TREE
      - RW
+     - both
      - [2:0] own child index, [11:8] own level, [23:16] CHILD_MASK
-       (receiver), [27:24] SHARE (source)
+       (receiver only), [27:24] SHARE (source only)
    * - 0x14
      - RING_BASE_LO
      - RW
+     - both
      - [31:12] ring base address bits 31:12; bits 11:0 read 0
    * - 0x18
      - RING_BASE_HI
      - RW
+     - both
      - [15:0] ring base address bits 47:32
    * - 0x1C
      - RING_LOG2
      - RW
+     - both
      - [4:0] log2 of the ring entries, 9 to 24; a write outside that range is
        clamped to it
    * - 0x20
      - RECORD_BASE_LO
      - RW
+     - both
      - [31:4] record base bits 31:4; bits 3:0 read 0
    * - 0x24
      - RECORD_BASE_HI
      - RW
+     - both
      - [15:0] record base bits 47:32
    * - 0x28
      - SEG_LEN
      - RW
-     - [12:0] payload bytes per segment, 0 to 4,096 (source)
+     - source
+     - [12:0] payload bytes per segment, 0 to 4,096
    * - 0x2C
      - START_PSN
      - RW
+     - both
      - [23:0] first PSN, sampled when the group is enabled
    * - 0x30
      - DOORBELL
      - RW
+     - both
      - [23:0] producer PSN (source) or consumer PSN (receiver)
    * - 0x34
      - STATUS_A
      - RO
+     - both
      - [23:0] cumulative ACK (source) or window base (receiver)
    * - 0x38
      - STATUS_B
      - RO
+     - both
      - [23:0] next PSN (source) or highest PSN seen (receiver)
    * - 0x3C
      - STATUS_C
      - RO
+     - both
      - [23:0] released PSN (source) or last reported ACK (receiver)
 
 Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
