@@ -176,6 +176,71 @@ module sal_regs
       32'h0000_0000
   };
 
+  localparam logic [31:0] TREE_CHILD_MASK = 32'h00ff_0000;
+  localparam logic [31:0] TREE_SHARE = 32'h0f00_0000;
+
+  // FIELDS OF ONE BUILD
+  // A field that only the other build uses has no flops, reads 0 and ignores
+  // writes, as a counter that the build never moves does.
+  function automatic logic [31:0] global_bits(input global_reg_e index);
+    logic [31:0] other;
+    other = '0;
+    if (BUILD == BUILD_SOURCE) begin
+      case (index)
+        G_IRQ_ENABLE: other[IRQ_CHILD_DROP] = 1'b1;
+        G_SUPP_INTERVAL, G_RETRY_DELAY, G_ACK_QUIET, G_MISSED_LIMIT, G_GROUP_JOIN: other = '1;
+        default: other = '0;
+      endcase
+    end else begin
+      case (index)
+        G_TAIL_INTERVAL, G_PACE_RATE, G_PARK_LIMIT: other = '1;
+        default: other = '0;
+      endcase
+    end
+    return GLOBAL_WMASK[index] & ~other;
+  endfunction
+
+  function automatic logic [31:0] group_bits(input group_reg_e index);
+    logic [31:0] other;
+    other = '0;
+    if (BUILD == BUILD_SOURCE) begin
+      case (index)
+        R_PARENT_IP, R_PARENT_MAC_LO, R_PARENT_MAC_HI: other = '1;
+        R_TREE: other = TREE_CHILD_MASK;
+        default: other = '0;
+      endcase
+    end else begin
+      case (index)
+        R_SEG_LEN: other = '1;
+        R_TREE: other = TREE_SHARE;
+        default: other = '0;
+      endcase
+    end
+    return GROUP_WMASK[index] & ~other;
+  endfunction
+
+  // Each run of kept bits is one field with a flop word of its own
+  function automatic bit field_start(input logic [31:0] bits, input int unsigned index);
+    return bits[index[4:0]] && ((index == 0) || !bits[index[4:0]-5'd1]);
+  endfunction
+
+  function automatic int unsigned field_width(input logic [31:0] bits, input int unsigned lsb);
+    int unsigned width;
+    logic        running;
+    width   = 0;
+    running = 1'b1;
+    for (int unsigned index = 0; index < 32; index++) begin
+      if (index >= lsb) begin
+        running = running && bits[index[4:0]];
+        width   = width + 32'(running);
+      end
+    end
+    return width;
+  endfunction
+
+  localparam logic [31:0] IRQ_BITS = global_bits(G_IRQ_ENABLE);
+  localparam logic [IRQ_CAUSES-1:0] IRQ_KEPT = IRQ_BITS[IRQ_CAUSES-1:0];
+
   // APB PHASES
   logic               apb_setup;
   logic               apb_access;
@@ -320,18 +385,34 @@ module sal_regs
   logic        irq_status_en;
 
   for (genvar i = 0; i < GLOBAL_REGS; i++) begin : g_global
+    localparam logic [31:0] BITS = global_bits(global_reg_e'(i));
+
     assign global_write[i] = write_commit && sel_global && (global_index == global_reg_e'(i));
-    if (GLOBAL_WMASK[i] != '0 && i != int'(G_IRQ_STATUS)) begin : g_rw
-      sal_reg #(
-          .WIDTH      (32),
-          .RESET_VALUE(GLOBAL_RESET[i])
-      ) u_reg (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (global_write[i]),
-          .d    ((global_q[i] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask & GLOBAL_WMASK[i])),
-          .q    (global_q[i])
-      );
+    if (BITS != '0 && i != int'(G_IRQ_STATUS)) begin : g_rw
+      logic [31:0] write_value;
+      logic        unused_bits;
+
+      assign write_value = (global_q[i] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask & BITS);
+      assign unused_bits = ^(write_value & ~BITS);
+
+      for (genvar b = 0; b < 32; b++) begin : g_bit
+        if (field_start(BITS, b)) begin : g_field
+          localparam int unsigned WIDTH = field_width(BITS, b);
+
+          sal_reg #(
+              .WIDTH      (WIDTH),
+              .RESET_VALUE(GLOBAL_RESET[i][b+:WIDTH])
+          ) u_reg (
+              .clk  (clk),
+              .rst_n(rst_n),
+              .en   (global_write[i]),
+              .d    (write_value[b+:WIDTH]),
+              .q    (global_q[i][b+:WIDTH])
+          );
+        end else if (!BITS[b]) begin : g_zero
+          assign global_q[i][b] = 1'b0;
+        end
+      end
     end else begin : g_const
       assign global_q[i] = '0;
     end
@@ -341,16 +422,7 @@ module sal_regs
   // Causes are registered first, like the statistics pulses, so no unit's
   // logic runs on into the status merge.
   logic [IRQ_CAUSES-1:0] irq_cause_q;
-
-  sal_reg #(
-      .WIDTH(IRQ_CAUSES)
-  ) u_irq_cause (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   ((unit_regs_irq != '0) || (irq_cause_q != '0)),
-      .d    (unit_regs_irq),
-      .q    (irq_cause_q)
-  );
+  logic                  unused_irq;
 
   always_comb begin
     irq_status_d = irq_status_q;
@@ -362,17 +434,32 @@ module sal_regs
 
   assign irq_status_en = global_write[G_IRQ_STATUS] || (irq_cause_q != '0);
 
-  sal_reg #(
-      .WIDTH(IRQ_CAUSES)
-  ) u_irq_status (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (irq_status_en),
-      .d    (irq_status_d[IRQ_CAUSES-1:0]),
-      .q    (irq_status_q[IRQ_CAUSES-1:0])
-  );
+  // A cause of the other build has no flops, like its enable bit
+  for (genvar c = 0; c < IRQ_CAUSES; c++) begin : g_irq
+    if (IRQ_KEPT[c]) begin : g_cause
+      sal_reg u_cause (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (unit_regs_irq[c] || irq_cause_q[c]),
+          .d    (unit_regs_irq[c]),
+          .q    (irq_cause_q[c])
+      );
+
+      sal_reg u_status (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (irq_status_en),
+          .d    (irq_status_d[c]),
+          .q    (irq_status_q[c])
+      );
+    end else begin : g_absent
+      assign irq_cause_q[c]  = 1'b0;
+      assign irq_status_q[c] = 1'b0;
+    end
+  end
 
   assign irq_status_q[31:IRQ_CAUSES] = '0;
+  assign unused_irq = |(unit_regs_irq & ~IRQ_KEPT);
   assign regs_host_irq = |(irq_status_q[IRQ_CAUSES-1:0] & global_q[G_IRQ_ENABLE][IRQ_CAUSES-1:0]);
 
   // GROUP ENABLE EDGES
@@ -426,15 +513,18 @@ module sal_regs
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     for (genvar r = 0; r < GROUP_REGS; r++) begin : g_reg
-      if (GROUP_WMASK[r] != '0) begin : g_rw
+      localparam logic [31:0] BITS = group_bits(group_reg_e'(r));
+      localparam logic [31:0] RESET = (r == int'(R_RING_LOG2)) ? RING_LOG2_MIN : 32'd0;
+
+      if (BITS != '0) begin : g_rw
         logic        write_en;
         logic [31:0] merged;
         logic [31:0] write_value;
+        logic        unused_bits;
 
         assign write_en = write_commit && sel_group && (group_sel == group_t'(g)) &&
                           (group_index == group_reg_e'(r));
-        assign merged   = ((group_q[g][r] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask)) &
-                          GROUP_WMASK[r];
+        assign merged = ((group_q[g][r] & ~apb_wmask) | (apb_regs_pwdata & apb_wmask)) & BITS;
 
         // Ring size and segment length are clamped to their legal ranges
         always_comb begin
@@ -452,16 +542,28 @@ module sal_regs
           end
         end
 
-        sal_reg #(
-            .WIDTH      (32),
-            .RESET_VALUE((r == int'(R_RING_LOG2)) ? RING_LOG2_MIN : 32'd0)
-        ) u_reg (
-            .clk  (clk),
-            .rst_n(rst_n),
-            .en   (write_en),
-            .d    (write_value),
-            .q    (group_q[g][r])
-        );
+        assign unused_bits = ^(write_value & ~BITS);
+
+        for (genvar b = 0; b < 32; b++) begin : g_bit
+          if (field_start(BITS, b)) begin : g_field
+            localparam int unsigned WIDTH = field_width(BITS, b);
+
+            sal_reg #(
+                .WIDTH      (WIDTH),
+                .RESET_VALUE(RESET[b+:WIDTH])
+            ) u_reg (
+                .clk  (clk),
+                .rst_n(rst_n),
+                .en   (write_en),
+                .d    (write_value[b+:WIDTH]),
+                .q    (group_q[g][r][b+:WIDTH])
+            );
+          end else if (!BITS[b]) begin : g_zero
+            assign group_q[g][r][b] = 1'b0;
+          end
+        end
+      end else if (GROUP_WMASK[r] != '0) begin : g_absent
+        assign group_q[g][r] = '0;
       end else begin : g_status
         assign group_q[g][r] = (r == int'(R_STATUS_A)) ? 32'(unit_regs_psn_a[g]) :
                                (r == int'(R_STATUS_B)) ? 32'(unit_regs_psn_b[g]) :
