@@ -19,6 +19,7 @@ struct reg_entry {
   uint32_t reset;
   int access;
   int in_group;
+  uint32_t kept[SAL_BUILD_RECEIVER + 1u]; /* bits a build holds, by build number */
 };
 
 struct named_value {
@@ -27,12 +28,34 @@ struct named_value {
   int shift;
 };
 
+struct field_entry {
+  const char *name;
+  const char *reg;
+  uint32_t mask;
+  int shift;
+  uint32_t builds;
+};
+
+/* Bits of a field that a build holds. The name is pasted in two parts,
+ * because a group register's own name is its offset macro. */
+#define KEPT_IN(base, name, build) \
+  ((((base##name##_BUILDS) & SAL_IN(build)) != 0u) ? base##name##_MASK : 0u)
+#define KEPT(base, name) \
+  { 0u, KEPT_IN(base, name, SAL_BUILD_SOURCE), KEPT_IN(base, name, SAL_BUILD_RECEIVER) }
+#define IRQ_KEPT(build) \
+  (KEPT_IN(SAL_IRQ_, COMPLETION, build) | KEPT_IN(SAL_IRQ_, ERROR, build) | \
+   KEPT_IN(SAL_IRQ_, CHILD_DROP, build))
+#define TREE_KEPT(build) \
+  (KEPT_IN(SAL_GRP_TREE_, CHILD_INDEX, build) | KEPT_IN(SAL_GRP_TREE_, LEVEL, build) | \
+   KEPT_IN(SAL_GRP_TREE_, CHILD_MASK, build) | KEPT_IN(SAL_GRP_TREE_, SHARE, build))
+
 #define GLOBAL(name, access) \
-  { #name, SAL_REG_##name, SAL_##name##_MASK, SAL_##name##_RESET, access, 0 }
+  { #name, SAL_REG_##name, SAL_##name##_MASK, SAL_##name##_RESET, access, 0, KEPT(SAL_, name) }
 #define GROUP(name, access) \
-  { #name, SAL_GRP_##name, SAL_GRP_##name##_MASK, SAL_GRP_##name##_RESET, access, 1 }
-#define FIELD(name, prefix) \
-  { #name, prefix##_MASK, prefix##_SHIFT }
+  { #name, SAL_GRP_##name, SAL_GRP_##name##_MASK, SAL_GRP_##name##_RESET, access, 1, \
+    KEPT(SAL_GRP_, name) }
+#define FIELD(name, prefix, reg) \
+  { #name, #reg, prefix##_MASK, prefix##_SHIFT, prefix##_BUILDS }
 #define CONSTANT(name, value) \
   { #name, value, 0 }
 #define STAT(name) \
@@ -40,10 +63,15 @@ struct named_value {
 
 /* REGISTERS */
 static const struct reg_entry registers[] = {
-    {"ID", SAL_REG_ID, 0xFFFFFFFFu, 0u, ACCESS_RO, 0},
-    {"STATUS", SAL_REG_STATUS, SAL_STATUS_INIT_DONE_MASK, SAL_STATUS_RESET, ACCESS_RO, 0},
-    {"IRQ_STATUS", SAL_REG_IRQ_STATUS, SAL_IRQ_ALL_MASK, SAL_IRQ_STATUS_RESET, ACCESS_W1C, 0},
-    {"IRQ_ENABLE", SAL_REG_IRQ_ENABLE, SAL_IRQ_ALL_MASK, SAL_IRQ_ENABLE_RESET, ACCESS_RW, 0},
+    {"ID", SAL_REG_ID, 0xFFFFFFFFu, 0u, ACCESS_RO, 0,
+     {0u, (SAL_ID_BUILDS & SAL_IN_SOURCE) != 0u ? 0xFFFFFFFFu : 0u,
+      (SAL_ID_BUILDS & SAL_IN_RECEIVER) != 0u ? 0xFFFFFFFFu : 0u}},
+    {"STATUS", SAL_REG_STATUS, SAL_STATUS_INIT_DONE_MASK, SAL_STATUS_RESET, ACCESS_RO, 0,
+     KEPT(SAL_STATUS_, INIT_DONE)},
+    {"IRQ_STATUS", SAL_REG_IRQ_STATUS, SAL_IRQ_ALL_MASK, SAL_IRQ_STATUS_RESET, ACCESS_W1C, 0,
+     {0u, IRQ_KEPT(SAL_BUILD_SOURCE), IRQ_KEPT(SAL_BUILD_RECEIVER)}},
+    {"IRQ_ENABLE", SAL_REG_IRQ_ENABLE, SAL_IRQ_ALL_MASK, SAL_IRQ_ENABLE_RESET, ACCESS_RW, 0,
+     {0u, IRQ_KEPT(SAL_BUILD_SOURCE), IRQ_KEPT(SAL_BUILD_RECEIVER)}},
     GLOBAL(NODE_MAC_LO, ACCESS_RW),
     GLOBAL(NODE_MAC_HI, ACCESS_RW),
     GLOBAL(NODE_IP, ACCESS_RW),
@@ -63,7 +91,8 @@ static const struct reg_entry registers[] = {
     GLOBAL(GROUP_JOIN, ACCESS_RW),
     GLOBAL(GROUP_DISABLE_DONE, ACCESS_RO),
     GLOBAL(GROUP_ERROR, ACCESS_RO),
-    {"STATS_CLEAR", SAL_REG_STATS_CLEAR, SAL_STATS_CLEAR_ALL_MASK, 0u, ACCESS_WO, 0},
+    {"STATS_CLEAR", SAL_REG_STATS_CLEAR, SAL_STATS_CLEAR_ALL_MASK, 0u, ACCESS_WO, 0,
+     KEPT(SAL_STATS_CLEAR_, ALL)},
     GROUP(GROUP_IP, ACCESS_RW),
     GROUP(PARENT_IP, ACCESS_RW),
     GROUP(PARENT_MAC_LO, ACCESS_RW),
@@ -71,7 +100,7 @@ static const struct reg_entry registers[] = {
     {"TREE", SAL_GRP_TREE,
      SAL_GRP_TREE_CHILD_INDEX_MASK | SAL_GRP_TREE_LEVEL_MASK | SAL_GRP_TREE_CHILD_MASK_MASK |
          SAL_GRP_TREE_SHARE_MASK,
-     SAL_GRP_TREE_RESET, ACCESS_RW, 1},
+     SAL_GRP_TREE_RESET, ACCESS_RW, 1, {0u, TREE_KEPT(SAL_BUILD_SOURCE), TREE_KEPT(SAL_BUILD_RECEIVER)}},
     GROUP(RING_BASE_LO, ACCESS_RW),
     GROUP(RING_BASE_HI, ACCESS_RW),
     GROUP(RING_LOG2, ACCESS_RW),
@@ -86,55 +115,56 @@ static const struct reg_entry registers[] = {
 };
 
 #define REGISTER_COUNT ((int)(sizeof registers / sizeof registers[0]))
+#define FIELD_COUNT    (sizeof fields / sizeof fields[0])
 
 /* FIELDS */
-static const struct named_value fields[] = {
-    FIELD(ID_BUILD, SAL_ID_BUILD),
-    FIELD(ID_VERSION, SAL_ID_VERSION),
-    FIELD(ID_MAGIC, SAL_ID_MAGIC),
-    FIELD(STATUS_INIT_DONE, SAL_STATUS_INIT_DONE),
-    FIELD(IRQ_COMPLETION, SAL_IRQ_COMPLETION),
-    FIELD(IRQ_ERROR, SAL_IRQ_ERROR),
-    FIELD(IRQ_CHILD_DROP, SAL_IRQ_CHILD_DROP),
-    FIELD(NODE_MAC_LO, SAL_NODE_MAC_LO),
-    FIELD(NODE_MAC_HI, SAL_NODE_MAC_HI),
-    FIELD(NODE_IP, SAL_NODE_IP),
-    FIELD(UDP_PORT, SAL_UDP_PORT),
-    FIELD(IP_TTL, SAL_IP_TTL),
-    FIELD(PRESCALE, SAL_PRESCALE),
-    FIELD(SUPP_INTERVAL, SAL_SUPP_INTERVAL),
-    FIELD(RETRY_DELAY, SAL_RETRY_DELAY),
-    FIELD(HOLDOFF, SAL_HOLDOFF),
-    FIELD(ACK_INTERVAL, SAL_ACK_INTERVAL),
-    FIELD(ACK_QUIET, SAL_ACK_QUIET),
-    FIELD(MISSED_LIMIT, SAL_MISSED_LIMIT),
-    FIELD(TAIL_INTERVAL, SAL_TAIL_INTERVAL),
-    FIELD(PACE_RATE, SAL_PACE_RATE),
-    FIELD(PARK_LIMIT, SAL_PARK_LIMIT),
-    FIELD(GROUP_ENABLE, SAL_GROUP_ENABLE),
-    FIELD(GROUP_JOIN, SAL_GROUP_JOIN),
-    FIELD(GROUP_DISABLE_DONE, SAL_GROUP_DISABLE_DONE),
-    FIELD(GROUP_ERROR, SAL_GROUP_ERROR),
-    FIELD(STATS_CLEAR_ALL, SAL_STATS_CLEAR_ALL),
-    FIELD(GROUP_IP, SAL_GRP_GROUP_IP),
-    FIELD(PARENT_IP, SAL_GRP_PARENT_IP),
-    FIELD(PARENT_MAC_LO, SAL_GRP_PARENT_MAC_LO),
-    FIELD(PARENT_MAC_HI, SAL_GRP_PARENT_MAC_HI),
-    FIELD(TREE_CHILD_INDEX, SAL_GRP_TREE_CHILD_INDEX),
-    FIELD(TREE_LEVEL, SAL_GRP_TREE_LEVEL),
-    FIELD(TREE_CHILD_MASK, SAL_GRP_TREE_CHILD_MASK),
-    FIELD(TREE_SHARE, SAL_GRP_TREE_SHARE),
-    FIELD(RING_BASE_LO, SAL_GRP_RING_BASE_LO),
-    FIELD(RING_BASE_HI, SAL_GRP_RING_BASE_HI),
-    FIELD(RING_LOG2, SAL_GRP_RING_LOG2),
-    FIELD(RECORD_BASE_LO, SAL_GRP_RECORD_BASE_LO),
-    FIELD(RECORD_BASE_HI, SAL_GRP_RECORD_BASE_HI),
-    FIELD(SEG_LEN, SAL_GRP_SEG_LEN),
-    FIELD(START_PSN, SAL_GRP_START_PSN),
-    FIELD(DOORBELL, SAL_GRP_DOORBELL),
-    FIELD(STATUS_A, SAL_GRP_STATUS_A),
-    FIELD(STATUS_B, SAL_GRP_STATUS_B),
-    FIELD(STATUS_C, SAL_GRP_STATUS_C),
+static const struct field_entry fields[] = {
+    {"ID_BUILD", "ID", SAL_ID_BUILD_MASK, SAL_ID_BUILD_SHIFT, SAL_ID_BUILDS},
+    {"ID_VERSION", "ID", SAL_ID_VERSION_MASK, SAL_ID_VERSION_SHIFT, SAL_ID_BUILDS},
+    {"ID_MAGIC", "ID", SAL_ID_MAGIC_MASK, SAL_ID_MAGIC_SHIFT, SAL_ID_BUILDS},
+    FIELD(STATUS_INIT_DONE, SAL_STATUS_INIT_DONE, STATUS),
+    FIELD(IRQ_COMPLETION, SAL_IRQ_COMPLETION, IRQ_ENABLE),
+    FIELD(IRQ_ERROR, SAL_IRQ_ERROR, IRQ_ENABLE),
+    FIELD(IRQ_CHILD_DROP, SAL_IRQ_CHILD_DROP, IRQ_ENABLE),
+    FIELD(NODE_MAC_LO, SAL_NODE_MAC_LO, NODE_MAC_LO),
+    FIELD(NODE_MAC_HI, SAL_NODE_MAC_HI, NODE_MAC_HI),
+    FIELD(NODE_IP, SAL_NODE_IP, NODE_IP),
+    FIELD(UDP_PORT, SAL_UDP_PORT, UDP_PORT),
+    FIELD(IP_TTL, SAL_IP_TTL, IP_TTL),
+    FIELD(PRESCALE, SAL_PRESCALE, PRESCALE),
+    FIELD(SUPP_INTERVAL, SAL_SUPP_INTERVAL, SUPP_INTERVAL),
+    FIELD(RETRY_DELAY, SAL_RETRY_DELAY, RETRY_DELAY),
+    FIELD(HOLDOFF, SAL_HOLDOFF, HOLDOFF),
+    FIELD(ACK_INTERVAL, SAL_ACK_INTERVAL, ACK_INTERVAL),
+    FIELD(ACK_QUIET, SAL_ACK_QUIET, ACK_QUIET),
+    FIELD(MISSED_LIMIT, SAL_MISSED_LIMIT, MISSED_LIMIT),
+    FIELD(TAIL_INTERVAL, SAL_TAIL_INTERVAL, TAIL_INTERVAL),
+    FIELD(PACE_RATE, SAL_PACE_RATE, PACE_RATE),
+    FIELD(PARK_LIMIT, SAL_PARK_LIMIT, PARK_LIMIT),
+    FIELD(GROUP_ENABLE, SAL_GROUP_ENABLE, GROUP_ENABLE),
+    FIELD(GROUP_JOIN, SAL_GROUP_JOIN, GROUP_JOIN),
+    FIELD(GROUP_DISABLE_DONE, SAL_GROUP_DISABLE_DONE, GROUP_DISABLE_DONE),
+    FIELD(GROUP_ERROR, SAL_GROUP_ERROR, GROUP_ERROR),
+    FIELD(STATS_CLEAR_ALL, SAL_STATS_CLEAR_ALL, STATS_CLEAR),
+    FIELD(GROUP_IP, SAL_GRP_GROUP_IP, GROUP_IP),
+    FIELD(PARENT_IP, SAL_GRP_PARENT_IP, PARENT_IP),
+    FIELD(PARENT_MAC_LO, SAL_GRP_PARENT_MAC_LO, PARENT_MAC_LO),
+    FIELD(PARENT_MAC_HI, SAL_GRP_PARENT_MAC_HI, PARENT_MAC_HI),
+    FIELD(TREE_CHILD_INDEX, SAL_GRP_TREE_CHILD_INDEX, TREE),
+    FIELD(TREE_LEVEL, SAL_GRP_TREE_LEVEL, TREE),
+    FIELD(TREE_CHILD_MASK, SAL_GRP_TREE_CHILD_MASK, TREE),
+    FIELD(TREE_SHARE, SAL_GRP_TREE_SHARE, TREE),
+    FIELD(RING_BASE_LO, SAL_GRP_RING_BASE_LO, RING_BASE_LO),
+    FIELD(RING_BASE_HI, SAL_GRP_RING_BASE_HI, RING_BASE_HI),
+    FIELD(RING_LOG2, SAL_GRP_RING_LOG2, RING_LOG2),
+    FIELD(RECORD_BASE_LO, SAL_GRP_RECORD_BASE_LO, RECORD_BASE_LO),
+    FIELD(RECORD_BASE_HI, SAL_GRP_RECORD_BASE_HI, RECORD_BASE_HI),
+    FIELD(SEG_LEN, SAL_GRP_SEG_LEN, SEG_LEN),
+    FIELD(START_PSN, SAL_GRP_START_PSN, START_PSN),
+    FIELD(DOORBELL, SAL_GRP_DOORBELL, DOORBELL),
+    FIELD(STATUS_A, SAL_GRP_STATUS_A, STATUS_A),
+    FIELD(STATUS_B, SAL_GRP_STATUS_B, STATUS_B),
+    FIELD(STATUS_C, SAL_GRP_STATUS_C, STATUS_C),
 };
 
 /* CONSTANTS */
@@ -218,7 +248,21 @@ static const struct named_value *find_value(const struct named_value *table, siz
   return NULL;
 }
 
+static const struct field_entry *find_field(const char *name) {
+  size_t index;
+  for (index = 0; index < FIELD_COUNT; index++) {
+    if (strcmp(fields[index].name, name) == 0) {
+      return &fields[index];
+    }
+  }
+  return NULL;
+}
+
 static int valid_register(int id) { return id >= 0 && id < REGISTER_COUNT; }
+
+static int valid_build(int build) {
+  return build == (int)SAL_BUILD_SOURCE || build == (int)SAL_BUILD_RECEIVER;
+}
 
 /* REGISTER LOOKUPS */
 int sal_reg_count(void) { return REGISTER_COUNT; }
@@ -247,14 +291,19 @@ unsigned int sal_reg_offset(int id, int group) {
 
 unsigned int sal_reg_mask(int id) { return valid_register(id) ? registers[id].mask : 0u; }
 
+unsigned int sal_reg_kept(int id, int build) {
+  return valid_register(id) && valid_build(build) ? registers[id].kept[build] : 0u;
+}
+
+/* A field of the other build reads 0 from reset on */
 unsigned int sal_reg_reset(int id, int build) {
-  if (!valid_register(id)) {
+  if (!valid_register(id) || !valid_build(build)) {
     return 0xFFFFFFFFu;
   }
   if (registers[id].offset == SAL_REG_ID && !registers[id].in_group) {
     return SAL_ID_RESET(build);
   }
-  return registers[id].reset;
+  return registers[id].reset & registers[id].kept[build];
 }
 
 int sal_reg_access(int id) { return valid_register(id) ? registers[id].access : -1; }
@@ -262,18 +311,31 @@ int sal_reg_access(int id) { return valid_register(id) ? registers[id].access : 
 int sal_reg_in_group(int id) { return valid_register(id) ? registers[id].in_group : 0; }
 
 /* FIELDS AND CONSTANTS */
-int sal_field_known(const char *name) {
-  return find_value(fields, sizeof fields / sizeof fields[0], name) != NULL;
-}
+int sal_field_known(const char *name) { return find_field(name) != NULL; }
 
 unsigned int sal_field_mask(const char *name) {
-  const struct named_value *field = find_value(fields, sizeof fields / sizeof fields[0], name);
-  return field ? field->value : 0u;
+  const struct field_entry *field = find_field(name);
+  return field ? field->mask : 0u;
 }
 
 int sal_field_shift(const char *name) {
-  const struct named_value *field = find_value(fields, sizeof fields / sizeof fields[0], name);
+  const struct field_entry *field = find_field(name);
   return field ? field->shift : -1;
+}
+
+int sal_field_in_build(const char *name, int build) {
+  const struct field_entry *field = find_field(name);
+  return field != NULL && valid_build(build) && (field->builds & SAL_IN(build)) != 0u;
+}
+
+int sal_field_count(void) { return (int)FIELD_COUNT; }
+
+const char *sal_field_name(int index) {
+  return index >= 0 && index < (int)FIELD_COUNT ? fields[index].name : "";
+}
+
+const char *sal_field_register(int index) {
+  return index >= 0 && index < (int)FIELD_COUNT ? fields[index].reg : "";
 }
 
 int sal_const_known(const char *name) {

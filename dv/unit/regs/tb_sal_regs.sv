@@ -17,6 +17,10 @@ module tb_sal_regs #(
     input int group
   );
   import "DPI-C" function int unsigned sal_reg_mask(input int id);
+  import "DPI-C" function int unsigned sal_reg_kept(
+    input int id,
+    input int build
+  );
   import "DPI-C" function int unsigned sal_reg_reset(
     input int id,
     input int build
@@ -26,6 +30,13 @@ module tb_sal_regs #(
   import "DPI-C" function int sal_field_known(input string name);
   import "DPI-C" function int unsigned sal_field_mask(input string name);
   import "DPI-C" function int sal_field_shift(input string name);
+  import "DPI-C" function int sal_field_in_build(
+    input string name,
+    input int build
+  );
+  import "DPI-C" function int sal_field_count();
+  import "DPI-C" function string sal_field_name(input int index);
+  import "DPI-C" function string sal_field_register(input int index);
   import "DPI-C" function int sal_const_known(input string name);
   import "DPI-C" function int unsigned sal_const(input string name);
   import "DPI-C" function int unsigned sal_child_offset(
@@ -76,6 +87,14 @@ module tb_sal_regs #(
     logic [31:0] mask;
     int          shift;
   } field_t;
+
+  // A header field with its register and whether this build holds it
+  typedef struct {
+    string  name;
+    int     id;
+    field_t field;
+    bit     held;
+  } build_field_t;
 
   typedef struct packed {
     psn_t [GROUPS-1:0] psn_a;
@@ -210,12 +229,14 @@ module tb_sal_regs #(
   int             reg_count;
   string          reg_name      [   MAX_REGS];
   logic    [31:0] reg_mask      [   MAX_REGS];
+  logic    [31:0] reg_kept      [   MAX_REGS];  // bits this build holds
   logic    [31:0] reg_reset     [   MAX_REGS];
   access_e        reg_access    [   MAX_REGS];
   bit             reg_in_group  [   MAX_REGS];
   int             global_ids    [          $];
   int             group_ids     [          $];
   decode_t        address_map   [int];
+  build_field_t   build_fields  [          $];
   string          stat_name     [      STATS];
   logic    [15:0] stat_addr     [      STATS];
   logic    [15:0] child_addr    [CHILD_SLOTS];
@@ -303,11 +324,14 @@ module tb_sal_regs #(
     for (int id = 0; id < reg_count; id++) begin
       reg_name[id] = sal_reg_name(id);
       reg_mask[id] = sal_reg_mask(id);
+      reg_kept[id] = sal_reg_kept(id, int'(BUILD));
       reg_reset[id] = sal_reg_reset(id, int'(BUILD));
       reg_access[id] = access_e'(sal_reg_access(id));
       reg_in_group[id] = sal_reg_in_group(id) != 0;
       check((reg_reset[id] & ~reg_mask[id]) == 0, $sformatf(
             "reset 0x%08h of %s sets bits outside its mask", reg_reset[id], reg_name[id]));
+      check((reg_kept[id] & ~reg_mask[id]) == 0, $sformatf(
+            "%s keeps bits 0x%08h outside its mask", reg_name[id], reg_kept[id]));
       if (reg_in_group[id]) begin
         group_ids.push_back(id);
         for (int group = 0; group < GROUPS; group++) begin
@@ -427,6 +451,22 @@ module tb_sal_regs #(
     f_irq[IRQ_COMPLETION] = find_field("IRQ_COMPLETION");
     f_irq[IRQ_ERROR] = find_field("IRQ_ERROR");
     f_irq[IRQ_CHILD_DROP] = find_field("IRQ_CHILD_DROP");
+
+    // Every field of the header with the build that holds it
+    for (int index = 0; index < sal_field_count(); index++) begin
+      build_field_t entry;
+      entry.name  = sal_field_name(index);
+      entry.id    = find_reg(sal_field_register(index));
+      entry.field = find_field(entry.name);
+      entry.held  = sal_field_in_build(entry.name, int'(BUILD)) != 0;
+      check((entry.field.mask & ~reg_mask[entry.id]) == 0 || reg_access[entry.id] == ACCESS_RO
+            || reg_access[entry.id] == ACCESS_WO, $sformatf(
+            "field %s lies outside register %s", entry.name, reg_name[entry.id]));
+      check(((reg_kept[entry.id] & entry.field.mask) == entry.field.mask) == entry.held, $sformatf(
+            "register %s keeps 0x%08h, field %s held %b", reg_name[entry.id], reg_kept[entry.id],
+            entry.name, entry.held));
+      build_fields.push_back(entry);
+    end
 
     irq_all = find_const("IRQ_ALL");
     ring_log2_min = find_const("RING_LOG2_MIN");
@@ -773,7 +813,7 @@ module tb_sal_regs #(
     bit                    good;
     seen   = irq_causes(value);
     recent = irq_recent();
-    good   = (value & ~irq_all) == 0;
+    good   = (value & ~reg_kept[r_irq_status]) == 0;
     for (int cause = 0; cause < IRQ_CAUSES; cause++) begin
       if (!m_irq_unknown[cause] && !(m_irq[cause] && recent[cause])) begin
         good &= seen[cause] == m_irq[cause];
@@ -906,23 +946,24 @@ module tb_sal_regs #(
     end
   endfunction
 
-  function automatic logic [31:0] clamp(input int id, input logic [31:0] value);
+  function automatic logic [31:0] clamp(input int id, input logic [31:0] value,
+                                        input bit counted = 1'b1);
     logic [31:0] field;
     if (id == r_ring_log2) begin
       field = get(f_ring_log2, value);
       if (field < ring_log2_min) begin
-        ring_clamps_low++;
+        if (counted) ring_clamps_low++;
         return put(f_ring_log2, ring_log2_min);
       end
       if (field > ring_log2_max) begin
-        ring_clamps_high++;
+        if (counted) ring_clamps_high++;
         return put(f_ring_log2, ring_log2_max);
       end
     end
     if (id == r_seg_len) begin
       field = get(f_seg_len, value);
       if (field > seg_len_max) begin
-        seg_clamps++;
+        if (counted) seg_clamps++;
         return put(f_seg_len, seg_len_max);
       end
     end
@@ -944,7 +985,7 @@ module tb_sal_regs #(
     case (reg_access[id])
       ACCESS_RW: begin
         merged = (m_value[id][group] & ~mask) | (data & mask);
-        merged = clamp(id, merged & reg_mask[id]);
+        merged = clamp(id, merged & reg_kept[id]);
         if (id == r_group_enable) begin
           enable_old = get(f_group_enable, m_value[id][group]);
           enable_new = get(f_group_enable, merged);
@@ -1170,7 +1211,7 @@ module tb_sal_regs #(
     if (stat_hist.size() > LAG + 1) void'(stat_hist.pop_back());
 
     for (int cause = 0; cause < IRQ_CAUSES; cause++) begin
-      if (irq[cause]) begin
+      if (irq[cause] && (reg_kept[r_irq_status] & f_irq[cause].mask) != 0) begin
         if (cycle <= m_irq_guard[cause]) begin
           m_irq_unknown[cause] = 1'b1;
         end else begin
@@ -1179,7 +1220,7 @@ module tb_sal_regs #(
         end
       end
     end
-    irq_hist.push_front(irq);
+    irq_hist.push_front(irq & irq_causes(reg_kept[r_irq_status]));
     if (irq_hist.size() > LAG + 1) void'(irq_hist.pop_back());
   endfunction
 
@@ -1519,6 +1560,63 @@ module tb_sal_regs #(
           write_reg(group_ids[index], group, values[value]);
           read_reg(group_ids[index], group);
         end
+      end
+    end
+  endtask
+
+  // FIELDS OF EACH BUILD
+  // Every field of the header, in every group: after reset, after all ones and
+  // after a random word. A field of the other build reads 0 each time, and a
+  // field of this build reads what was written, clamped where the header says.
+  int build_checks[string];
+
+  task automatic read_value(input int id, input int group, output logic [31:0] value);
+    int reads_before;
+    reads_before = reads_completed;
+    read_reg(id, group);
+    wait (reads_completed > reads_before);
+    value = last_read;
+  endtask
+
+  function automatic void check_fields(input int id, input int group, input logic [31:0] value,
+                                       input logic [31:0] written, input string when);
+    logic [31:0] expected;
+    foreach (build_fields[index]) begin
+      if (build_fields[index].id != id) continue;
+      expected = build_fields[index].held ? get(build_fields[index].field, written) : '0;
+      check(get(build_fields[index].field, value) === expected, $sformatf(
+            "field %s of %s in group %0d reads 0x%0h %s, expected 0x%0h (%s build)",
+            build_fields[index].name,
+            reg_name[id],
+            group,
+            get(build_fields[index].field, value),
+            when,
+            expected,
+            build_fields[index].held ? "this" : "other"
+            ));
+      if (!build_fields[index].held) begin
+        if (!build_checks.exists(build_fields[index].name)) build_checks[build_fields[index].name] = 0;
+        build_checks[build_fields[index].name]++;
+      end
+    end
+  endfunction
+
+  task automatic phase_builds();
+    logic [31:0] value;
+    logic [31:0] data;
+    foreach (reg_name[id]) begin
+      if (id >= reg_count || reg_access[id] != ACCESS_RW) continue;
+      for (int group = 0; group < (reg_in_group[id] ? GROUPS : 1); group++) begin
+        read_value(id, group, value);
+        check_fields(id, group, value, sal_reg_reset(id, int'(BUILD)), "after reset");
+        write_reg(id, group, '1);
+        read_value(id, group, value);
+        check_fields(id, group, value, clamp(id, reg_mask[id], 1'b0), "after all ones");
+        data = $urandom;
+        write_reg(id, group, data);
+        read_value(id, group, value);
+        check_fields(id, group, value, clamp(id, data & reg_mask[id], 1'b0), "after a random word");
+        write_reg(id, group, reg_reset[id]);
       end
     end
   endtask
@@ -1935,6 +2033,11 @@ module tb_sal_regs #(
 
   // COVERAGE
   task automatic check_coverage();
+    foreach (build_fields[index]) begin
+      if (reg_access[build_fields[index].id] != ACCESS_RW || build_fields[index].held) continue;
+      check(build_checks.exists(build_fields[index].name), $sformatf(
+            "field %s of the other build was never checked", build_fields[index].name));
+    end
     foreach (global_ids[index]) begin
       check(read_seen[global_ids[index]][0] != 0, $sformatf(
             "%s was never read", reg_name[global_ids[index]]));
@@ -1971,7 +2074,8 @@ module tb_sal_regs #(
     check(errors_seen >= 500, $sformatf("%0d pslverr cases", errors_seen));
     check(irq_high_checks != 0 && irq_low_checks != 0, $sformatf(
           "interrupt seen high %0d and masked %0d times", irq_high_checks, irq_low_checks));
-    check(ring_clamps_low != 0 && ring_clamps_high != 0 && seg_clamps != 0, $sformatf(
+    check(ring_clamps_low != 0 && ring_clamps_high != 0 && (seg_clamps != 0) == (reg_kept[r_seg_len] != 0),
+          $sformatf(
           "clamps: RING_LOG2 %0d low, %0d high, SEG_LEN %0d",
           ring_clamps_low,
           ring_clamps_high,
@@ -1996,6 +2100,7 @@ module tb_sal_regs #(
 
     phase_init();
     read_everything();
+    phase_builds();
     phase_masks();
     phase_clamp();
     phase_strobes();
