@@ -95,7 +95,8 @@ package sal_tb_pkg;
     return CHILD_ADDR_BASE + 16'((group * CHILDREN + child) * 4);
   endfunction
 
-  // Global register table for the reset and access checks
+  // Global register table for the reset and access checks. A register or field
+  // of the other build reads 0 and keeps nothing.
   typedef struct {
     logic [15:0] addr;
     logic [31:0] reset_value;
@@ -104,30 +105,53 @@ package sal_tb_pkg;
   } reg_info_t;
 
   function automatic void global_regs(input int unsigned build, ref reg_info_t regs[$]);
+    bit source;
+    bit receiver;
+    source   = build == BUILD_SOURCE;
+    receiver = build == BUILD_RECEIVER;
     regs.delete();
     regs.push_back('{REG_ID, ID_VALUE | 32'(build), 32'h0, 1'b1});
     regs.push_back('{REG_STATUS, 32'h1, 32'h0, 1'b1});
     regs.push_back('{REG_IRQ_STATUS, 32'h0, 32'h0, 1'b0});
-    regs.push_back('{REG_IRQ_ENABLE, 32'h0, 32'h7, 1'b0});
+    regs.push_back('{REG_IRQ_ENABLE, 32'h0, receiver ? 32'h7 : 32'h3, 1'b0});
     regs.push_back('{REG_NODE_MAC_LO, 32'h0, 32'hFFFF_FFFF, 1'b0});
     regs.push_back('{REG_NODE_MAC_HI, 32'h0, 32'h0000_FFFF, 1'b0});
     regs.push_back('{REG_NODE_IP, 32'h0, 32'hFFFF_FFFF, 1'b0});
     regs.push_back('{REG_UDP_PORT, 32'(UDP_PORT_DEFAULT), 32'h0000_FFFF, 1'b0});
     regs.push_back('{REG_IP_TTL, 32'd64, 32'h0000_00FF, 1'b0});
     regs.push_back('{REG_PRESCALE, 32'd95, 32'h0000_007F, 1'b0});
-    regs.push_back('{REG_SUPP_INTERVAL, 32'd16, 32'h0000_00FF, 1'b0});
-    regs.push_back('{REG_RETRY_DELAY, 32'd80, 32'h0000_00FF, 1'b0});
+    regs.push_back('{REG_SUPP_INTERVAL, receiver ? 32'd16 : 32'h0, receiver ? 32'h0000_00FF : 32'h0, 1'b0});
+    regs.push_back('{REG_RETRY_DELAY, receiver ? 32'd80 : 32'h0, receiver ? 32'h0000_00FF : 32'h0, 1'b0});
     regs.push_back('{REG_HOLDOFF, 32'd24, 32'h0000_00FF, 1'b0});
     regs.push_back('{REG_ACK_INTERVAL, 32'd256, 32'h0000_0FFF, 1'b0});
-    regs.push_back('{REG_ACK_QUIET, 32'd8, 32'h0000_00FF, 1'b0});
-    regs.push_back('{REG_MISSED_LIMIT, 32'd4, 32'h0000_000F, 1'b0});
-    regs.push_back('{REG_TAIL_INTERVAL, 32'd50, 32'h0000_0FFF, 1'b0});
-    regs.push_back('{REG_PACE_RATE, 32'h0CDD, 32'h0000_FFFF, 1'b0});
-    regs.push_back('{REG_PARK_LIMIT, 32'd2, 32'h0000_0007, 1'b0});
+    regs.push_back('{REG_ACK_QUIET, receiver ? 32'd8 : 32'h0, receiver ? 32'h0000_00FF : 32'h0, 1'b0});
+    regs.push_back('{REG_MISSED_LIMIT, receiver ? 32'd4 : 32'h0, receiver ? 32'h0000_000F : 32'h0, 1'b0});
+    regs.push_back('{REG_TAIL_INTERVAL, source ? 32'd50 : 32'h0, source ? 32'h0000_0FFF : 32'h0, 1'b0});
+    regs.push_back('{REG_PACE_RATE, source ? 32'h0CDD : 32'h0, source ? 32'h0000_FFFF : 32'h0, 1'b0});
+    regs.push_back('{REG_PARK_LIMIT, source ? 32'd2 : 32'h0, source ? 32'h0000_0007 : 32'h0, 1'b0});
     regs.push_back('{REG_GROUP_ENABLE, 32'h0, 32'h0000_FFFF, 1'b0});
-    regs.push_back('{REG_GROUP_JOIN, 32'h0, 32'h0000_FFFF, 1'b0});
+    regs.push_back('{REG_GROUP_JOIN, 32'h0, receiver ? 32'h0000_FFFF : 32'h0, 1'b0});
     regs.push_back('{REG_GROUP_DISABLE_DONE, 32'h0000_FFFF, 32'h0, 1'b1});
     regs.push_back('{REG_GROUP_ERROR, 32'h0, 32'h0, 1'b1});
+  endfunction
+
+  // Bits of a group register that a build holds
+  function automatic logic [31:0] group_bits(input int unsigned build, input logic [15:0] offset);
+    bit receiver;
+    receiver = build == BUILD_RECEIVER;
+    case (offset)
+      G_GROUP_IP: return 32'hFFFF_FFFF;
+      G_PARENT_IP, G_PARENT_MAC_LO: return receiver ? 32'hFFFF_FFFF : 32'h0;
+      G_PARENT_MAC_HI: return receiver ? 32'h0000_FFFF : 32'h0;
+      G_TREE: return receiver ? 32'h00FF_0F07 : 32'h0F00_0F07;
+      G_RING_BASE_LO: return 32'hFFFF_F000;
+      G_RING_BASE_HI, G_RECORD_BASE_HI: return 32'h0000_FFFF;
+      G_RING_LOG2: return 32'h0000_001F;
+      G_RECORD_BASE_LO: return 32'hFFFF_FFF0;
+      G_SEG_LEN: return receiver ? 32'h0 : 32'h0000_1FFF;
+      G_START_PSN, G_DOORBELL, G_STATUS_A, G_STATUS_B, G_STATUS_C: return 32'h00FF_FFFF;
+      default: return 32'h0;
+    endcase
   endfunction
 
   // ERRORS

@@ -29,6 +29,7 @@ struct header_field {
   int reg;
   uint32_t mask;
   int shift;
+  uint32_t builds;
 };
 
 struct header_value {
@@ -136,12 +137,12 @@ static const struct header_register registers[R_COUNT] = {
 
 /* FIELDS */
 #define FIELD(name, reg, prefix) \
-  { #name, reg, prefix##_MASK, prefix##_SHIFT }
+  { #name, reg, prefix##_MASK, prefix##_SHIFT, prefix##_BUILDS }
 
 static const struct header_field fields[] = {
-    FIELD(ID_BUILD, R_ID, SAL_ID_BUILD),
-    FIELD(ID_VERSION, R_ID, SAL_ID_VERSION),
-    FIELD(ID_MAGIC, R_ID, SAL_ID_MAGIC),
+    {"ID_BUILD", R_ID, SAL_ID_BUILD_MASK, SAL_ID_BUILD_SHIFT, SAL_ID_BUILDS},
+    {"ID_VERSION", R_ID, SAL_ID_VERSION_MASK, SAL_ID_VERSION_SHIFT, SAL_ID_BUILDS},
+    {"ID_MAGIC", R_ID, SAL_ID_MAGIC_MASK, SAL_ID_MAGIC_SHIFT, SAL_ID_BUILDS},
     FIELD(INIT_DONE, R_STATUS, SAL_STATUS_INIT_DONE),
     FIELD(COMPLETION, R_IRQ_STATUS, SAL_IRQ_COMPLETION),
     FIELD(ERROR, R_IRQ_STATUS, SAL_IRQ_ERROR),
@@ -245,6 +246,22 @@ static int register_known(int index) { return index >= 0 && index < R_COUNT; }
 
 static int field_known(int index) { return index >= 0 && index < FIELD_COUNT; }
 
+static int build_known(int build) {
+  return build == (int)SAL_BUILD_SOURCE || build == (int)SAL_BUILD_RECEIVER;
+}
+
+/* Bits of the register that the build holds: its fields of that build */
+static uint32_t register_kept(int index, int build) {
+  uint32_t kept = 0u;
+  int field;
+  for (field = 0; field < FIELD_COUNT; field++) {
+    if (fields[field].reg == index && (fields[field].builds & SAL_IN(build)) != 0u) {
+      kept |= fields[field].mask;
+    }
+  }
+  return kept & registers[index].mask;
+}
+
 /* REGISTERS */
 int sal_header_register_count(void) { return R_COUNT; }
 
@@ -284,10 +301,14 @@ unsigned int sal_header_register_mask(int index) {
   return register_known(index) ? registers[index].mask : 0u;
 }
 
+unsigned int sal_header_register_kept(int index, int build) {
+  return register_known(index) && build_known(build) ? register_kept(index, build) : 0u;
+}
+
 /* STATUS reads with INIT_DONE set once the initialisation is over, which is
- * when a first access can complete. */
+ * when a first access can complete. A field of the other build reads 0. */
 unsigned int sal_header_register_reset(int index, int build) {
-  if (!register_known(index)) {
+  if (!register_known(index) || !build_known(build)) {
     return 0xFFFFFFFFu;
   }
   if (index == R_ID) {
@@ -296,16 +317,17 @@ unsigned int sal_header_register_reset(int index, int build) {
   if (index == R_STATUS) {
     return SAL_STATUS_RESET | SAL_STATUS_INIT_DONE_MASK;
   }
-  return registers[index].reset;
+  return registers[index].reset & register_kept(index, build);
 }
 
-/* Value a register holds after a write with byte strobes, clamps included */
-unsigned int sal_header_register_written(int index, unsigned int old_value, unsigned int data,
-                                         unsigned int strobe) {
+/* Value a register of the build holds after a write with byte strobes, clamps
+ * included */
+unsigned int sal_header_register_written(int index, int build, unsigned int old_value,
+                                         unsigned int data, unsigned int strobe) {
   uint32_t lanes = 0u;
   uint32_t value;
   int lane;
-  if (!register_known(index) || registers[index].access != ACCESS_RW) {
+  if (!register_known(index) || !build_known(build) || registers[index].access != ACCESS_RW) {
     return old_value;
   }
   for (lane = 0; lane < 4; lane++) {
@@ -313,7 +335,7 @@ unsigned int sal_header_register_written(int index, unsigned int old_value, unsi
       lanes |= 0xFFu << (8 * lane);
     }
   }
-  value = ((old_value & ~lanes) | (data & lanes)) & registers[index].mask;
+  value = ((old_value & ~lanes) | (data & lanes)) & register_kept(index, build);
   if (index == R_RING_LOG2) {
     if (value < SAL_GRP_RING_LOG2_MIN) {
       value = SAL_GRP_RING_LOG2_MIN;
@@ -337,6 +359,10 @@ int sal_header_field_register(int index) { return field_known(index) ? fields[in
 unsigned int sal_header_field_mask(int index) { return field_known(index) ? fields[index].mask : 0u; }
 
 int sal_header_field_shift(int index) { return field_known(index) ? fields[index].shift : -1; }
+
+int sal_header_field_in_build(int index, int build) {
+  return field_known(index) && build_known(build) && (fields[index].builds & SAL_IN(build)) != 0u;
+}
 
 /* Field value placed in its register */
 unsigned int sal_header_field_value(int index, unsigned int value) {

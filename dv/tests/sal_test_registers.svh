@@ -23,8 +23,10 @@ import "DPI-C" function int sal_header_register_in_group(input int index);
 import "DPI-C" function int sal_header_register_access(input int index);
 import "DPI-C" function int unsigned sal_header_register_address(input int index, input int group);
 import "DPI-C" function int unsigned sal_header_register_mask(input int index);
+import "DPI-C" function int unsigned sal_header_register_kept(input int index, input int build);
 import "DPI-C" function int unsigned sal_header_register_reset(input int index, input int build);
-import "DPI-C" function int unsigned sal_header_register_written(input int index, input int unsigned old_value,
+import "DPI-C" function int unsigned sal_header_register_written(input int index, input int build,
+                                                               input int unsigned old_value,
                                                                input int unsigned data,
                                                                input int unsigned strobe);
 import "DPI-C" function int sal_header_field_count();
@@ -32,6 +34,7 @@ import "DPI-C" function string sal_header_field_name(input int index);
 import "DPI-C" function int sal_header_field_register(input int index);
 import "DPI-C" function int unsigned sal_header_field_mask(input int index);
 import "DPI-C" function int sal_header_field_shift(input int index);
+import "DPI-C" function int sal_header_field_in_build(input int index, input int build);
 import "DPI-C" function int unsigned sal_header_field_value(input int index, input int unsigned value);
 import "DPI-C" function int sal_header_constant_known(input string name);
 import "DPI-C" function int unsigned sal_header_constant(input string name);
@@ -236,19 +239,27 @@ task automatic registers_header_check();
       check(sal_header_register_reset(index, build) == regs[i].reset_value,
             $sformatf("the header resets %s to 0x%08x, the specification to 0x%08x", sal_header_register_name(index),
                       sal_header_register_reset(index, build), regs[i].reset_value));
-      if (!regs[i].read_only && regs[i].mask != 0) begin
-        check(sal_header_register_mask(index) == regs[i].mask,
-              $sformatf("the header gives %s the bits 0x%08x, the specification 0x%08x",
-                        sal_header_register_name(index), sal_header_register_mask(index), regs[i].mask));
+      if (!regs[i].read_only && regs[i].addr != REG_IRQ_STATUS) begin
+        check(sal_header_register_kept(index, build) == regs[i].mask,
+              $sformatf("the header gives %s the bits 0x%08x in build %0d, the specification 0x%08x",
+                        sal_header_register_name(index), sal_header_register_kept(index, build), build,
+                        regs[i].mask));
       end
     end
   end
   for (int r = 0; r < sal_header_register_count(); r++) begin
+    logic [15:0] offset;
     if (sal_header_register_in_group(r) == 0) continue;
-    check(sal_header_register_reset(r, int'(BUILD_SOURCE)) ==
-          (sal_header_register_address(r, 0) == 32'(group_reg(0, G_RING_LOG2)) ? RING_LOG2_RESET : 32'h0),
+    offset = 16'(sal_header_register_address(r, 0)) - GROUP_BASE;
+    check(sal_header_register_reset(r, int'(BUILD_SOURCE)) == (offset == G_RING_LOG2 ? RING_LOG2_RESET : 32'h0),
           $sformatf("the header resets %s to 0x%08x", sal_header_register_name(r),
                     sal_header_register_reset(r, int'(BUILD_SOURCE))));
+    for (int build = int'(BUILD_SOURCE); build <= int'(BUILD_RECEIVER); build++) begin
+      check(sal_header_register_kept(r, build) == group_bits(build, offset),
+            $sformatf("the header gives %s the bits 0x%08x in build %0d, the specification 0x%08x",
+                      sal_header_register_name(r), sal_header_register_kept(r, build), build,
+                      group_bits(build, offset)));
+    end
   end
 
   // every field is one run of bits that starts at its shift and lies in its register
@@ -375,20 +386,30 @@ endtask
 
 // WRITABLE FIELDS
 // Each field alone takes ones, both alternating patterns and zeros over the reset
-// value of its register, in every group.
+// value of its register, in every group. A field of the other build reads 0 after
+// each of them.
 task automatic registers_fields(input int node);
   int unsigned build;
+  int unsigned other_fields;
+  int unsigned other_reads;
   logic [31:0] patterns[4];
   build = registers_build(node);
+  other_fields = 0;
+  other_reads = 0;
   patterns = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA, 32'h0};
   for (int f = 0; f < sal_header_field_count(); f++) begin
     int reg_index;
+    bit other;
     reg_index = sal_header_field_register(f);
     if (sal_header_register_access(reg_index) != REGISTERS_RW) continue;
+    other = sal_header_field_in_build(f, int'(build)) == 0;
+    if (other) other_fields++;
     for (int g = 0; g < int'(registers_copies(reg_index)); g++) begin
       logic [15:0] addr;
       logic [31:0] reset_value;
       logic [31:0] data;
+      logic [31:0] value;
+      logic [31:0] expected;
       string what;
       addr = 16'(sal_header_register_address(reg_index, g));
       reset_value = sal_header_register_reset(reg_index, int'(build));
@@ -396,13 +417,25 @@ task automatic registers_fields(input int node);
       foreach (patterns[p]) begin
         data = (reset_value & ~sal_header_field_mask(f)) |
                sal_header_field_value(f, patterns[p] >> sal_header_field_shift(f));
+        expected = sal_header_register_written(reg_index, int'(build), reset_value, data, 32'hF);
         registers_write(node, addr, data, 4'hF, 1'b1, what);
-        registers_expect(node, addr, sal_header_register_written(reg_index, reset_value, data, 32'hF), 1'b1, what);
+        registers_read(node, addr, 1'b1, what, value);
+        check(value == expected, $sformatf("node %0d %s at 0x%03x reads 0x%08x, expected 0x%08x", node, what, addr,
+                                           value, expected));
+        if (other) begin
+          check((value & sal_header_field_mask(f)) == 0,
+                $sformatf("node %0d %s of the other build reads 0x%08x after 0x%08x was written", node, what, value,
+                          data));
+          other_reads++;
+        end
       end
       registers_write(node, addr, reset_value, 4'hF, 1'b1, what);
       registers_expect(node, addr, reset_value, 1'b1, $sformatf("%s restored", what));
     end
   end
+  $display("registers: node %0d read %0d fields of the other build as 0 in %0d reads after writes", node,
+           other_fields, other_reads);
+  check(other_fields != 0, $sformatf("node %0d has no field of the other build in the header", node));
   registers_settle_groups(node);
 endtask
 
@@ -420,7 +453,7 @@ task automatic registers_strobes(input int node);
       reset_value = sal_header_register_reset(r, int'(build));
       what = registers_label(r, g);
       registers_write(node, addr, '1, 4'hF, 1'b1, what);
-      registers_expect(node, addr, sal_header_register_written(r, reset_value, '1, 32'hF), 1'b1,
+      registers_expect(node, addr, sal_header_register_written(r, int'(build), reset_value, '1, 32'hF), 1'b1,
                        $sformatf("%s with every bit written", what));
       for (int lane = 0; lane < 4; lane++) begin
         logic [31:0] data;
@@ -429,7 +462,7 @@ task automatic registers_strobes(input int node);
         data = sal_header_register_mask(r);
         registers_write(node, addr, reset_value, 4'hF, 1'b1, what);
         registers_write(node, addr, data, strobe, 1'b1, what);
-        registers_expect(node, addr, sal_header_register_written(r, reset_value, data, 32'(strobe)), 1'b1,
+        registers_expect(node, addr, sal_header_register_written(r, int'(build), reset_value, data, 32'(strobe)), 1'b1,
                          $sformatf("%s with pstrb 0x%0x", what, strobe));
       end
       registers_write(node, addr, reset_value, 4'hF, 1'b1, what);
@@ -473,7 +506,7 @@ task automatic registers_distinct(input int node);
       data = registers_pattern(node, r, g);
       registers_write(node, 16'(sal_header_register_address(r, g)), data, 4'hF, 1'b1, registers_label(r, g));
       held[sal_header_register_address(r, g)] =
-          sal_header_register_written(r, sal_header_register_reset(r, int'(build)), data, 32'hF);
+          sal_header_register_written(r, int'(build), sal_header_register_reset(r, int'(build)), data, 32'hF);
     end
   end
   for (int r = 0; r < sal_header_register_count(); r++) begin
