@@ -164,25 +164,24 @@ Frame engine:
 
 Register block:
 
-- Most of the block's flops are the group registers. Each group keeps 277
-  writable bits: the configuration that the units read (addresses, ring and
-  record bases, sizes, level and child index, 217 bits), START_PSN and
-  DOORBELL (24 bits each), CHILD_MASK (8 bits) and SHARE (4 bits). The
-  global registers add 225 bits, and the APB slave keeps its decode and read
-  value in flops.
-- Both builds keep every writable bit, because every group and global
-  register decodes in either build and reads back what was written. Fields
-  that only the other build uses stay as plain storage, such as PARENT_IP,
-  PARENT_MAC_LO, PARENT_MAC_HI and CHILD_MASK in the source, and SEG_LEN,
-  SHARE, PACE_RATE and PARK_LIMIT in the receiver.
+- Most of the block's flops are the group registers. The specification
+  gives each group 277 writable bits: the configuration that the units read
+  (addresses, ring and record bases, sizes, level and child index, 217
+  bits), START_PSN and DOORBELL (24 bits each), CHILD_MASK (8 bits) and
+  SHARE (4 bits). The global registers add 225 bits, and the APB slave
+  keeps its decode and read value in flops.
+- Each build holds only the fields that its units read, which is 189 bits
+  per group and 180 global bits in the source, and 260 per group and 194
+  global in the receiver. A field of the other build has no flops, reads 0
+  and ignores writes, as an absent counter does. ``global_bits`` and
+  ``group_bits`` give the bits a build keeps from ``BUILD``, and every run
+  of kept bits in a register becomes one ``sal_reg`` of its own width. An
+  interrupt cause that the build never raises loses its cause and status
+  flops with its enable bit.
 - We keep the group registers in flops rather than in a RAM. The units read
   the configuration of every group at once, so a RAM would need a read
-  arbiter and would change when a write takes effect. Only the fields that
-  the build never puts to use could move without that, which is 88 bits per
-  group in the source and 17 in the receiver. The source's 1,408 bits would
-  take two 64 x 64 macros of about 50,500 µm² each, while a flop with its
-  enable multiplexer takes about 67 µm² of cells, so they stay in flops too.
-  The child addresses, 4,096 bits, sit with the aggregator's tables.
+  arbiter and would change when a write takes effect. The child addresses,
+  4,096 bits, sit with the aggregator's tables.
 - The block builds only the statistics counters that its build moves. The
   tops pass ``SOURCE_STATS`` or ``RECEIVER_STATS`` from the package to the
   ``STATS_PRESENT`` parameter. An absent counter has no flops and no enable,
@@ -211,6 +210,25 @@ Register block:
      - TX_DATA, TX_REPAIR, TX_CONFIRM, TX_SYNC, 39 to 41 (REPAIR_HELD to
        BEYOND_NEXT_ERROR) and 43 to 45 (ACK_ERROR to TAIL_PROBE)
      - The receiver sends only NACKs and ACKs and has no repair engine.
+
+.. list-table:: Register fields left out of each build
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Build
+     - Fields
+     - Why no unit reads them
+   * - source
+     - PARENT_IP, PARENT_MAC_LO, PARENT_MAC_HI, CHILD_MASK of TREE (88 bits
+       per group), SUPP_INTERVAL, RETRY_DELAY, ACK_QUIET, MISSED_LIMIT,
+       GROUP_JOIN and CHILD_DROP of IRQ_ENABLE (45 bits)
+     - The source sends nothing to a parent, has no children to count and
+       no tracker or aggregator to time.
+   * - receiver
+     - SEG_LEN and SHARE of TREE (17 bits per group), TAIL_INTERVAL,
+       PACE_RATE and PARK_LIMIT (31 bits)
+     - The receiver fetches no segments, so it has no scheduler, pacer or
+       tail probe.
 
 Repair engine:
 
