@@ -54,8 +54,9 @@ synthesis.
 Results
 -------
 
-Every figure in the tables of this section comes from one ``make synth`` run
-on the RTL of the tree as it stands. The figures move with each RTL change,
+Every figure in the tables of this section comes from one synthesis run of
+each build (``make synth-source`` and ``make synth-receiver``, which
+``make synth`` runs together) on the RTL of the tree as it stands. The figures move with each RTL change,
 and two runs of the same RTL gave the same figures.
 
 .. list-table::
@@ -65,14 +66,14 @@ and two runs of the same RTL gave the same figures.
      - Source build
      - Receiver build
    * - Cells
-     - 98,098
-     - 162,177
+     - 90,468
+     - 159,858
    * - Registers
-     - 14,858
-     - 27,302
+     - 13,405
+     - 26,999
    * - Area (um2)
-     - 2,917,282
-     - 4,458,719
+     - 2,793,086
+     - 4,428,303
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -83,13 +84,13 @@ and two runs of the same RTL gave the same figures.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.024
-     - +0.010
+     - +0.003
+     - +0.137
    * - Worst setup slack, netlist as written (ns)
-     - +0.015
-     - +0.110
+     - -0.072
+     - +0.312
    * - Failing endpoints, netlist as written
-     - 0
+     - 12
      - 0
 
 We give two slack figures because synthesis leaves part of the timing to the
@@ -101,10 +102,12 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in both figures, with little margin. Synthesis
-trades spare time for area, so the worst slack sits close to zero whenever a
-build meets the clock, and a change anywhere in a build can move its worst
-path to another unit.
+The receiver meets 96 MHz in both figures. The source meets it in the layout
+estimate with +0.003 ns, but the netlist as written misses by 0.072 ns on 12
+endpoints, the spacing counter of one group in the repair engine's tail
+unit (see Notes). Synthesis trades spare time for area, so the worst slack
+sits close to zero whenever a build meets the clock, and a change anywhere
+in a build can move its worst path to another unit.
 
 Flops by unit
 -------------
@@ -119,8 +122,8 @@ that holds them (``registers.tsv`` of each build).
      - Source build
      - Receiver build
    * - ``u_regs`` (``sal_regs``)
-     - 5,717
-     - 5,993
+     - 4,264
+     - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
      - 8,779
@@ -149,16 +152,18 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 14,858
-     - 27,302
+     - 13,405
+     - 26,999
 
 These units hold more than 2,000 flops:
 
-- ``u_regs``: the group registers (4,432), the statistics counters with
-  their pulse and carry flops (1,020 for the 30 counters of the source, 1,258
-  for the 37 of the receiver) and the global registers (225). The APB slave
-  and the interrupt status take the rest (40 in the source, 78 in the
-  receiver, which also holds a child-address access).
+- ``u_regs``: the group registers (3,024 in the source, 4,160 in the
+  receiver), the statistics counters with their pulse and carry flops (1,020
+  for the 30 counters of the source, 1,258 for the 37 of the receiver) and
+  the global registers (180 and 194). Each build holds only the register
+  fields that it uses. The APB slave and the interrupt status take the rest
+  (40 in the source, 78 in the receiver, which also holds a child-address
+  access).
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
@@ -232,7 +237,7 @@ bits.
      - 3 x RM_IHPSG13_1P_64x64
 
 The group registers of ``sal_regs`` are not behind a RAM wrapper and hold
-4,432 flops in each build. They are read by every unit at once, so they
+3,024 flops in the source and 4,160 in the receiver. They are read by every unit at once, so they
 cannot move into a one-port macro as they are.
 
 Worst paths
@@ -248,36 +253,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.015
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[0]`` (``sal_fifo``)
-   * - +0.017
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[1]`` (``sal_fifo``)
-   * - +0.121
-     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
-     - ``u_repair.g_group[7].u_cumack.q[4]`` (``sal_repair``)
-   * - +0.146
+   * - -0.072
      - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[12].u_spacing.q[6]`` (``sal_repair_tail``)
-   * - +0.147
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[0].u_data.q[0]`` (``sal_fifo``)
-   * - +0.149
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[0].u_data.q[1]`` (``sal_fifo``)
-   * - +0.155
-     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
-     - ``u_repair.g_group[12].u_cumack.q[19]`` (``sal_repair``)
-   * - +0.155
-     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
-     - ``u_repair.g_group[12].u_cumack.q[22]`` (``sal_repair``)
-   * - +0.159
-     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
-     - ``u_repair.g_group[7].u_cumack.q[17]`` (``sal_repair``)
-   * - +0.160
-     - ``apb_sal_pstrb[1]`` (``sal_source_top``)
-     - ``u_repair.g_group[12].u_cumack.q[17]`` (``sal_repair``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[0]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[5]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[6]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[9]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[10]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[11]`` (``sal_repair_tail``)
+   * - -0.072
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[12]`` (``sal_repair_tail``)
+   * - -0.061
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[7]`` (``sal_repair_tail``)
+   * - -0.033
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[1]`` (``sal_repair_tail``)
+   * - -0.033
+     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
+     - ``u_repair.u_tail.g_group[4].u_spacing.q[4]`` (``sal_repair_tail``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -285,36 +290,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.110
-     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
-     - ``u_wheel.u_slot_ram.g_macros.g_tile[0].g_256.u_macro.A_MEN`` (``sal_ram_1p``)
-   * - +0.110
-     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
-     - ``u_wheel.u_slot_ram.g_macros.g_tile[1].g_256.u_macro.A_MEN`` (``sal_ram_1p``)
-   * - +0.123
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[297]`` (``sal_tracker_pipe``)
-   * - +0.133
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[301]`` (``sal_tracker_pipe``)
-   * - +0.175
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[298]`` (``sal_tracker_pipe``)
-   * - +0.186
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[304]`` (``sal_tracker_pipe``)
-   * - +0.232
-     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
-     - ``u_wheel.u_slot_ram.g_macros.g_tile[0].g_256.u_macro.A_REN`` (``sal_ram_1p``)
-   * - +0.232
-     - ``u_tracker.u_range.u_current.q[16]`` (``sal_tracker_range``)
-     - ``u_wheel.u_slot_ram.g_macros.g_tile[1].g_256.u_macro.A_REN`` (``sal_ram_1p``)
-   * - +0.252
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[303]`` (``sal_tracker_pipe``)
-   * - +0.269
-     - ``u_tracker.u_pipe.u_s3.q[224]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[299]`` (``sal_tracker_pipe``)
+   * - +0.312
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[164]`` (``sal_tracker_pipe``)
+   * - +0.540
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[165]`` (``sal_tracker_pipe``)
+   * - +0.540
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[168]`` (``sal_tracker_pipe``)
+   * - +0.569
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[170]`` (``sal_tracker_pipe``)
+   * - +0.688
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[174]`` (``sal_tracker_pipe``)
+   * - +0.711
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[176]`` (``sal_tracker_pipe``)
+   * - +0.727
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[163]`` (``sal_tracker_pipe``)
+   * - +0.752
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[166]`` (``sal_tracker_pipe``)
+   * - +0.777
+     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s3.q[175]`` (``sal_tracker_pipe``)
+   * - +0.784
+     - ``apb_sal_pstrb[1]`` (``sal_receiver_top``)
+     - ``u_aggr.u_settle.q[16]`` (``sal_aggr``)
 
 ``summary.txt`` also groups every failing endpoint by register word, with
 the worst slack and the number of endpoints in each group.
@@ -327,11 +332,19 @@ Notes
   slave registers its address decode in the setup phase, so no path runs
   from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``. The pacer
   registers its rate terms when PACE_RATE changes.
-- The source's worst path runs from the read pointer of the DMA's issue
-  order queue through the issue decision into the queue's own slots,
-  because the queue's input ready waits on its output ready. The input is
-  never refused there, so a ``sal_fifo`` whose ready does not wait on the
-  output would take the path away. It meets the clock and was left.
+- The source's worst path in the netlist as written runs from the repair
+  engine's SYNC round-robin pointer (``u_ctl.u_sync_rr``) into the spacing
+  count of one group in the tail unit, and misses by 0.072 ns on 12
+  endpoints. The repair engine's RTL is the same as in the previous run
+  recorded here, where this path had +0.146 ns. The miss came when the
+  register block dropped the fields that the source does not use, so
+  synthesis spent its effort differently on the smaller netlist. The layout
+  estimate meets the clock (+0.003 ns), and the path has not been changed.
+- The path from the read pointer of the DMA's issue order queue through the
+  issue decision into the queue's own slots, the source's worst before, is
+  no longer among its ten worst. The queue's input ready still waits on its
+  output ready. The input is never refused there, so a ``sal_fifo`` whose
+  ready does not wait on the output would take the path away.
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index. The
   path from the pending macro into stage 4 used to be the source's worst.

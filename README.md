@@ -143,10 +143,10 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 98,098 | 162,177 | `make synth` |
-| area, of which SRAM macros (µm²) | 2,917,282, 1,429,391 | 4,458,719, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.024 ns | +0.010 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | +0.015 ns | +0.110 ns, no failing endpoint | `make synth` |
+| cells | 90,468 | 159,858 | `make synth` |
+| area, of which SRAM macros (µm²) | 2,793,086, 1,429,391 | 4,428,303, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.003 ns | +0.137 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -0.072 ns, 12 failing endpoints | +0.312 ns, no failing endpoint | `make synth` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
@@ -236,13 +236,15 @@ In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
   while a pop of its group is in the repair pipeline, so the popped PSN is
   never behind the cumulative ACK, which `sal_repair_checker` asserts
   (`doc/test_plan.rst`).
-- Both builds meet 96 MHz with little margin: +0.024 ns and +0.010 ns in
-  the layout estimate, +0.015 ns and +0.110 ns in the netlist as written.
-  The source's worst path runs from the read pointer of the DMA's issue
-  order queue into its own slots, because a `sal_fifo` input ready waits on
-  its output ready (`doc/synthesis.rst`). The read error of the DMA still
-  reaches the release unit's hold and, through the release queue's ready,
-  the repair engine without a register in between.
+- The source meets 96 MHz in the layout estimate with +0.003 ns, but its
+  netlist as written misses by 0.072 ns on 12 endpoints. The path runs from
+  the repair engine's SYNC round-robin pointer into one group's spacing
+  count in the tail unit. It had +0.146 ns before the register block
+  dropped the fields that the source does not use, with the repair engine
+  unchanged, and it has not been mended (`doc/synthesis.rst`). The receiver
+  meets the clock with +0.137 ns and +0.312 ns. The read error of the DMA
+  still reaches the release unit's hold and, through the release queue's
+  ready, the repair engine without a register in between.
 - The repair latency is measured with 64-byte segments. A full-segment
   repair also waits behind full frames on the way to the receivers, and that
   case is not measured at the requirements' confidence. The idle and
@@ -254,9 +256,6 @@ In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
   taken. A record whose address was taken just before the group closed is
   then reported as written for a disabled group. `top_stop_backpressure`
   waits 10 µs before it closes a receiver group to stay clear of this.
-- The register block keeps every group register in flops in both builds
-  (4,432 flops), including the fields that only the other build uses,
-  because each of them reads back what was written.
 - The register accesses of the top-level bench wait on a copy of the clock
   in an interface, and the order in which the simulator resumes the waiters
   of the two clock edges decides the cycle count an access ends on. The
