@@ -152,10 +152,10 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.1 µs and 31.5 µs | | `make test TESTS=top_repair` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,608 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.039 % | 0.023 % | `make test TESTS=top_idle` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.050 % | 0.025 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.039 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.050 %, no RAM access | 0.025 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
 | RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 98.4 % (1,753 of 1,782), both builds' RTL together | | `make test coverage-check` |
 | RTL branches taken, same runs (target 90 %) | 97.5 % (6,359 of 6,521) | | `make test coverage-check` |
