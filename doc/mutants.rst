@@ -108,9 +108,13 @@ test first.
 2. Proved with ``scripts/mutants.py prove``, which took 2 min (row 31), 24 min
    (row 30) and 22 min (row 32) on a loaded machine. Rows 30 and 32 were proved
    again, in about 4 min each, after the register block dropped the counters
-   a build never moves. In rows 30 and 32 the written value is
-   masked to the field (``GROUP_WMASK``), so a value equal to the bound is
-   the bound itself. In row 31 a sum equal to the lower bound has that bound
+   a build never moves, and once more (7 min and 3.5 min on a loaded machine)
+   after it dropped the register fields of the other build. In rows 30 and
+   32 the written value is masked to the field's bits, so a value equal to
+   the bound is the bound itself. The proof reads ``sal_regs`` with its
+   default ``BUILD``, the source. SEG_LEN is a source field, so the line of
+   row 32 is not built in the receiver that its test ``regs_receiver``
+   runs. In row 31 a sum equal to the lower bound has that bound
    in its low bits.
 
 Removed rows:
