@@ -34,6 +34,15 @@ POPPY_SIM_FLAGS := --timescale 1ns/1ps --threads 1
 simulator_run = $(POPPY) sim $(POPPY_SIM_FLAGS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) \
   --cache $(4) $(5)
 
+# GATE-LEVEL SIMULATION
+# A netlist runs in four states from unknown values. The cells' specify blocks
+# are off and the SRAM views take their functional model, so nothing is timed.
+POPPY_GLS_FLAGS := --timescale 1ns/1ps --threads 1 -nospecify +define+FUNCTIONAL
+
+# $(call simulator_gls,FILELIST,FILES,TOP,DEFINES,SEED,CACHE,PLUSARGS)
+simulator_gls = $(POPPY) sim $(POPPY_GLS_FLAGS) $(addprefix +define+,$(4)) -f $(1) $(2) --top $(3) --seed $(5) \
+  --cache $(6) $(7)
+
 # PLACE AND ROUTE
 # The stock flow runs the router through OPENROAD_EXE
 LAYPNR_EXE = $(shell command -v $(LAYPNR))
