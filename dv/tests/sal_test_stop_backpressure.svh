@@ -23,6 +23,11 @@ task automatic test_stop_backpressure();
   int unsigned withdrawn;
   psn_t first;
 
+`ifdef SAL_NETLIST
+  // A netlist has no frame transmitter to look into
+  fail("stop_backpressure counts withdrawn frames inside the RTL and cannot run on a netlist");
+  $fatal(1, "TEST FAILED");
+`endif
   setup(1, 64'd6_000_000, 64'd3301);
   start();
   for (int g = 0; g < 2; g++) begin
@@ -58,7 +63,9 @@ task automatic test_stop_backpressure();
     reg_write(0, REG_GROUP_ENABLE, 32'(enable_shadow[0]));
     model.source_disable(group, apb_done_cycle[0]);
     wait_cycles(40);
+`ifndef SAL_NETLIST
     if (u_source.u_frame_tx.gen_withdraw_q) withdrawn++;
+`endif
     mac_ready_percent[0] = 100;
     wait_disabled(0, group);
 
