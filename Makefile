@@ -354,3 +354,79 @@ $(FORMAL_DIR)/%/result: FORCE
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then done_line="time-out after $(FORMAL_TIMEOUT) s"; fi; \
 	mkdir -p $(FORMAL_DIR)/$$task; \
 	printf '%-5s %-15s %4d s  %s\n' $$verdict $$task $$seconds "$$done_line" >$@
+
+# GATE-LEVEL SIMULATION
+# make gls runs the reset bench on each build's netlist and one top-level test
+# on both netlists at once, all from unknown state. A netlist older than its
+# RTL, constraints or script is synthesized again first.
+GLS_DIR := $(BUILD)/gls
+GLS_TEST ?= top_stream
+GLS_TIMEOUT ?= 7200
+GLS_RESET_LIST := dv/gls/sal_gls_reset.f
+GLS_RESET_TOP := sal_gls_reset_tb
+GLS_TEST_LIST := $(GLS_DIR)/sal_tests.f
+netlist_of = $(SYN_DIR)/$(1)/$($(1)_TOP).v
+GLS_NETLISTS = $(foreach build,$(BUILDS),$(call netlist_of,$(build)))
+GLS_MODELS = $(SAL_PDK_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SAL_PDK_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+  $(foreach macro,$(SAL_MACROS),$(SAL_SRAM)/verilog/$(macro).v) \
+  $(SAL_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v $(SAL_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+GLS_RESULTS = $(foreach build,$(BUILDS),$(GLS_DIR)/reset/$(build)/result) $(GLS_DIR)/test/$(GLS_TEST)/result
+
+.PHONY: gls gls-run
+
+gls: $(GLS_NETLISTS)
+	@for file in $(GLS_MODELS); do \
+	  test -f $$file || { echo "$$file does not exist, so gate-level simulation cannot run"; exit 1; }; \
+	done
+	@rm -rf $(GLS_RESULTS) $(GLS_DIR)/summary.txt
+	@mkdir -p $(GLS_DIR)
+	@scripts/tests rules dv/tests/tests.list >$(GLS_DIR)/tests.mk
+	@$(MAKE) -j$(NPROC) gls-run
+	@passed=0; failed=0; \
+	for result in $(GLS_RESULTS); do \
+	  dir=$$(dirname $$result); \
+	  verdict=$$(cat $$result 2>/dev/null || echo "FAIL no result"); \
+	  if [ "$$verdict" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  printf '%-5s %-22s %s\n' "$${verdict%% *}" "$${dir#$(GLS_DIR)/}" "$$(tail -n 1 $$dir/time 2>/dev/null)"; \
+	  [ "$$verdict" = PASS ] || echo "      $${verdict#FAIL }, see $$dir/log"; \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee $(GLS_DIR)/summary.txt; \
+	[ $$failed -eq 0 ]
+
+define gls_synth
+$(call netlist_of,$(1)): $($(1)_LIST) $(if $(wildcard $($(1)_LIST)),$(shell cat $($(1)_LIST))) $(SYN_SDC) tools/synth.tcl
+	$(MAKE) synth-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call gls_synth,$(build))))
+
+ifneq ($(filter gls-run,$(MAKECMDGOALS)),)
+include $(GLS_DIR)/tests.mk
+endif
+
+GLS_BENCH = $(TEST_BENCH_$(GLS_TEST))
+
+# $(call gls_reset_run,BUILD,DIR) and $(call gls_test_run,DIR)
+gls_reset_run = $(call simulator_gls,$(GLS_RESET_LIST),$(call netlist_of,$(1)) $(GLS_MODELS),$(GLS_RESET_TOP),\
+  SAL_GLS_TOP=$($(1)_TOP),$(SEED),$(2)/cache,)
+gls_test_run = $(call simulator_gls,$(GLS_TEST_LIST),$(GLS_NETLISTS) $(GLS_MODELS),$(BENCH_TOP_$(GLS_BENCH)),\
+  SAL_NETLIST,$(SEED),$(1)/cache,$(TEST_SIZE_$(GLS_TEST)) $(TEST_ARGS_$(GLS_TEST)) $(TEST_SEED_ARGS) +PCAP=$(1)/capture.pcap)
+
+gls-run: $(GLS_RESULTS)
+	@:
+
+# The bench's own file list, less the RTL and the checkers bound into it. The
+# activity package stays, because the idle test imports it.
+$(GLS_TEST_LIST): FORCE
+	@test -n "$(GLS_BENCH)" || { echo "no test named $(GLS_TEST) in dv/tests/tests.list"; exit 1; }
+	@{ echo rtl/common/sal_pkg.sv; \
+	  awk '!/^-f rtl\// && (!/^dv\/checkers\// || /\/sal_activity(_pkg\.sv|\.c)$$/)' $(BENCH_LIST_$(GLS_BENCH)); \
+	} >$@
+
+define gls_reset
+$(GLS_DIR)/reset/$(1)/result: FORCE
+	@scripts/tests run $$(@D) $(GLS_TIMEOUT) '$$(call gls_reset_run,$(1),$$(@D))'
+endef
+$(foreach build,$(BUILDS),$(eval $(call gls_reset,$(build))))
+
+$(GLS_DIR)/test/$(GLS_TEST)/result: $(GLS_TEST_LIST) FORCE
+	@scripts/tests run $(@D) $(GLS_TIMEOUT) '$(call gls_test_run,$(@D))'
