@@ -368,6 +368,84 @@ Notes
   The rotation now writes every bit at a fixed index and reads the position
   at a computed one, which is the same function, and the warning is gone.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs the netlists of ``make synth`` in the simulator with the
+kit's Verilog views of the standard cells and SRAM macros, without timing.
+Every flop and memory bit starts unknown, and no random start state is
+drawn. A netlist older than its RTL, ``syn/sal.sdc`` or the synthesis script
+is synthesized again first. Logs and results are written to ``build/gls/``.
+
+Two steps run:
+
+- The reset bench (``dv/gls/sal_gls_reset_tb.sv``) holds reset for 16
+  cycles, releases it and reads STATUS at once. From the first cycle after
+  the release it checks 11 control outputs at every falling edge and fails
+  on any unknown value: ``sal_mac_tvalid``, ``sal_mac_tlast``, the AXI
+  valids, readys and ``sal_mem_wlast``, ``sal_apb_pready``,
+  ``sal_apb_pslverr`` while ``sal_apb_pready`` is high, and
+  ``sal_host_irq``. In reset and until the first ``pready`` it also checks
+  that every valid and ready is low, and the STATUS read must then show
+  INIT_DONE. A frame arrives during the initialisation, and a few register
+  reads, two accesses that must end in ``pslverr`` and 2,000 idle cycles
+  follow.
+- One top-level test, ``top_stream`` (``GLS_TEST``), runs with both
+  netlists in place of the RTL tops, with the receivers it asks for. Its
+  file list is the bench's own without the RTL and without the modules
+  bound into the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make gls``)
+     - Source build
+     - Receiver build
+   * - Reset bench
+     - fails, ``sal_mac_tlast`` unknown
+     - fails, ``sal_mac_tlast`` and ``sal_mem_wlast`` unknown
+   * - Control outputs checked, other outputs unknown
+     - 11, none
+     - 11, none
+   * - Cycles from reset release to the end of the first STATUS read (300 allowed, and 2 for the access)
+     - 133
+     - 261
+   * - Valid or ready high before initialisation ended
+     - none
+     - none
+   * - Reset bench run time, compilation included
+     - 1.6 s
+     - 2.5 s
+   * - ``top_stream`` on both netlists
+     - passes, 102,220 checks and 1,925 capture checks
+     - same run
+   * - ``top_stream`` run time, compilation included
+     - 340 s (40 s on the RTL)
+     - same run
+
+Both builds fail the reset bench, and ``make gls`` fails with them.
+``sal_mac_tlast`` is read from the data slots of the frame transmitter's
+output FIFO, and the receiver's ``sal_mem_wlast`` from those of the
+placement's W queue. These slots are not reset, so each output is unknown
+while its valid is low and the slot at the read pointer has never been
+written. The reset bench sends nothing and writes nothing, and both stayed
+unknown in every cycle. Every other control output is known from the first
+cycle after the release.
+
+The netlists hold no assertion, because synthesis drops them, and the run
+of ``top_stream`` leaves out the checkers, cover modules and activity
+monitors of ``dv/checkers`` that bind to RTL modules. Only the testbench's
+own checks remain: the reference model, the host memory and MAC models, the
+capture check, the counters read over APB, and the rule that no node drives
+a valid or ready before its first register access. The concurrent
+assertions of the DMA, FIFO, frame, held, RAM, repair, reset synchronizer,
+scheduler, skid, time base, tracker and wheel checkers are therefore
+absent, no cover point is counted, and ``top_idle`` and
+``top_idle_readmit`` would measure nothing. ``top_stop_backpressure`` reads
+a flop of the RTL and stops with a failure when ``SAL_NETLIST`` is defined.
+Timing is not simulated, because the netlists carry no SDF, and setup and
+hold are left to static timing.
+
 Layout settings
 ---------------
 

@@ -22,7 +22,7 @@ by multicast. The block is hand-written SystemVerilog for IHP SG13G2 at
 | Folder | What it holds |
 | --- | --- |
 | `rtl/` | RTL: `common/` primitives, `shared/` units of both builds, `source/`, `receiver/`, and the file lists `sal_source.f` and `sal_receiver.f` |
-| `dv/` | checkers bound to the RTL, unit testbenches, the top-level testbench and its tests, test inputs in `cases/` and `fixtures/` |
+| `dv/` | checkers bound to the RTL, unit testbenches, the top-level testbench and its tests, the reset bench of the netlists in `gls/`, test inputs in `cases/` and `fixtures/` |
 | `doc/` | `interface.rst` (ports, wire format, registers, protocol rules), `design.rst`, `design_review.rst`, `protocol_models.rst`, `formal.rst`, `synthesis.rst`, `mutants.rst`, `test_plan.rst` (cover points) |
 | `model/` | Murphi models of the protocol and the tracker pipeline |
 | `sw/` | the C register header |
@@ -42,6 +42,7 @@ mutants. `.ci/run` installs the Debian packages it needs and calls it.
 | `make elab` | synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line faults of `dv/mutants.tsv` of the units in `MUTANT_UNITS`, each applied to a copy and run against its unit test (`doc/mutants.rst`) |
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
+| `make gls` | the netlists of `make synth` from unknown state: the reset bench on each build and `top_stream` on both (outside CI, `doc/synthesis.rst`) |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI) |
 | `make coverage` | every test that Verilator runs, then the line and branch coverage of `rtl/` and the cover points |
