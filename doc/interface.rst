@@ -453,7 +453,8 @@ Both builds have this port list. Unused outputs are driven low.
      - out
      - 128, 16, 1, 1
      - frames to the MAC. ``tvalid`` stays high from the first beat to
-       ``tlast``. ``tkeep`` is all ones except on the last beat
+       ``tlast``. ``tkeep`` is all ones except on the last beat. ``tlast``
+       is low while ``tvalid`` is low
    * - ``mac_sal_tready``
      - in
      - 1
@@ -470,7 +471,8 @@ Both builds have this port list. Unused outputs are driven low.
      - out
      - AXI4
      - write address and data: ``awid`` 4, ``awaddr`` 48, ``awlen`` 8,
-       ``awsize`` 3, ``awburst`` 2, ``wdata`` 128, ``wstrb`` 16
+       ``awsize`` 3, ``awburst`` 2, ``wdata`` 128, ``wstrb`` 16. ``wlast``
+       is low while ``wvalid`` is low
    * - ``mem_sal_awready``, ``mem_sal_wready``, ``mem_sal_b*``
      - in
      - AXI4

@@ -143,6 +143,9 @@ module sal_dma_checker
       && dma_mem_awaddr[3:0] == '0 && dma_mem_awlen < AXI_LEN_W'(BURST_BEATS)
       && ({1'b0, dma_mem_awaddr[11:0]} + {dma_mem_awlen, 4'h0} + 13'd16 <= 13'h1000));
 
+  a_wlast_low_when_idle :
+  assert property (@(posedge clk) disable iff (!checks_on) !dma_mem_wvalid |-> !dma_mem_wlast);
+
   a_w_held :
   assert property (@(posedge clk) disable iff (!checks_on) dma_mem_wvalid && !mem_dma_wready |=>
       dma_mem_wvalid && $stable(

@@ -61,6 +61,9 @@ module sal_frame_tx_checker
       {tx_mac_tkeep, tx_mac_tlast}
   ));
 
+  a_tlast_low_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_mac_tvalid |-> !tx_mac_tlast);
+
   // REQUEST PORTS
   a_ctl_held :
   assert property (@(posedge clk) disable iff (!rst_n)

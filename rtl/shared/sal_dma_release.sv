@@ -82,7 +82,7 @@ module sal_dma_release
   assign dma_mem_awlen = '0;
   assign dma_mem_wdata = DATA_W'({8'(w_record.group), 24'h0, RELEASE_TAG, w_record.psn});
   assign dma_mem_wstrb = '1;
-  assign dma_mem_wlast = 1'b1;
+  assign dma_mem_wlast = dma_mem_wvalid;
 
   // OUTSTANDING WRITES
   logic b_valid_q;

@@ -157,6 +157,7 @@ module sal_dma_wdata
   // OUTPUT QUEUE
   logic [DATA_W-1:0]    w1_data;
   logic [W_ENTRY_W-1:0] w_out;
+  logic                 w_out_last;
 
   assign w1_data = w1_record_q ? DATA_W'(w1_record_data_q) : buf_dma_rd_data;
 
@@ -175,7 +176,10 @@ module sal_dma_wdata
       .count    (w_count)
   );
 
-  assign {dma_mem_wdata, dma_mem_wstrb, dma_mem_wlast} = w_out;
+  // The queue's data slots are not reset, so WLAST is gated to stay known
+  // while no beat is offered.
+  assign {dma_mem_wdata, dma_mem_wstrb, w_out_last} = w_out;
+  assign dma_mem_wlast = dma_mem_wvalid && w_out_last;
 
   logic unused_queue_state;
   assign unused_queue_state = ^{desc_count, w_in_ready};

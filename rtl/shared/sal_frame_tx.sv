@@ -544,7 +544,10 @@ module sal_frame_tx
 
   assign tx_mac_tdata = out_beat.data;
   assign tx_mac_tkeep = out_beat.keep;
-  assign tx_mac_tlast = out_beat.last;
+
+  // The FIFO's data slots are not reset, so LAST is gated to stay known
+  // while no beat is offered.
+  assign tx_mac_tlast = tx_mac_tvalid && out_beat.last;
 
   // Configuration fields other units use. The FIFO push needs no ready,
   // because beats are issued against its count.
