@@ -24,6 +24,8 @@ dv/checkers/sal_skid_checker.sv
 dv/checkers/sal_timebase_checker.sv
 dv/checkers/sal_tracker_checker.sv
 dv/checkers/sal_wheel_checker.sv
+dv/checkers/sal_aggr_checker.sv
+dv/checkers/sal_regs_checker.sv
 dv/checkers/sal_activity_bind.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_dma_bind.sv
@@ -32,6 +34,8 @@ dv/checkers/sal_repair_bind.sv
 dv/checkers/sal_sched_bind.sv
 dv/checkers/sal_tracker_bind.sv
 dv/checkers/sal_wheel_bind.sv
+dv/checkers/sal_aggr_bind.sv
+dv/checkers/sal_regs_bind.sv
 dv/checkers/sal_aggr_cover.sv
 dv/checkers/sal_dma_cover.sv
 dv/checkers/sal_frame_rx_cover.sv
