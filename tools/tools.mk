@@ -44,8 +44,17 @@ simulator_gls = $(POPPY) sim $(POPPY_GLS_FLAGS) $(addprefix +define+,$(4)) -f $(
   --cache $(6) $(7)
 
 # PLACE AND ROUTE
-# The stock flow runs the router through OPENROAD_EXE
+# The stock flow runs laypnr through OPENROAD_EXE, in WORKDIR. The flow's own
+# synthesis step is never wanted, since its netlist comes from make synth, so
+# the seeded 1_2_yosys.v and 1_2_yosys.sdc are passed as old files (-o) and the
+# stages behind them are remade only when they are out of date.
 LAYPNR_EXE = $(shell command -v $(LAYPNR))
+
+# $(call layout_run,CONFIG,WORKDIR,CORES,SEEDS,TARGET,VARIABLES)
+layout_run = test -n "$(LAYPNR_EXE)" || { echo "$(LAYPNR) is not on PATH, so the layout cannot run"; exit 1; }; \
+  mkdir -p $(2) && $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) NUM_CORES=$(3) OPENROAD_EXE=$(LAYPNR_EXE) \
+  $(foreach seed,$(4),-o $(abspath $(seed))) $(6) $(5)
 
 # EQUIVALENCE
 # $(call eqcheck_run,JOBFILE)
