@@ -302,6 +302,41 @@ synth-$(1):
 endef
 $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 
+# LAYOUT
+# Each build is placed and routed by the stock flow from its make synth netlist,
+# in LAYOUT_DIR/<build>. A new netlist or a changed setting starts the build's
+# layout afresh, since the flow cannot see either through the seeded netlist.
+LAYOUT_DIR := $(BUILD)/layout
+LAYOUT_CONFIG := syn/config.mk
+LAYOUT_SETTINGS := $(SYN_SDC) $(LAYOUT_CONFIG) $(wildcard syn/*.tcl) syn/macros.mk
+LAYOUT_REPORT := scripts/layout_report.py
+
+layout_results = $(LAYOUT_DIR)/$(1)/results/ihp-sg13g2/sal_$(1)/base
+layout_seeds = $(addprefix $(call layout_results,$(1))/,1_2_yosys.v 1_2_yosys.sdc)
+
+.PHONY: layout
+
+layout: $(addprefix layout-,$(BUILDS))
+
+define layout_build
+LAYOUT_VARIABLES_$(1) := SAL_BUILD=$(1) SAL_NETLIST=$(abspath $(SYN_DIR)/$(1)/$($(1)_TOP).v)
+
+$(SYN_DIR)/$(1)/$($(1)_TOP).v:
+	@echo "$$@ does not exist, run make synth-$(1) first"; exit 1
+
+$(call layout_results,$(1))/1_2_yosys.v: $(SYN_DIR)/$(1)/$($(1)_TOP).v $(LAYOUT_SETTINGS)
+	rm -rf $(LAYOUT_DIR)/$(1)
+	mkdir -p $$(@D)
+	cp $$< $$@
+	cp $(SYN_SDC) $$(@D)/1_2_yosys.sdc
+
+layout-$(1): $(call layout_results,$(1))/1_2_yosys.v
+	$$(call layout_run,$(LAYOUT_CONFIG),$(LAYOUT_DIR)/$(1),$(NPROC),$(call layout_seeds,$(1)),finish,$$(LAYOUT_VARIABLES_$(1)))
+	python3 $(LAYOUT_REPORT) --build $(1) $(LAYOUT_DIR)/$(1)
+.PHONY: layout-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call layout_build,$(build))))
+
 # MUTANTS
 # dv/mutants.tsv holds every row. The rows of a unit run only when every test of
 # its list passed in this build's test results, which are made first if missing.

@@ -35,3 +35,6 @@ export PDN_TCL = $(SAL_SYN_DIR)/pdn.tcl
 export PRE_CTS_TCL = $(SAL_SYN_DIR)/reset_timing.tcl
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT ?= 100
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(SAL_SYN_DIR)/corner_reports.tcl
