@@ -76,8 +76,9 @@ def corner_sections(path):
     return sections
 
 
-def worst(section):
-    return min(section["endpoints"], key=lambda endpoint: endpoint[1])
+def worst(*sections):
+    endpoints = [endpoint for section in sections for endpoint in section["endpoints"]]
+    return min(endpoints, key=lambda endpoint: endpoint[1])
 
 
 def negative_total(section):
@@ -142,9 +143,9 @@ def report(build, work):
     logs = work / "logs" / PLATFORM / f"sal_{build}" / "base"
 
     sections = corner_sections(reports / "6_corners.rpt")
-    setup_end, setup_slack = worst(sections["setup worst slow"])
+    setup_end, setup_slack = worst(sections["setup worst slow"], sections["setup failing slow"])
     setup_total, setup_count = negative_total(sections["setup failing slow"])
-    hold_end, hold_slack = worst(sections["hold worst fast"])
+    hold_end, hold_slack = worst(sections["hold worst fast"], sections["hold failing fast"])
     hold_total, hold_count = negative_total(sections["hold failing fast"])
 
     final_path = logs / "6_report.json"
@@ -190,16 +191,19 @@ def report(build, work):
         print(f"{name:<{width}}  {value}")
 
     failing = failing_paths(reports / "6_setup_paths.rpt") if setup_count else []
+    if setup_count and not failing:
+        raise ReportError(f"{reports / '6_setup_paths.rpt'} has no failing path, though {setup_count} endpoints fail")
     if failing:
         print(f"failing setup paths, slow corner ({len(failing)} worst of {setup_count} endpoints)")
         print("slack (ns)  levels  buffers  unit  start point  end point")
         for slack, start, end, levels, buffers in failing:
             print(f"{slack:+.3f}  {levels}  {buffers}  {unit_of(end)}  {start}  {end}")
 
-    met = setup_slack >= 0 and hold_slack >= 0 and drc == 0
-    print(f"targets: setup {'met' if setup_slack >= 0 else 'MISSED'}, hold {'met' if hold_slack >= 0 else 'MISSED'}, "
+    setup_met = setup_slack >= 0 and not setup_count
+    hold_met = hold_slack >= 0 and not hold_count
+    print(f"targets: setup {'met' if setup_met else 'MISSED'}, hold {'met' if hold_met else 'MISSED'}, "
           f"routing DRC {'clean' if drc == 0 else 'NOT CLEAN'}")
-    return met
+    return setup_met and hold_met and drc == 0
 
 
 def main():
