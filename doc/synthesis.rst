@@ -446,15 +446,181 @@ a flop of the RTL and stops with a failure when ``SAL_NETLIST`` is defined.
 Timing is not simulated, because the netlists carry no SDF, and setup and
 hold are left to static timing.
 
-Layout settings
----------------
+Layout
+------
 
-``syn/config.mk`` holds the OpenROAD-flow-scripts settings for the layout of
-either build, chosen by ``SAL_BUILD`` (``source`` or ``receiver``), and takes
-the netlist of ``make synth``. It times the slow and fast corners with the
-macros' own Liberty files and repairs hold with a margin of 0.2 ns. The die is
-sized for 40 % utilization, macros included, and the macros keep a halo of
-20 um. The power grid of ``syn/pdn.tcl`` ties ``VDD!`` and ``VDDARRAY!`` of
-every macro to the core supply and joins the macro pins on Metal4 to the
-TopMetal1 straps through Metal5 stripes. The list of macros is kept once, in
-``syn/macros.mk``, for synthesis and layout alike.
+Both builds are placed and routed by the stock OpenROAD-flow-scripts flow on
+the PDK's ihp-sg13g2 platform, starting from the netlist of ``make synth``.
+``syn/config.mk`` holds the settings of either build, chosen by
+``SAL_BUILD`` (``source`` or ``receiver``), and both share ``syn/sal.sdc``.
+``make layout`` runs both builds one after the other, and ``make
+layout-source`` and ``make layout-receiver`` run one. The flow works in
+``build/layout/<build>/`` with ``NUM_CORES`` taken from ``NPROC``, and each
+run ends with ``scripts/layout_report.py``, which prints the figures below
+from the flow's reports and logs. The script fails when a report or one of
+its sections is missing or cannot be parsed, and when a target is missed,
+in which case it also lists the worst failing setup paths with their logic
+levels and unit. Which tool runs the step is written in
+``tools/README.rst``. The layout is not part of CI.
+
+The flow's own synthesis step is never run. The netlist and the SDC are
+copied into the build's results folder as ``1_2_yosys.v`` and
+``1_2_yosys.sdc``, and the flow's make is told to treat both as old files,
+because it would otherwise remake every stage on each call. The flow then
+sees neither a new netlist nor a changed setting, so a newer netlist or a
+newer file in ``syn/`` removes the build's work folder and starts its
+layout afresh. A repeated ``make layout`` with nothing changed redoes only
+the GDS merge, which the stock flow always remakes (about a minute).
+
+Results
+~~~~~~~
+
+Every figure comes from one ``make layout NPROC=4`` run on the netlists of
+the ``make synth`` run above. Slacks are taken after detailed routing, with
+parasitics extracted from the routed wires. Setup is reported at the slow
+corner (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C for the
+cells, -55 C for the macros), each by ``syn/corner_reports.tcl``, because
+the flow's own slack figures merge both corners. A second run of each
+build, started on its own, gave the same figures. The machine was shared,
+with a load average of about 20 on eight cores, so the run times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make layout``)
+     - Source build
+     - Receiver build
+   * - Worst setup slack at 96 MHz, slow corner (ns)
+     - +1.344
+     - +1.080
+   * - Total negative setup slack, slow corner (ns)
+     - 0
+     - 0
+   * - Worst hold slack, fast corner (ns)
+     - +0.153
+     - +0.162
+   * - Total negative hold slack, fast corner (ns)
+     - 0
+     - 0
+   * - Die (um)
+     - 2,337.6 x 2,337.6
+     - 2,882.6 x 2,882.6
+   * - Die area (um2)
+     - 5,464,440
+     - 8,309,530
+   * - Core area (um2)
+     - 5,290,730
+     - 8,093,790
+   * - Utilization, macros included
+     - 57.7 %
+     - 57.3 %
+   * - Standard-cell share of the core outside the macros
+     - 42.1 %
+     - 44.1 %
+   * - Standard cells after layout, fillers left out
+     - 113,607
+     - 183,326
+   * - Macros
+     - 8
+     - 15
+   * - Detailed-route DRC violations
+     - 0
+     - 0
+   * - Antenna violations left
+     - 0
+     - 0
+   * - Power estimate, slow corner (mW)
+     - 84.2
+     - 135
+   * - Power estimate, fast corner (mW)
+     - 131
+     - 208
+   * - Run time of the flow on four cores (s)
+     - 408
+     - 645
+
+Both builds meet 96 MHz at the slow corner and hold at the fast corner,
+with no DRC violation left by the router, so no path is handed back to the
+RTL. The 20 paths with the least setup slack in each build all start at an
+APB input (``paddr``, ``pstrb`` or ``psel``), which arrives 3.125 ns into
+the cycle. They run through the register block's decode and read
+multiplexer into ``u_regs.u_read_data`` and into registers written over APB
+(``u_regs``, ``u_repair`` in the source, ``u_aggr`` in the receiver), with 19
+to 30 cells of which 5 to 18 are buffers. No path from a flop or a macro is
+among them, because the layout sizes and buffers the paths that synthesis
+left close to zero. The reset tree is timed from clock tree synthesis on,
+and its least recovery slack is +3.345 ns in the source and +3.655 ns in the
+receiver.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable (``syn/config.mk``)
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``slow fast``
+     - Setup is signed off at the slow corner and hold at the fast one. The
+       macros' Liberty files of both corners are added to the cells' own.
+   * - ``CORE_UTILIZATION``
+     - 55
+     - Sizes a square die for the cell and macro area of the netlist. At 40
+       both builds also routed clean, but the dies were 37 % larger. The
+       source's worst setup slack was then 0.605 ns smaller, because wires
+       were longer, and the receiver's 0.078 ns larger.
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - Spreads the standard cells to at most 60 % of each placement bin, so
+       the global route fits the five signal layers of the kit (Metal2 to
+       Metal5) and leaves room for buffering.
+   * - ``MACRO_PLACE_HALO``
+     - 20 20
+     - Keeps cells 20 um from every macro, which leaves room for the wires
+       to the macro pins on the macro's lower edge. The flow's macro placer
+       picks the places and orientations of the macros.
+   * - ``PDN_TCL``
+     - ``syn/pdn.tcl``
+     - Ties ``VDD!`` and ``VDDARRAY!`` of every macro to the core supply
+       and ``VSS!`` to its ground, and joins the macro pins on Metal4 to the
+       TopMetal1 straps through Metal5 stripes across each macro. The power
+       grid analysis of the flow found every shape of VDD and VSS connected.
+   * - ``PRE_CTS_TCL``
+     - ``syn/reset_timing.tcl``
+     - Takes back the false path to the asynchronous reset pins, so the
+       reset tree that placement has buffered is timed from clock tree
+       synthesis on (see Constraints).
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2
+     - Hold is repaired to 0.2 ns, which leaves a margin for the routed
+       wires. After routing the least hold slack was +0.153 ns and +0.162
+       ns.
+   * - ``TNS_END_PERCENT``
+     - 100
+     - Repairs every failing endpoint, not only the worst ones.
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/corner_reports.tcl``
+     - Writes the worst and every failing setup endpoint at the slow corner,
+       the same for hold at the fast corner, and the 20 worst setup paths of
+       each path group into the final reports.
+
+The list of macros is kept once, in ``syn/macros.mk``, for synthesis and
+layout alike.
+
+Notes
+~~~~~
+
+- The power estimate is vectorless. Every net has the timing tool's
+  default activity, and no simulation activity was read.
+- Antenna violations were found on the global routes and cured with
+  diodes, and none was left after detailed routing.
+- The receiver's global route leaves one gcell edge one track over its
+  capacity, which detailed routing clears.
+- The macro placer took 147 s for the receiver's 15 macros on four cores,
+  nearly a quarter of the receiver's run.
+- The router's DRC is the only design rule check. KLayout's DRC and LVS of
+  the merged GDS were not run.
+- The figures come from one run of each build with the flow's default
+  seed. They will move with every RTL change.

@@ -43,6 +43,7 @@ mutants. `.ci/run` installs the Debian packages it needs and calls it.
 | `make mutants` | one-line faults of `dv/mutants.tsv` of the units in `MUTANT_UNITS`, each applied to a copy and run against its unit test (`doc/mutants.rst`) |
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
 | `make gls` | the netlists of `make synth` from unknown state: the reset bench on each build and `top_stream` on both (outside CI, `doc/synthesis.rst`) |
+| `make layout` | place and route of both builds from the netlists of `make synth`, then their figures (outside CI); `make layout-source` and `make layout-receiver` run one |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI) |
 | `make coverage` | every test that Verilator runs, then the line and branch coverage of `rtl/` and the cover points |
@@ -148,6 +149,8 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | area, of which SRAM macros (µm²) | 2,793,086, 1,429,391 | 4,428,303, 1,909,889 | `make synth` |
 | worst setup slack at 96 MHz, slow corner, layout estimate | +0.003 ns | +0.137 ns | `make synth` |
 | worst setup slack, netlist as written (ideal clock, no sizing) | -0.072 ns, 12 failing endpoints | +0.312 ns, no failing endpoint | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner, and worst hold slack, fast corner | +1.344 ns, +0.153 ns | +1.080 ns, +0.162 ns | `make layout` |
+| after detailed routing: die, routing DRC violations | 2,337.6 x 2,337.6 µm, 0 | 2,882.6 x 2,882.6 µm, 0 | `make layout` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
