@@ -1,9 +1,10 @@
 # ARGUMENTS
 set usage "usage: gatesyn tools/synth.tcl -top T -list F.f -sdc S.sdc -out DIR -lib L..\
- \[-lef L..\] \[-rc setRC.tcl\] \[-dont_use CELL..\] \[-latch PATTERN\] \[-threads N\] \[-effort E\]"
+ \[-lef L..\] \[-rc setRC.tcl\] \[-dont_use CELL..\] \[-latch PATTERN\] \[-threads N\] \[-effort E\]\
+ \[-stages DIR\]"
 set multiple {-lib -lef -dont_use}
-set single {-top -list -sdc -out -rc -latch -threads -effort}
-set options [dict create -lib {} -lef {} -dont_use {} -rc {} -latch {} -threads 1 -effort medium]
+set single {-top -list -sdc -out -rc -latch -threads -effort -stages}
+set options [dict create -lib {} -lef {} -dont_use {} -rc {} -latch {} -threads 1 -effort medium -stages {}]
 if {[llength $argv] % 2} {
   error "synth.tcl: arguments must come in pairs\n$usage"
 }
@@ -67,7 +68,13 @@ read_rtl -top $top -ignore_assertions {*}$sources
 read_sdc [dict get $options -sdc]
 
 # BUILD
-synthesize -effort [dict get $options -effort]
+# The inner stages guide the equivalence proof and leave the netlist as it is.
+set build_options [list -effort [dict get $options -effort]]
+if {[dict get $options -stages] ne ""} {
+  file delete -force [dict get $options -stages]
+  lappend build_options -stages [dict get $options -stages]
+}
+synthesize {*}$build_options
 
 # TOOL REPORTS
 write_netlist $out/$top.v

@@ -14,7 +14,8 @@ synth_lint = $(GATESYN) lint --top $(1) $(GATESYN_LINT_FLAGS) -f $(2)
 
 # SYNTHESIS
 # The script reads the file list, builds one top and writes its reports and
-# summary.txt into the output folder, with the tool's own log beside them.
+# summary.txt into the output folder, with the tool's own log beside them and
+# the inner stages for the equivalence check in stages/.
 GATESYN_THREADS ?= $(shell nproc)
 GATESYN_EFFORT ?= medium
 
@@ -22,7 +23,7 @@ GATESYN_EFFORT ?= medium
 synth_run = mkdir -p $(4) && $(GATESYN) tools/synth.tcl -top $(1) -list $(2) -sdc $(3) -out $(4) \
   $(addprefix -lib ,$(SYN_LIBS)) $(addprefix -lef ,$(SYN_LEFS)) -rc $(SYN_RC) \
   $(addprefix -dont_use ,$(SYN_DONT_USE)) -latch '$(SYN_LATCH_CELLS)' \
-  -threads $(GATESYN_THREADS) -effort $(GATESYN_EFFORT) >$(4)/synth.log 2>&1 \
+  -threads $(GATESYN_THREADS) -effort $(GATESYN_EFFORT) -stages $(4)/stages >$(4)/synth.log 2>&1 \
   || { tail -20 $(4)/synth.log; exit 1; }
 
 # SIMULATION
