@@ -58,8 +58,21 @@ layout_run = test -n "$(LAYPNR_EXE)" || { echo "$(LAYPNR) is not on PATH, so the
   $(foreach seed,$(4),-o $(abspath $(seed))) $(6) $(5)
 
 # EQUIVALENCE
-# $(call eqcheck_run,JOBFILE)
-eqcheck_run = $(EQCHECK) --config $(1)
+# The reference is the RTL written as one flat module of word-level cells. The
+# SRAM macros stay library cells in it and in the netlist, so they are compared
+# at their pins.
+EQCHECK_THREADS ?= 3
+EQCHECK_BUDGET ?= 3600
+
+# $(call eqcheck_ref,TOP,FILELIST,OUTFILE,LIBS)
+eqcheck_ref = mkdir -p $(dir $(3)) && $(GATESYN) ref --top $(1) $(addprefix --lib ,$(4)) --ignore-assertions \
+  --threads $(EQCHECK_THREADS) --findings $(3).findings -o $(3) -f $(2) >$(3).log 2>&1 \
+  || { tail -20 $(3).log; exit 1; }
+
+# $(call eqcheck_run,WORKDIR,TOP,GOLDEN,CANDIDATE,HINTS,LIBS,LABEL) prints one
+# PASS or FAIL line and exits with the checker's status.
+eqcheck_run = EQCHECK=$(EQCHECK) tools/eqcheck.sh -work $(1) -top $(2) -golden $(3) -candidate $(4) \
+  $(if $(5),-hints $(5)) -label $(7) -threads $(EQCHECK_THREADS) -budget $(EQCHECK_BUDGET) $(addprefix -lib ,$(6))
 
 # VERSIONS
 tool_versions = $(GATESYN) --version; $(LAYPNR) --version; $(POPPY) --version; $(EQCHECK) --version
