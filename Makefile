@@ -465,3 +465,66 @@ $(foreach build,$(BUILDS),$(eval $(call gls_reset,$(build))))
 
 $(GLS_DIR)/test/$(GLS_TEST)/result: $(GLS_TEST_LIST) FORCE
 	@scripts/tests run $(@D) $(GLS_TIMEOUT) '$(call gls_test_run,$(@D))'
+
+# EQUIVALENCE
+# Each build's netlist from make synth is proved against a reference written
+# from its RTL, with the stages of the same synthesis run as hints. The final
+# netlist of the layout is proved against the same reference. Only a proof
+# counts as a pass; no answer or a time-out fails.
+EQ_DIR := $(BUILD)/eqcheck
+EQ_LIBS = $(SYN_LIBS)
+source_ROUTED_NETLIST ?= $(BUILD)/layout/source/results/ihp-sg13g2/sal_source/base/6_final.v
+receiver_ROUTED_NETLIST ?= $(BUILD)/layout/receiver/results/ihp-sg13g2/sal_receiver/base/6_final.v
+
+require_netlist = @for path in $(1); do \
+  test -e $$path || { echo "$$path does not exist, run $(2) first"; exit 1; }; \
+done
+
+.PHONY: eqcheck eqcheck-selftest
+
+eqcheck:
+	@rm -f $(foreach build,$(BUILDS),$(EQ_DIR)/$(build)/synth/result)
+	@$(MAKE) -k $(addprefix eqcheck-,$(BUILDS)) || true
+	@passed=0; failed=0; \
+	for build in $(BUILDS); do \
+	  result=$(EQ_DIR)/$$build/synth/result; \
+	  if [ -f $$result ]; then line=$$(cat $$result); else line="FAIL  $$build (no result)"; fi; \
+	  echo "$$line"; \
+	  case $$line in PASS*) passed=$$((passed + 1)) ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+define eqcheck_build
+eqcheck-$(1):
+	$$(call require_netlist,$(SYN_DIR)/$(1)/$($(1)_TOP).v $(SYN_DIR)/$(1)/stages,make synth-$(1))
+	rm -rf $(EQ_DIR)/$(1)/ref
+	$$(call eqcheck_ref,$($(1)_TOP),$($(1)_LIST),$(EQ_DIR)/$(1)/ref/golden.v,$$(EQ_LIBS))
+	@$$(call eqcheck_run,$(EQ_DIR)/$(1)/synth,$($(1)_TOP),$(EQ_DIR)/$(1)/ref/golden.v,\
+	  $(SYN_DIR)/$(1)/$($(1)_TOP).v,$(SYN_DIR)/$(1)/stages,$$(EQ_LIBS),$(1))
+
+eqcheck-routed-$(1):
+	$$(call require_netlist,$$($(1)_ROUTED_NETLIST),the layout of the $(1) build)
+	rm -rf $(EQ_DIR)/$(1)/ref
+	$$(call eqcheck_ref,$($(1)_TOP),$($(1)_LIST),$(EQ_DIR)/$(1)/ref/golden.v,$$(EQ_LIBS))
+	@$$(call eqcheck_run,$(EQ_DIR)/$(1)/routed,$($(1)_TOP),$(EQ_DIR)/$(1)/ref/golden.v,\
+	  $$($(1)_ROUTED_NETLIST),,$$(EQ_LIBS),routed-$(1))
+.PHONY: eqcheck-$(1) eqcheck-routed-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call eqcheck_build,$(build))))
+
+# A copy of the source netlist whose first two-input NAND is made a NOR must
+# fail the same proof as not equivalent.
+EQ_FAULT := $(EQ_DIR)/source/fault.v
+
+eqcheck-selftest:
+	$(call require_netlist,$(SYN_DIR)/source/$(source_TOP).v $(SYN_DIR)/source/stages,make synth-source)
+	rm -rf $(EQ_DIR)/source/ref
+	$(call eqcheck_ref,$(source_TOP),$(source_LIST),$(EQ_DIR)/source/ref/golden.v,$(EQ_LIBS))
+	sed '0,/^  sg13g2_nand2_1 /s//  sg13g2_nor2_1 /' $(SYN_DIR)/source/$(source_TOP).v >$(EQ_FAULT)
+	@test $$(diff $(SYN_DIR)/source/$(source_TOP).v $(EQ_FAULT) | grep -c '^>') -eq 1 \
+	  || { echo "the fault did not change exactly one line"; exit 1; }
+	@status=0; $(call eqcheck_run,$(EQ_DIR)/source/fault,$(source_TOP),$(EQ_DIR)/source/ref/golden.v,\
+	  $(EQ_FAULT),$(SYN_DIR)/source/stages,$(EQ_LIBS),fault-source) || status=$$?; \
+	if [ $$status -eq 1 ]; then echo "PASS  the faulted netlist was found not equivalent"; \
+	else echo "FAIL  the faulted netlist ended with exit $$status, not 1"; exit 1; fi
