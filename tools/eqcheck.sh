@@ -80,6 +80,7 @@ case $status in
   3) verdict=FAIL detail="candidate refused" ;;
   4) verdict=FAIL detail="job, library or golden refused" ;;
   124 | 137) verdict=FAIL detail="time-out after $((budget + 120)) s" ;;
+  143) verdict=FAIL detail="stopped from outside" ;;
   *) verdict=FAIL detail="tool could not run" ;;
 esac
 points=$(python3 - <<'EOF' 2>/dev/null || true
