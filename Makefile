@@ -513,15 +513,16 @@ eqcheck-routed-$(1):
 endef
 $(foreach build,$(BUILDS),$(eval $(call eqcheck_build,$(build))))
 
-# A copy of the source netlist whose first two-input NAND is made a NOR must
-# fail the same proof as not equivalent.
+# A copy of the source netlist in which the gate that drives sal_host_irq
+# reads rst_n in place of its first input must fail the same proof as not
+# equivalent.
 EQ_FAULT := $(EQ_DIR)/source/fault.v
 
 eqcheck-selftest:
 	$(call require_netlist,$(SYN_DIR)/source/$(source_TOP).v $(SYN_DIR)/source/stages,make synth-source)
 	rm -rf $(EQ_DIR)/source/ref
 	$(call eqcheck_ref,$(source_TOP),$(source_LIST),$(EQ_DIR)/source/ref/golden.v,$(EQ_LIBS))
-	sed '0,/^  sg13g2_nand2_1 /s//  sg13g2_nor2_1 /' $(SYN_DIR)/source/$(source_TOP).v >$(EQ_FAULT)
+	sed '/^    \.Y(sal_host_irq),$$/{n;s/(\([^)]*\))/(rst_n)/}' $(SYN_DIR)/source/$(source_TOP).v >$(EQ_FAULT)
 	@test $$(diff $(SYN_DIR)/source/$(source_TOP).v $(EQ_FAULT) | grep -c '^>') -eq 1 \
 	  || { echo "the fault did not change exactly one line"; exit 1; }
 	@status=0; $(call eqcheck_run,$(EQ_DIR)/source/fault,$(source_TOP),$(EQ_DIR)/source/ref/golden.v,\
