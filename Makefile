@@ -469,8 +469,9 @@ $(GLS_DIR)/test/$(GLS_TEST)/result: $(GLS_TEST_LIST) FORCE
 # EQUIVALENCE
 # Each build's netlist from make synth is proved against a reference written
 # from its RTL, with the stages of the same synthesis run as hints. The final
-# netlist of the layout is proved against the same reference. Only a proof
-# counts as a pass; no answer or a time-out fails.
+# netlist of the layout is proved against the same reference, with the stages
+# of the last make synth as hints where they exist. The checker believes
+# nothing in the hints, so stages of another run only slow the proof.
 EQ_DIR := $(BUILD)/eqcheck
 EQ_LIBS = $(SYN_LIBS)
 source_ROUTED_NETLIST ?= $(BUILD)/layout/source/results/ihp-sg13g2/sal_source/base/6_final.v
@@ -508,7 +509,7 @@ eqcheck-routed-$(1):
 	rm -rf $(EQ_DIR)/$(1)/ref
 	$$(call eqcheck_ref,$($(1)_TOP),$($(1)_LIST),$(EQ_DIR)/$(1)/ref/golden.v,$$(EQ_LIBS))
 	@$$(call eqcheck_run,$(EQ_DIR)/$(1)/routed,$($(1)_TOP),$(EQ_DIR)/$(1)/ref/golden.v,\
-	  $$($(1)_ROUTED_NETLIST),,$$(EQ_LIBS),routed-$(1))
+	  $$($(1)_ROUTED_NETLIST),$$(wildcard $(SYN_DIR)/$(1)/stages),$$(EQ_LIBS),routed-$(1))
 .PHONY: eqcheck-$(1) eqcheck-routed-$(1)
 endef
 $(foreach build,$(BUILDS),$(eval $(call eqcheck_build,$(build))))
