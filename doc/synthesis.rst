@@ -368,6 +368,82 @@ Notes
   The rotation now writes every bit at a fixed index and reads the position
   at a computed one, which is the same function, and the warning is gone.
 
+Equivalence
+-----------
+
+We prove each synthesized netlist equal to its RTL with the equivalence
+checker. ``make eqcheck`` writes a reference of each build from its file
+list and proves the netlist of the last ``make synth`` against it. The SRAM
+macros stay library cells in both, so they are compared at their pins and
+their contents are not modelled. The compare points are the outputs of the
+top and the input pins of every macro, and ``clk`` is listed as the one
+clock. The flops need not pair one to one, and a pass means that every
+power-up state of the netlist behaves as some power-up state of the RTL.
+The reference holds no x, undriven net or ``full_case``, so no value is
+left free for the netlist to choose.
+
+``make synth`` also writes the inner stages of each run to
+``build/syn/<build>/stages/``, and the proof takes them as hints. They do
+not change the netlist. Both builds gave the same netlist, byte for byte,
+and the same ``summary.txt`` with and without them. Stages only fit the
+netlist of their own run, so ``make eqcheck`` must follow the ``make
+synth`` whose netlist it proves.
+
+Only a proof is a pass. A difference, no answer within the budget of
+3,600 s and a time-out all fail the build. ``make eqcheck-source`` and
+``make eqcheck-receiver`` run one build, in ``build/eqcheck/<build>/synth/``.
+Both builds are proved whole, in a few minutes each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make eqcheck``)
+     - Source build
+     - Receiver build
+   * - Result
+     - equivalent (exit 0)
+     - equivalent (exit 0)
+   * - Run time, 3 threads (s)
+     - 103
+     - 159
+   * - Compare points
+     - 2,853
+     - 4,687
+   * - Of which outputs of the top
+     - 461
+     - 461
+   * - Of which macro input pins
+     - 2,392 (8 macros)
+     - 4,226 (15 macros)
+   * - Flops in the netlist
+     - 14,858
+     - 27,302
+
+``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
+the final netlist of the layout against the same reference, with the stages
+of the last ``make synth`` as hints. The netlist is named by
+``source_ROUTED_NETLIST`` or ``receiver_ROUTED_NETLIST``, which default to
+``build/layout/<build>/results/ihp-sg13g2/sal_<build>/base/6_final.v``, and
+the work folder is ``build/eqcheck/<build>/routed/``. No routed netlist has
+been proved yet. The source layout adds buffers, delay cells and tie cells
+to the synthesized netlist and holds 14,828 flops against its 14,858. Its
+proof had no verdict after 1,603 s without hints and after 862 s with them,
+when each run was stopped, so it is not known whether it ends within the
+budget of 3,600 s. The receiver layout has not been tried.
+
+We check that the proof can fail with ``make eqcheck-selftest``. It copies
+the source netlist into ``build/eqcheck/source/fault.v``, connects the input
+of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
+same proof on the copy, which must end as not equivalent (exit 1). It did so
+after 697 s, naming ``sal_host_irq`` as the output that differs and the
+changed inverter as the suspect.
+
+A fault inside the register logic takes much longer to refute. With the
+first two-input NAND of the source netlist made a NOR (in the cumulative ACK
+of group 7) the proof had reached no verdict after 924 s, when it was
+stopped. Left to run, it could end as not equivalent or with no answer at
+the end of its budget, and either fails the build.
+
 Gate-level simulation
 ---------------------
 

@@ -44,6 +44,9 @@ mutants. `.ci/run` installs the Debian packages it needs and calls it.
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
 | `make gls` | the netlists of `make synth` from unknown state: the reset bench on each build and `top_stream` on both (outside CI, `doc/synthesis.rst`) |
 | `make layout` | place and route of both builds from the netlists of `make synth`, then their figures (outside CI); `make layout-source` and `make layout-receiver` run one |
+| `make eqcheck` | proof that the netlist of `make synth` equals the RTL, for both builds (outside CI, `doc/synthesis.rst`) |
+| `make eqcheck-routed-<build>` | the same proof for the final netlist of the layout of `source` or `receiver` (outside CI) |
+| `make eqcheck-selftest` | the proof of the source netlist with a planted fault, which must fail (outside CI) |
 | `make model` | the Murphi models with rumur (outside CI) |
 | `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI) |
 | `make coverage` | every test that Verilator runs, then the line and branch coverage of `rtl/` and the cover points |
