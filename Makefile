@@ -302,6 +302,16 @@ synth-$(1):
 endef
 $(foreach build,$(BUILDS),$(eval $(call synth_build,$(build))))
 
+# A netlist older than its RTL, constraints or script is made again by the
+# targets that read it.
+netlist_of = $(SYN_DIR)/$(1)/$($(1)_TOP).v
+
+define synth_netlist
+$(call netlist_of,$(1)): $($(1)_LIST) $(if $(wildcard $($(1)_LIST)),$(shell cat $($(1)_LIST))) $(SYN_SDC) tools/synth.tcl
+	$(MAKE) synth-$(1)
+endef
+$(foreach build,$(BUILDS),$(eval $(call synth_netlist,$(build))))
+
 # LAYOUT
 # Each build is placed and routed by the stock flow from its make synth netlist,
 # in LAYOUT_DIR/<build>. A new netlist or a changed setting starts the build's
@@ -320,9 +330,6 @@ layout: $(addprefix layout-,$(BUILDS))
 
 define layout_build
 LAYOUT_VARIABLES_$(1) := SAL_BUILD=$(1) SAL_NETLIST=$(abspath $(SYN_DIR)/$(1)/$($(1)_TOP).v)
-
-$(SYN_DIR)/$(1)/$($(1)_TOP).v:
-	@echo "$$@ does not exist, run make synth-$(1) first"; exit 1
 
 $(call layout_results,$(1))/1_2_yosys.v: $(SYN_DIR)/$(1)/$($(1)_TOP).v $(LAYOUT_SETTINGS)
 	rm -rf $(LAYOUT_DIR)/$(1)
@@ -392,15 +399,13 @@ $(FORMAL_DIR)/%/result: FORCE
 
 # GATE-LEVEL SIMULATION
 # make gls runs the reset bench on each build's netlist and one top-level test
-# on both netlists at once, all from unknown state. A netlist older than its
-# RTL, constraints or script is synthesized again first.
+# on both netlists at once, all from unknown state.
 GLS_DIR := $(BUILD)/gls
 GLS_TEST ?= top_stream
 GLS_TIMEOUT ?= 7200
 GLS_RESET_LIST := dv/gls/sal_gls_reset.f
 GLS_RESET_TOP := sal_gls_reset_tb
 GLS_TEST_LIST := $(GLS_DIR)/sal_tests.f
-netlist_of = $(SYN_DIR)/$(1)/$($(1)_TOP).v
 GLS_NETLISTS = $(foreach build,$(BUILDS),$(call netlist_of,$(build)))
 GLS_MODELS = $(SAL_PDK_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SAL_PDK_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(foreach macro,$(SAL_MACROS),$(SAL_SRAM)/verilog/$(macro).v) \
@@ -427,12 +432,6 @@ gls: $(GLS_NETLISTS)
 	done; \
 	echo "$$passed passed, $$failed failed" | tee $(GLS_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
-
-define gls_synth
-$(call netlist_of,$(1)): $($(1)_LIST) $(if $(wildcard $($(1)_LIST)),$(shell cat $($(1)_LIST))) $(SYN_SDC) tools/synth.tcl
-	$(MAKE) synth-$(1)
-endef
-$(foreach build,$(BUILDS),$(eval $(call gls_synth,$(build))))
 
 ifneq ($(filter gls-run,$(MAKECMDGOALS)),)
 include $(GLS_DIR)/tests.mk
