@@ -211,8 +211,7 @@ module sal_repair
   logic                         completion;
   logic                         tail_probe;
   logic       [     GROUPS-1:0] tail_sync;
-  logic                         sync_taken;
-  group_t                       sync_group;
+  logic       [     GROUPS-1:0] sync_taken;
 
   assign group_reset = regs_repair_grp_open | regs_repair_grp_close;
 
@@ -649,7 +648,6 @@ module sal_repair
       .ctl_nack_free      (confirm_free),
       .tail_ctl_sync      (tail_sync),
       .ctl_tail_sync_taken(sync_taken),
-      .ctl_tail_sync_group(sync_group),
       .sched_ctl_next     (sched_repair_next),
       .ctl_tx_valid       (repair_tx_ctl_valid),
       .ctl_tx             (repair_tx_ctl),
@@ -678,8 +676,7 @@ module sal_repair
       .tx_tail_data_last        (tx_repair_data_last),
       .tail_tx_last_ok          (repair_tx_last_ok),
       .tail_ctl_sync            (tail_sync),
-      .ctl_tail_sync_taken      (sync_taken),
-      .ctl_tail_sync_group      (sync_group)
+      .ctl_tail_sync_taken      (sync_taken)
   );
 
   // RELEASE

@@ -12,8 +12,7 @@ module sal_repair_ctl
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [       2:0] ctl_nack_free,
     input  logic    [GROUPS-1:0] tail_ctl_sync,
-    output logic                 ctl_tail_sync_taken,
-    output group_t               ctl_tail_sync_group,
+    output logic    [GROUPS-1:0] ctl_tail_sync_taken,
     input  psn_t    [GROUPS-1:0] sched_ctl_next,
     output logic                 ctl_tx_valid,
     output tx_ctl_t              ctl_tx,
@@ -61,20 +60,21 @@ module sal_repair_ctl
   logic                        load_confirm;
   logic                        load_sync;
   logic                        prefer_sync_q;
-  group_t                      sync_rr_q;
   logic                        sync_valid;
   group_t                      sync_group;
 
-  function automatic logic [GROUP_W:0] rr_pick(input logic [GROUPS-1:0] request,
-                                               input group_t start);
-    logic [2*GROUPS-1:0] doubled;
-    doubled = {request, request} >> start;
-    for (int unsigned step = 0; step < GROUPS; step++) begin
-      if (doubled[step]) begin
-        return {1'b1, start + group_t'(step)};
-      end
+  // SYNC ROUND ROBIN
+  logic    [       GROUPS-1:0] sync_passed_q;  // groups up to the last SYNC taken
+  logic    [       GROUPS-1:0] sync_passed_d;
+  logic    [       GROUPS-1:0] sync_later;
+  logic    [       GROUPS-1:0] sync_grant;
+
+  function automatic logic [GROUPS-1:0] lowest_set(input logic [GROUPS-1:0] request);
+    logic [GROUPS-1:0] lowest;
+    for (int unsigned bit_index = 0; bit_index < GROUPS; bit_index++) begin
+      lowest[bit_index] = request[bit_index] && ((request & ~({GROUPS{1'b1}} << bit_index)) == '0);
     end
-    return '0;
+    return lowest;
   endfunction
 
   // A queued CONFIRM of a group that is opened or closed is dropped when it
@@ -85,10 +85,27 @@ module sal_repair_ctl
   end
 
   // OUTPUT CHOICE
-  assign out_free = !out_valid_q || tx_ctl_ready;
+  assign out_free   = !out_valid_q || tx_ctl_ready;
   assign head_valid = count_q != '0;
-  assign head_live = head_valid && alive_q[0] && !entry_reset[0];
-  assign {sync_valid, sync_group} = rr_pick(tail_ctl_sync, sync_rr_q);
+  assign head_live  = head_valid && alive_q[0] && !entry_reset[0];
+
+  // The pick is one-hot from the flops of the requests and of the passed
+  // groups, because its decode loads the tail unit's spacing counts late in
+  // the cycle.
+  assign sync_valid = tail_ctl_sync != '0;
+  assign sync_later = tail_ctl_sync & ~sync_passed_q;
+  assign sync_grant = (sync_later != '0) ? lowest_set(sync_later) : lowest_set(tail_ctl_sync);
+
+  always_comb begin
+    sync_group = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      sync_group = sync_group | (sync_grant[g] ? group_t'(g) : group_t'(0));
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_sync_passed
+    assign sync_passed_d[g] = |sync_grant[GROUPS-1:g];
+  end
 
   // A SYNC yields to a head that was alive at the start of the cycle. An
   // open or close pulse arrives too late to steer the SYNC and the tail
@@ -207,8 +224,11 @@ module sal_repair_ctl
       out_d.opcode = OP_SYNC;
       out_d.flags  = '0;
       out_d.group  = sync_group;
-      out_d.psn    = sched_ctl_next[sync_group];
+      out_d.psn    = '0;
       out_d.bitmap = '0;
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        out_d.psn = out_d.psn | (sync_grant[g] ? sched_ctl_next[g] : psn_t'(0));
+      end
     end
   end
 
@@ -239,19 +259,18 @@ module sal_repair_ctl
   );
 
   sal_reg #(
-      .WIDTH(GROUP_W)
-  ) u_sync_rr (
+      .WIDTH(GROUPS)
+  ) u_sync_passed (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (load_sync),
-      .d    (sync_group + 1'b1),
-      .q    (sync_rr_q)
+      .d    (sync_passed_d),
+      .q    (sync_passed_q)
   );
 
   assign ctl_tx_valid = out_valid_q;
   assign ctl_tx = out_q;
-  assign ctl_tail_sync_taken = load_sync;
-  assign ctl_tail_sync_group = sync_group;
+  assign ctl_tail_sync_taken = {GROUPS{load_sync}} & sync_grant;
   assign ctl_regs_tail_probe = load_sync;
 
 endmodule

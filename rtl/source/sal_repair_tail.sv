@@ -21,8 +21,7 @@ module sal_repair_tail
     input  logic                     tx_tail_data_last,
     output logic        [GROUPS-1:0] tail_tx_last_ok,
     output logic        [GROUPS-1:0] tail_ctl_sync,
-    input  logic                     ctl_tail_sync_taken,
-    input  group_t                   ctl_tail_sync_group
+    input  logic        [GROUPS-1:0] ctl_tail_sync_taken
 );
 
   localparam int unsigned SCALE_W = 4;
@@ -73,7 +72,7 @@ module sal_repair_tail
     assign acked = ack_tail_cumack[g] == sched_tail_next[g];
     assign running = regs_tail_grp_ctl[g].enable && sched_tail_blocked[g]
         && (!acked || ack_tail_partial[g]);
-    assign sync_taken = ctl_tail_sync_taken && (ctl_tail_sync_group == group_t'(g));
+    assign sync_taken = ctl_tail_sync_taken[g];
     assign scale_max = acked ? SCALE_MAX_PARTIAL : SCALE_MAX_UNACKED;
 
     // LAST AND SYNC SPACING
