@@ -43,6 +43,7 @@ module sal_sched
   localparam int unsigned SHARE_W = 4;
   localparam int unsigned KEY_W = 2 + CREDIT_W + INFLIGHT_W;
   localparam int unsigned BLOCK_NUM_W = PSN_W - BLOCK_SHIFT;
+  localparam int unsigned HIGH_PAD_W = BLOCK_SHIFT + BLOCK_IDX_W;
   localparam int unsigned NEXT_SPLIT = 12;
 
   typedef logic [CREDIT_W-1:0] credit_t;  // two's complement
@@ -159,19 +160,6 @@ module sal_sched
     return wide[CREDIT_W-1:0];
   endfunction
 
-  // Same result as in_window on the PSNs' block numbers. The block distance
-  // is split at the window size, and the high part is compared with the
-  // base's high part or its increment, so no subtract runs the width of the
-  // PSN.
-  function automatic logic window_holds(input block_num_t base, input block_num_t block);
-    logic [BLOCK_IDX_W:0] low;
-    low = {1'b0, block[BLOCK_IDX_W-1:0]} - {1'b0, base[BLOCK_IDX_W-1:0]};
-    if (low[BLOCK_IDX_W]) begin
-      return block[BLOCK_NUM_W-1:BLOCK_IDX_W] == base[BLOCK_NUM_W-1:BLOCK_IDX_W] + 1'b1;
-    end
-    return block[BLOCK_NUM_W-1:BLOCK_IDX_W] == base[BLOCK_NUM_W-1:BLOCK_IDX_W];
-  endfunction
-
   // True when value + 1 equals target. The bits that differ must be a run of
   // ones from bit 0, with the target's 1 at the top of the run and zeros
   // below it. Every test is local to a bit and its neighbour, so no carry
@@ -190,6 +178,25 @@ module sal_sched
       run = run && (!differ[index] || (target[index] == !above[index+1]));
     end
     return run || ((value == '1) && (target == '0));
+  endfunction
+
+  // Same result as in_window on the PSNs' block numbers. The block distance
+  // is split at the window size, and the high part is compared with the
+  // base's high part or its increment, so no subtract runs the width of the
+  // PSN. The increment is tested by follows on the high parts moved to the
+  // top of a PSN, the base's filled with ones below, to keep a carry chain
+  // off the path from the cumulative ACK into the snapshot.
+  function automatic logic window_holds(input block_num_t base, input block_num_t block);
+    logic [BLOCK_IDX_W:0] low;
+    psn_t base_high;
+    psn_t block_high;
+    low = {1'b0, block[BLOCK_IDX_W-1:0]} - {1'b0, base[BLOCK_IDX_W-1:0]};
+    base_high = {base[BLOCK_NUM_W-1:BLOCK_IDX_W], {HIGH_PAD_W{1'b1}}};
+    block_high = {block[BLOCK_NUM_W-1:BLOCK_IDX_W], {HIGH_PAD_W{1'b0}}};
+    if (low[BLOCK_IDX_W]) begin
+      return follows(base_high, block_high);
+    end
+    return block[BLOCK_NUM_W-1:BLOCK_IDX_W] == base[BLOCK_NUM_W-1:BLOCK_IDX_W];
   endfunction
 
   // Highest key of four, the lowest place among equal keys. The six compares
