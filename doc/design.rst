@@ -288,6 +288,10 @@ Repair engine:
   start of the cycle. A head dropped by an open or close in that cycle can
   therefore put the SYNC behind the next CONFIRM, which keeps the late pulse
   away from the SYNC choice and the tail spacing.
+- The SYNC round robin keeps a mask of the groups up to the last one served
+  and takes the lowest request above it, or the lowest of all when none is
+  left. The grant stays one-hot, and each group's spacing count loads on its
+  own bit of it, so no encode and decode of the group sits ahead of the load.
 - A pop's lowest pending bit is found in stage 3 as an index, by a tree of
   pairs six selects deep. Stage 3 registers the word split at the search
   start, and stage 4 builds the clear mask from the index and the bits below

@@ -66,13 +66,13 @@ and two runs of the same RTL gave the same figures.
      - Source build
      - Receiver build
    * - Cells
-     - 90,468
+     - 90,594
      - 159,858
    * - Registers
-     - 13,405
+     - 13,417
      - 26,999
    * - Area (um2)
-     - 2,793,086
+     - 2,796,119
      - 4,428,303
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -84,13 +84,13 @@ and two runs of the same RTL gave the same figures.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.003
+     - +0.038
      - +0.137
    * - Worst setup slack, netlist as written (ns)
-     - -0.072
+     - +0.642
      - +0.312
    * - Failing endpoints, netlist as written
-     - 12
+     - 0
      - 0
 
 We give two slack figures because synthesis leaves part of the timing to the
@@ -102,12 +102,9 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-The receiver meets 96 MHz in both figures. The source meets it in the layout
-estimate with +0.003 ns, but the netlist as written misses by 0.072 ns on 12
-endpoints, the spacing counter of one group in the repair engine's tail
-unit (see Notes). Synthesis trades spare time for area, so the worst slack
-sits close to zero whenever a build meets the clock, and a change anywhere
-in a build can move its worst path to another unit.
+Both builds meet 96 MHz in both figures. Synthesis trades spare time for
+area, so the worst slack sits close to zero whenever a build meets the clock,
+and a change anywhere in a build can move its worst path to another unit.
 
 Flops by unit
 -------------
@@ -131,7 +128,7 @@ that holds them (``registers.tsv`` of each build).
      - \
      - 5,563
    * - ``u_repair`` (``sal_repair``)
-     - 3,431
+     - 3,443
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
@@ -152,7 +149,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 13,405
+     - 13,417
      - 26,999
 
 These units hold more than 2,000 flops:
@@ -253,36 +250,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[0]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[5]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[6]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[9]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[10]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[11]`` (``sal_repair_tail``)
-   * - -0.072
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[12]`` (``sal_repair_tail``)
-   * - -0.061
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[7]`` (``sal_repair_tail``)
-   * - -0.033
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[1]`` (``sal_repair_tail``)
-   * - -0.033
-     - ``u_repair.u_ctl.u_sync_rr.q[3]`` (``sal_repair_ctl``)
-     - ``u_repair.u_tail.g_group[4].u_spacing.q[4]`` (``sal_repair_tail``)
+   * - +0.642
+     - ``apb_sal_pwrite`` (``sal_source_top``)
+     - ``u_repair.g_group[7].u_summary.q[0]`` (``sal_repair``)
+   * - +0.647
+     - ``apb_sal_pwrite`` (``sal_source_top``)
+     - ``u_repair.u_ctl.u_entry.q[310]`` (``sal_repair_ctl``)
+   * - +0.648
+     - ``apb_sal_pwrite`` (``sal_source_top``)
+     - ``u_repair.g_group[7].u_summary.q[7]`` (``sal_repair``)
+   * - +0.649
+     - ``apb_sal_pwrite`` (``sal_source_top``)
+     - ``u_repair.u_ctl.u_entry.q[311]`` (``sal_repair_ctl``)
+   * - +0.673
+     - ``apb_sal_pwrite`` (``sal_source_top``)
+     - ``u_repair.u_ctl.u_entry.q[313]`` (``sal_repair_ctl``)
+   * - +0.689
+     - ``u_host_dma.g_source.u_read.u_ready_queue.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_repair.u_tail.g_group[12].u_scale.q[3]`` (``sal_repair_tail``)
+   * - +0.702
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[0]`` (``sal_fifo``)
+   * - +0.702
+     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[1]`` (``sal_fifo``)
+   * - +0.716
+     - ``u_host_dma.g_source.u_read.u_ready_queue.u_rd_ptr.q[0]`` (``sal_fifo``)
+     - ``u_repair.u_tail.g_group[15].u_scale.q[3]`` (``sal_repair_tail``)
+   * - +0.738
+     - ``apb_sal_paddr[5]`` (``sal_source_top``)
+     - ``u_regs.u_read_data.q[30]`` (``sal_regs``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -332,19 +329,25 @@ Notes
   slave registers its address decode in the setup phase, so no path runs
   from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``. The pacer
   registers its rate terms when PACE_RATE changes.
-- The source's worst path in the netlist as written runs from the repair
-  engine's SYNC round-robin pointer (``u_ctl.u_sync_rr``) into the spacing
-  count of one group in the tail unit, and misses by 0.072 ns on 12
-  endpoints. The repair engine's RTL is the same as in the previous run
-  recorded here, where this path had +0.146 ns. The miss came when the
-  register block dropped the fields that the source does not use, so
-  synthesis spent its effort differently on the smaller netlist. The layout
-  estimate meets the clock (+0.003 ns), and the path has not been changed.
+- The repair engine picks the group of a SYNC as a one-hot grant from the
+  tail unit's request flops and a flop mask of the groups passed since the
+  last SYNC, and each group's spacing count loads on its own bit of the
+  grant. The pick used to rotate the requests by a round-robin pointer and
+  encode the winner, which the tail unit decoded again. That path missed
+  the clock by 0.072 ns on 12 spacing endpoints. On the netlist recorded
+  here the paths from the pick into the spacing counts have +2.78 ns.
+- The scheduler tests the increment of the cumulative ACK's block number
+  for the window check with the same bitwise test that finds the PSN after
+  the producer's. An incrementer put a carry chain between the cumulative
+  ACK and the pick snapshot, and that path had +0.207 ns once the SYNC pick
+  was changed.
 - The path from the read pointer of the DMA's issue order queue through the
-  issue decision into the queue's own slots, the source's worst before, is
-  no longer among its ten worst. The queue's input ready still waits on its
-  output ready. The input is never refused there, so a ``sal_fifo`` whose
-  ready does not wait on the output would take the path away.
+  issue decision into the queue's own slots is among the source's ten worst
+  again, at +0.702 ns. The queue's input ready still waits on its output
+  ready. The input is never refused there, so a ``sal_fifo`` whose ready
+  does not wait on the output would take the path away. The read pointer of
+  the DMA's ready queue reaches the tail unit's interval scale (+0.689 ns)
+  through the frame transmitter's DATA report.
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index. The
   path from the pending macro into stage 4 used to be the source's worst.

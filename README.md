@@ -148,10 +148,10 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 90,468 | 159,858 | `make synth` |
-| area, of which SRAM macros (µm²) | 2,793,086, 1,429,391 | 4,428,303, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.003 ns | +0.137 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -0.072 ns, 12 failing endpoints | +0.312 ns, no failing endpoint | `make synth` |
+| cells | 90,594 | 159,858 | `make synth` |
+| area, of which SRAM macros (µm²) | 2,796,119, 1,429,391 | 4,428,303, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.038 ns | +0.137 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | +0.642 ns, no failing endpoint | +0.312 ns, no failing endpoint | `make synth` |
 | after detailed routing: worst setup slack at 96 MHz, slow corner, and worst hold slack, fast corner | +1.344 ns, +0.153 ns | +1.080 ns, +0.162 ns | `make layout` |
 | after detailed routing: die, routing DRC violations | 2,337.6 x 2,337.6 µm, 0 | 2,882.6 x 2,882.6 µm, 0 | `make layout` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
@@ -243,15 +243,9 @@ In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
   while a pop of its group is in the repair pipeline, so the popped PSN is
   never behind the cumulative ACK, which `sal_repair_checker` asserts
   (`doc/test_plan.rst`).
-- The source meets 96 MHz in the layout estimate with +0.003 ns, but its
-  netlist as written misses by 0.072 ns on 12 endpoints. The path runs from
-  the repair engine's SYNC round-robin pointer into one group's spacing
-  count in the tail unit. It had +0.146 ns before the register block
-  dropped the fields that the source does not use, with the repair engine
-  unchanged, and it has not been mended (`doc/synthesis.rst`). The receiver
-  meets the clock with +0.137 ns and +0.312 ns. The read error of the DMA
-  still reaches the release unit's hold and, through the release queue's
-  ready, the repair engine without a register in between.
+- The read error of the DMA still reaches the release unit's hold and,
+  through the release queue's ready, the repair engine without a register in
+  between.
 - The repair latency is measured with 64-byte segments. A full-segment
   repair also waits behind full frames on the way to the receivers, and that
   case is not measured at the requirements' confidence. The idle and
