@@ -59,6 +59,11 @@ module sal_fifo_checker #(
   a_no_push_when_full :
   assert property (fifo_push |-> count < FULL_COUNT || fifo_pop);
 
+  // The input ready follows the count alone, so a consumer's ready never
+  // reaches the producer through the FIFO.
+  a_ready_from_count :
+  assert property (in_ready == (count < FULL_COUNT));
+
   a_no_pop_when_empty :
   assert property (fifo_pop |-> count != '0);
 

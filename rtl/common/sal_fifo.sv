@@ -27,8 +27,10 @@ module sal_fifo #(
   logic [  WIDTH-1:0] slot_data_q[DEPTH];
 
   // HANDSHAKE
+  // The input ready comes from the count alone, so a full FIFO refuses a push
+  // even in a cycle it pops. No ready passes through from the consumer.
   assign fifo_full = count_q == COUNT_W'(DEPTH);
-  assign in_ready  = ~fifo_full | out_ready;
+  assign in_ready  = ~fifo_full;
   assign out_valid = count_q != '0;
   assign fifo_push = in_valid & in_ready;
   assign fifo_pop  = out_valid & out_ready;

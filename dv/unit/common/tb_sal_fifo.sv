@@ -11,8 +11,23 @@ module tb_sal_fifo;
     PHASE_DRAIN,
     PHASE_STREAM,
     PHASE_FULL_STREAM,
+    PHASE_CORNERS,
     PHASE_DONE
   } phase_e;
+
+  // Directed steps at the full and empty corners
+  typedef enum int unsigned {
+    CORNER_FILL,
+    CORNER_FULL_BOTH,
+    CORNER_DRAIN,
+    CORNER_EMPTY_BOTH
+  } corner_e;
+
+  localparam int unsigned CORNER_CYCLES = 4;
+  localparam int unsigned CORNER_FULL_REFUSED = 0;
+  localparam int unsigned CORNER_FULL_PAIRS = 1;
+  localparam int unsigned CORNER_EMPTY_PUSHES = 2;
+  localparam int unsigned CORNER_EMPTY_PAIRS = 3;
 
   logic        clk;
   logic        rst_n;
@@ -20,6 +35,7 @@ module tb_sal_fifo;
   bit          measuring;
   int unsigned passed;
   int unsigned failed;
+  int unsigned corner_counts[LANES][4];
 
   function automatic int unsigned lane_depth(input int unsigned lane);
     case (lane)
@@ -69,6 +85,8 @@ module tb_sal_fifo;
     int unsigned               stream_cycles;
     int unsigned               stream_pushes;
     int unsigned               stream_pops;
+    corner_e                   corner;
+    int unsigned               corner_step;
 
     sal_fifo #(
         .WIDTH(WIDTH),
@@ -94,6 +112,9 @@ module tb_sal_fifo;
       stream_cycles = 0;
       stream_pushes = 0;
       stream_pops = 0;
+      corner = CORNER_DRAIN;
+      corner_step = 0;
+      corner_counts[lane] = '{default: 0};
 
       forever begin
         // Sample and check against the queue
@@ -105,16 +126,44 @@ module tb_sal_fifo;
         end else begin
           check(count == COUNT_W'(queue.size()), $sformatf("lane %0d count", lane));
           check(out_valid == (queue.size() != 0), $sformatf("lane %0d out_valid", lane));
-          check(in_ready == (queue.size() < DEPTH || out_ready), $sformatf("lane %0d in_ready", lane
-                ));
+          check(in_ready == (queue.size() < DEPTH), $sformatf("lane %0d in_ready", lane));
           if (queue.size() == DEPTH) begin
             was_full = 1'b1;
           end
           if (measuring) begin
             stream_cycles++;
+            // The first pop at full refuses the push beside it, and the
+            // stream then runs one entry below full.
             if (phase == PHASE_FULL_STREAM) begin
-              check(count == COUNT_W'(DEPTH), $sformatf("lane %0d stays full", lane));
+              check(count == COUNT_W'(DEPTH - 1), $sformatf("lane %0d streams below full", lane));
             end
+          end
+          if (phase == PHASE_CORNERS) begin
+            case (corner)
+              CORNER_FULL_BOTH: begin
+                if (corner_step == 0) begin
+                  check(queue.size() == DEPTH && in_valid && !in_ready && out_valid && out_ready,
+                        $sformatf("lane %0d pops at full and refuses the push", lane));
+                  corner_counts[lane][CORNER_FULL_REFUSED]++;
+                end else begin
+                  check(queue.size() == DEPTH - 1 && in_valid && in_ready && out_valid && out_ready,
+                        $sformatf("lane %0d pushes and pops below full", lane));
+                  corner_counts[lane][CORNER_FULL_PAIRS]++;
+                end
+              end
+              CORNER_EMPTY_BOTH: begin
+                if (corner_step == 0) begin
+                  check(queue.size() == 0 && in_valid && in_ready && !out_valid,
+                        $sformatf("lane %0d pushes at empty with nothing to pop", lane));
+                  corner_counts[lane][CORNER_EMPTY_PUSHES]++;
+                end else begin
+                  check(queue.size() == 1 && in_valid && in_ready && out_valid && out_ready,
+                        $sformatf("lane %0d pushes and pops at one entry", lane));
+                  corner_counts[lane][CORNER_EMPTY_PAIRS]++;
+                end
+              end
+              default: ;
+            endcase
           end
           if (out_valid && out_ready) begin
             check(queue.size() != 0 && out_data == queue[0], $sformatf("lane %0d data order", lane
@@ -131,8 +180,42 @@ module tb_sal_fifo;
 
         // Drive the next cycle. Valid and data hold until taken.
         @(negedge clk);
+        if (phase == PHASE_CORNERS && rst_n) begin
+          corner_step++;
+          case (corner)
+            CORNER_FILL: begin
+              if (queue.size() == DEPTH) begin
+                corner = CORNER_FULL_BOTH;
+                corner_step = 0;
+              end
+            end
+            CORNER_FULL_BOTH: begin
+              if (corner_step == CORNER_CYCLES) begin
+                corner = CORNER_DRAIN;
+                corner_step = 0;
+              end
+            end
+            CORNER_DRAIN: begin
+              if (queue.size() == 0) begin
+                corner = CORNER_EMPTY_BOTH;
+                corner_step = 0;
+              end
+            end
+            default: begin
+              if (corner_step == CORNER_CYCLES) begin
+                corner = CORNER_FILL;
+                corner_step = 0;
+              end
+            end
+          endcase
+        end
         if (!rst_n) begin
           in_valid = 1'b0;
+        end else if (phase == PHASE_CORNERS) begin
+          if (!in_valid || pushed) begin
+            in_data = WIDTH'({$urandom, $urandom});
+          end
+          in_valid = corner != CORNER_DRAIN;
         end else if (!in_valid || pushed) begin
           case (phase)
             PHASE_FILL: in_valid = chance(90);
@@ -148,6 +231,7 @@ module tb_sal_fifo;
           PHASE_DRAIN: out_ready = chance(90);
           PHASE_STREAM: out_ready = 1'b1;
           PHASE_FULL_STREAM: out_ready = was_full;
+          PHASE_CORNERS: out_ready = corner != CORNER_FILL;
           PHASE_DONE: out_ready = 1'b1;
           default: out_ready = chance(50);
         endcase
@@ -200,6 +284,8 @@ module tb_sal_fifo;
     run_phase(PHASE_STREAM, 1'b0);
     reset_lanes();
     run_phase(PHASE_FULL_STREAM, 1'b0);
+    reset_lanes();
+    run_phase(PHASE_CORNERS, 1'b0);
     run_phase(PHASE_DONE, 1'b0);
 
     check(g_lane[0].stream_pushes == g_lane[0].stream_cycles && g_lane[0].stream_cycles > 2000,
@@ -218,6 +304,18 @@ module tb_sal_fifo;
           "depth 8 push rate");
     check(g_lane[4].stream_pops == g_lane[4].stream_cycles, "depth 8 pop rate");
     check(g_lane[4].queue.size() == 0, "drained at the end");
+    for (int lane = 0; lane < LANES; lane++) begin
+      check(corner_counts[lane][CORNER_FULL_REFUSED] > 10
+            && corner_counts[lane][CORNER_FULL_PAIRS]
+            >= (CORNER_CYCLES - 1) * (corner_counts[lane][CORNER_FULL_REFUSED] - 1),
+            $sformatf("lane %0d corners at full", lane));
+      check(corner_counts[lane][CORNER_EMPTY_PUSHES] > 10
+            && corner_counts[lane][CORNER_EMPTY_PAIRS]
+            >= (CORNER_CYCLES - 1) * (corner_counts[lane][CORNER_EMPTY_PUSHES] - 1),
+            $sformatf("lane %0d corners at empty", lane));
+      $display("lane %0d: %0d pops at full, %0d pushes at empty", lane,
+               corner_counts[lane][CORNER_FULL_REFUSED], corner_counts[lane][CORNER_EMPTY_PUSHES]);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
