@@ -18,7 +18,6 @@ module sal_dma_read
     output psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy,
 
     // ERROR EVENTS
-    output logic   read_error_next,
     output logic   read_error_valid,
     output group_t read_error_group,
     output logic   read_error_count,
@@ -347,7 +346,6 @@ module sal_dma_read
   // another job of the group in the report cycle is caught by the group compare.
   assign error_repeat = error_valid_q && (error_group_q == beat_group);
   assign error_report = error_job_first && error_current && !error_repeat;
-  assign read_error_next = error_burst_first;
 
   sal_reg #(
       .WIDTH(2)

@@ -91,6 +91,7 @@ module sal_dma_release
   logic b_stall;
   logic error_next;
   logic error_valid_q;
+  logic error_out;
 
   sal_fifo #(
       .WIDTH(GROUP_W),
@@ -108,9 +109,12 @@ module sal_dma_release
   );
 
   // WRITE RESPONSE
-  // A failed response waits here while the read side reports an error, so
-  // the two sources never pulse together. BREADY stays low meanwhile.
-  assign b_stall = b_valid_q && b_error_q && release_error_hold;
+  // The hold is the read side's registered error pulse. A failed response
+  // waits in the error register while the read side pulses, so the two
+  // sources never pulse together, and a second failed response waits here
+  // with BREADY low meanwhile.
+  assign error_out = error_valid_q && !release_error_hold;
+  assign b_stall = b_valid_q && b_error_q && error_valid_q && release_error_hold;
   assign dma_mem_bready = running && track_valid && !b_stall;
   assign b_take = mem_dma_bvalid && dma_mem_bready;
 
@@ -129,12 +133,13 @@ module sal_dma_release
       .q  (b_error_q)
   );
 
-  assign error_next = b_valid_q && b_error_q && !release_error_hold;
+  // ERROR REPORT
+  assign error_next = b_valid_q && b_error_q && !b_stall;
 
   sal_reg u_error_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (error_next || error_valid_q),
+      .en   (error_next || error_out),
       .d    (error_next),
       .q    (error_valid_q)
   );
@@ -148,7 +153,7 @@ module sal_dma_release
       .q  (release_error_group)
   );
 
-  assign release_error_valid = error_valid_q;
+  assign release_error_valid = error_out;
 
   logic unused_track_count;
   assign unused_track_count = ^{track_count, mem_dma_bresp[0]};

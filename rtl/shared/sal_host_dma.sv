@@ -117,7 +117,6 @@ module sal_host_dma
   if (BUILD == BUILD_SOURCE) begin : g_source
 
     // SEGMENT READS
-    logic   read_error_next;
     logic   read_error_valid;
     group_t read_error_group;
     logic   read_error_count;
@@ -137,7 +136,6 @@ module sal_host_dma
         .dma_sched_done_valid(dma_sched_done_valid),
         .dma_sched_done_group(dma_sched_done_group),
         .dma_repair_busy     (dma_repair_busy),
-        .read_error_next     (read_error_next),
         .read_error_valid    (read_error_valid),
         .read_error_group    (read_error_group),
         .read_error_count    (read_error_count),
@@ -171,7 +169,7 @@ module sal_host_dma
         .repair_dma_release_valid(repair_dma_release_valid),
         .repair_dma_release      (repair_dma_release),
         .dma_repair_release_ready(dma_repair_release_ready),
-        .release_error_hold      (read_error_next),
+        .release_error_hold      (read_error_count),
         .release_error_valid     (release_error_valid),
         .release_error_group     (release_error_group),
         .dma_mem_awid            (dma_mem_awid),
@@ -189,8 +187,8 @@ module sal_host_dma
         .dma_mem_bready          (dma_mem_bready)
     );
 
-    // A read error holds a release error back by a cycle, so the two error
-    // sources never pulse together.
+    // A release error waits in its register while a read error pulses, so
+    // the two error sources never pulse together.
     assign unit_error_valid = read_error_valid || release_error_valid;
     assign unit_error_group = release_error_valid ? release_error_group : read_error_group;
     assign axi_error_count = read_error_count || release_error_valid;
