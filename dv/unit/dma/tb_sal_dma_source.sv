@@ -624,7 +624,8 @@ module tb_sal_dma_source;
     end
 
     // A record error surfaces two cycles after its response, one more for
-    // each cycle in which a read error pulses instead. A read error surfaces
+    // each cycle in which a read error or an older record error pulses
+    // instead. A read error surfaces
     // two cycles after the first failed beat of its job, while the job's epoch
     // is still current.
     if (error_valid) begin
@@ -637,11 +638,9 @@ module tb_sal_dma_source;
           matched = 1'b1;
         end
       end
-      if (!matched) begin
-        foreach (release_errors_at[index]) begin
-          if (release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
-            release_errors_at[index].delay++;
-          end
+      foreach (release_errors_at[index]) begin
+        if (release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
+          release_errors_at[index].delay++;
         end
       end
       for (int index = 0; index < open_jobs[error_group].size(); index++) begin
@@ -797,6 +796,67 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // RELEASE QUEUE MODEL
+  // Records wait in a queue of four until their write responses return. Its
+  // ready follows its own count, so a record is refused at full even in the
+  // cycle a response frees an entry, and taken in the next one. The model
+  // holds only while no response fails.
+  localparam int unsigned RELEASE_QUEUE = 4;
+
+  bit          release_case_on = 1'b0;
+  int unsigned release_queued;
+  bit          release_pop_next;
+  bit          release_idle_before;
+  int unsigned release_full_pops;
+  int unsigned release_full_refills;
+  int unsigned release_empty_takes;
+  int unsigned release_pairs;
+  bit          release_taken_before;
+  bit          release_popped_full;
+
+  function automatic void clear_release_case();
+    release_queued = 0;
+    release_pop_next = 1'b0;
+    release_idle_before = 1'b0;
+    release_full_pops = 0;
+    release_full_refills = 0;
+    release_empty_takes = 0;
+    release_pairs = 0;
+    release_taken_before = 1'b0;
+    release_popped_full = 1'b0;
+  endfunction
+
+  function automatic void monitor_release_queue();
+    bit take;
+    bit pop;
+    if (!release_case_on) return;
+    take = release_valid && release_ready;
+    pop  = release_pop_next;
+    check(!release_ready || release_queued < RELEASE_QUEUE, $sformatf(
+          "release queue: ready with %0d records queued", release_queued));
+    if (release_idle_before && release_queued < RELEASE_QUEUE) begin
+      check(release_ready, $sformatf(
+            "release queue: not ready with %0d records queued and both skids empty", release_queued));
+    end
+    if (release_popped_full && take) begin
+      release_full_refills++;
+    end
+    release_popped_full = release_queued == RELEASE_QUEUE && pop;
+    if (release_queued == RELEASE_QUEUE && pop) begin
+      release_full_pops++;
+    end
+    if (release_queued == 0 && take) begin
+      release_empty_takes++;
+    end
+    if (take && release_taken_before) begin
+      release_pairs++;
+    end
+    release_taken_before = take;
+    release_idle_before = !awvalid && !wvalid && !take;
+    release_queued = release_queued + int'(take) - int'(pop);
+    release_pop_next = bvalid && bready;
+  endfunction
+
   // EPOCHS
   function automatic void drive_epochs();
     for (int group = 0; group < GROUPS; group++) begin
@@ -902,6 +962,7 @@ module tb_sal_dma_source;
       monitor_buffer();
       monitor_events();
       frame_engine();
+      monitor_release_queue();
       drive_releases();
       drive_jobs();
       drive_epochs();
@@ -1266,6 +1327,67 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
+  // RELEASE QUEUE AT FULL AND EMPTY
+  // Responses are held until four records wait, then return one at a time,
+  // so the queue pops at full with a record offered, and at the end it drains
+  // and takes records back to back from empty.
+  task automatic release_queue_case();
+    int unsigned waited;
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.b_error_pct = 0;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 6;
+    sched_on = 1'b0;
+    clear_release_case();
+    release_case_on = 1'b1;
+
+    // Fill from empty with no response
+    u_mem.b_gap_pct = 100;
+    release_pct = 100;
+    repeat (60) @(posedge clk);
+    check(release_queued == RELEASE_QUEUE && release_aw.size() == 0 && release_w.size() == 0,
+          $sformatf("release queue: %0d records queued, %0d addresses and %0d data left",
+                    release_queued, release_aw.size(), release_w.size()));
+    check(release_empty_takes == 1 && release_pairs >= 1, $sformatf(
+          "release queue: %0d takes at empty, %0d back to back", release_empty_takes, release_pairs));
+
+    // Pops at full
+    u_mem.b_gap_pct = 90;
+    repeat (1500) @(posedge clk);
+    check(release_full_pops >= 20 && release_full_refills >= 10, $sformatf(
+          "release queue: %0d pops at full, %0d records taken the cycle after",
+          release_full_pops, release_full_refills));
+
+    // Drain, then back to back from empty
+    release_pct = 0;
+    u_mem.b_gap_pct = 0;
+    waited = 0;
+    while ((release_queued != 0 || release_valid) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(release_queued == 0, $sformatf("release queue: %0d records left", release_queued));
+    repeat (4) @(posedge clk);
+    release_empty_takes = 0;
+    release_pairs = 0;
+    release_pct = 100;
+    repeat (40) @(posedge clk);
+    check(release_empty_takes >= 1 && release_pairs >= 4, $sformatf(
+          "release queue: %0d takes at empty, %0d back to back after the drain",
+          release_empty_takes, release_pairs));
+    $display("release queue: %0d pops at full, %0d refills the cycle after, %0d pairs back to back",
+             release_full_pops, release_full_refills, release_pairs);
+    release_case_on = 1'b0;
+    drain("release queue");
+
+    u_mem.aw_ready_pct = 70;
+    u_mem.w_ready_pct = 70;
+    u_mem.b_gap_pct = 20;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+  endtask
+
   // WATCHDOG
   // The limit counts clock cycles, so a run that hangs fails here instead of
   // at the wall-clock limit. +WATCHDOG=<cycles> sets another limit.
@@ -1427,6 +1549,7 @@ module tb_sal_dma_source;
 
     read_error_stop_case();
     stale_segment_case();
+    release_queue_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(
           "coverage: %0d sent and %0d dropped", delivered_count, dropped_count));
