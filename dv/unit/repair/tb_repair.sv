@@ -9,6 +9,7 @@ module tb_repair #(
   localparam int FAR = 32;  // margin kept from the moving next PSN
   localparam int ERRORS_SHOWN = 50;
   localparam int ERRORS_FATAL = 500;  // the run stops at this many failed checks
+  localparam int RELEASE_QUEUE = 4;
   localparam int WATCHDOG_CYCLES = 200_000;  // over twice the longest passing run
 
   typedef bit [PSN_W-1:0] seq_t;
@@ -109,6 +110,15 @@ module tb_repair #(
   int busy_cycles[BUF_SLOTS];
   int tx_ready_percent;
   int release_ready_percent;
+  // The host DMA's release queue of four, whose ready follows its own count
+  bit release_queue_on;
+  int release_queued;
+  int release_pop_percent;
+  bit release_pop;
+  int release_full_pops;
+  int release_refills;
+  int release_pairs;
+  int release_empty_takes;
   int rx_gap_percent;
   int cycle;
   bit tx_valid_prev;
@@ -537,6 +547,10 @@ module tb_repair #(
     // Completed handshakes of the rising edge just passed.
     if (tx_valid_prev && tx_ready_prev) take_ctl(tx_ctl_prev);
     if (release_valid_prev && release_ready_prev) take_record(release_record_prev);
+    if (release_valid_prev && !release_ready_prev) begin
+      `CHECK(release_valid && release_record == release_record_prev,
+             "release record held until taken")
+    end
     if (tx_valid && (!tx_valid_prev || tx_ready_prev) && tx_ctl.opcode == OP_SYNC) begin
       sync_next[tx_ctl.group] = next_sampled[tx_ctl.group];
       m_spacing[tx_ctl.group] = int'(gcfg.ack_interval_us) + 1;
@@ -770,7 +784,12 @@ module tb_repair #(
     end
 
     tx_ready = chance(tx_ready_percent);
-    release_ready = chance(release_ready_percent);
+    if (release_queue_on) begin
+      release_pop = release_queued != 0 && chance(release_pop_percent);
+      release_ready = release_queued < RELEASE_QUEUE;
+    end else begin
+      release_ready = chance(release_ready_percent);
+    end
   endfunction
 
   // Model updates for the rising edge that follows.
@@ -825,6 +844,17 @@ module tb_repair #(
     tx_valid_prev = tx_valid;
     tx_ready_prev = tx_ready;
     tx_ctl_prev = tx_ctl;
+    if (release_queue_on) begin
+      if (release_valid && release_ready) begin
+        if (release_queued == 0) release_empty_takes++;
+        if (release_valid_prev && release_ready_prev) release_pairs++;
+        if (release_queued == RELEASE_QUEUE - 1 && !release_ready_prev) begin
+          release_refills++;
+        end
+      end
+      if (release_pop && release_queued == RELEASE_QUEUE) release_full_pops++;
+      release_queued += int'(release_valid && release_ready) - int'(release_pop);
+    end
     release_valid_prev = release_valid;
     release_ready_prev = release_ready;
     release_record_prev = release_record;
@@ -1309,8 +1339,60 @@ module tb_repair #(
     drain();
     check_rest("close");
 
+    test_release_queue();
     test_partial();
     test_spacing();
+  endtask
+
+  // RELEASE QUEUE
+  // Six groups move their released PSN while the host DMA's queue of four
+  // holds its write responses. Four records are taken from empty and the
+  // others wait. The queue then pops at full, and each pop lets the waiting
+  // record in the cycle after it. At the end it drains every cycle, and the
+  // records of the waiting groups follow back to back.
+  task automatic test_release_queue();
+    int   groups[6] = '{8, 9, 10, 11, 12, 13};
+    seq_t starts[6];
+    foreach (groups[index]) begin
+      starts[index] = seq_t'(3000 + 64 * index);
+      open_group(groups[index], starts[index]);
+      send_data(groups[index], 40);
+    end
+    drain();
+    release_queued = 0;
+    release_pop_percent = 0;
+    release_full_pops = 0;
+    release_refills = 0;
+    release_pairs = 0;
+    release_empty_takes = 0;
+    release_queue_on = 1'b1;
+    records_seen = 0;
+    foreach (groups[index]) send_ack(groups[index], starts[index] + 5);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(40);
+    `CHECK(records_seen == RELEASE_QUEUE && release_queued == RELEASE_QUEUE && release_valid,
+           $sformatf("release queue: %0d records taken, %0d queued, the next waits %0d",
+                     records_seen, release_queued, release_valid))
+    `CHECK(release_empty_takes == 1, $sformatf(
+           "release queue: %0d records taken at empty", release_empty_takes))
+
+    release_pop_percent = 15;
+    for (int round = 1; round <= 30; round++) begin
+      foreach (groups[index]) send_ack(groups[index], starts[index] + seq_t'(5 + round));
+      run(12);
+    end
+    release_pop_percent = 100;
+    run(40);
+    `CHECK(release_full_pops >= 10 && release_refills >= 10, $sformatf(
+           "release queue: %0d pops at full, %0d records taken in the cycle after",
+           release_full_pops, release_refills))
+    `CHECK(release_pairs >= 2, $sformatf("release queue: %0d records back to back", release_pairs))
+    $display("release queue: %0d records, %0d pops at full, %0d refills, %0d back to back",
+             records_seen, release_full_pops, release_refills, release_pairs);
+    release_queue_on = 1'b0;
+    check_rest("release queue");
+    foreach (groups[index]) close_group(groups[index]);
+    drain();
   endtask
 
   // Tick gaps between the SYNC probes of a group
@@ -1635,6 +1717,10 @@ module tb_repair #(
     release_ready = 1'b1;
     tx_ready_percent = 100;
     release_ready_percent = 100;
+    release_queue_on = 1'b0;
+    release_queued = 0;
+    release_pop_percent = 0;
+    release_pop = 1'b0;
     rx_gap_percent = 0;
     busy_min = 4;
     busy_max = 40;
