@@ -132,6 +132,110 @@ every enable is qualified so that an idle block moves only the time base.
 Timers of groups with nothing pending do not count, and the timer wheel
 skips empty slots through its occupied vector without touching the RAM.
 
+Ready paths between units
+-------------------------
+
+Every ready that leaves a unit is formed from the unit's own flops and, in
+two cases, from valid inputs. No ready or error input of a unit reaches a
+ready output of the unit in the same cycle, in either build. ``sal_fifo``
+takes its input ready from its count alone, so a full FIFO refuses a push
+in the cycle it pops and takes it in the next one. ``sal_skid`` registers
+its ready. A FIFO that must never refuse a push is kept from filling by
+counts of its own unit.
+
+We changed ``sal_fifo`` itself rather than adding a variant. Every instance
+at a unit boundary either never fills or, like the release queue, loses one
+cycle only when it is full. No instance has a depth of one, which would
+halve its throughput.
+
+.. list-table:: FIFO and skid instances on a ready path between units
+   :header-rows: 1
+   :widths: 16 24 8 52
+
+   * - Unit
+     - Instance
+     - Depth
+     - Ready path and why it is safe
+   * - frame engine
+     - ``u_frame_rx.u_up_queue``
+     - 8
+     - Popped by the repair engine's or aggregator's control ready. The MAC
+       has no back pressure, so a frame meeting a full queue is dropped by
+       the queue's count (DROP_NO_BUFFER).
+   * - frame engine
+     - ``u_frame_rx.u_down_queue``
+     - 8
+     - Popped by the tracker's control ready, dropped by count as above.
+   * - frame engine
+     - ``u_frame_rx.u_seg_queue``
+     - 4
+     - Popped by the tracker's segment ready. One entry per receive-buffer
+       slot, so a committed segment always finds room.
+   * - frame engine
+     - ``u_frame_tx.u_out_fifo``
+     - 4
+     - Popped by ``tready``. A beat starts only with room for it and the
+       beat in flight, counted from the FIFO's count.
+   * - host DMA
+     - ``u_read.u_ready_queue``
+     - 4
+     - Popped by the frame transmitter's segment ready. One entry per
+       transmit-buffer slot, so it never refuses.
+   * - host DMA
+     - ``u_release.u_aw_skid``, ``u_release.u_w_skid``
+     - skid
+     - Their registered readies form the release ready towards the repair
+       engine.
+   * - host DMA
+     - ``u_release.u_track``
+     - 4
+     - Holds a record until its write response. Its ready goes to the
+       repair engine, and a record offered at full waits one cycle after the
+       response that frees an entry.
+   * - host DMA
+     - ``u_place.u_track``, ``u_place.u_wdata.u_desc``
+     - 16, 4
+     - Gate the placement's AXI issue. The ready towards the tracker comes
+       from the entry count alone.
+   * - tracker
+     - ``u_nack_fifo``
+     - 2
+     - Popped by the aggregator's NACK ready. Room is reserved at issue from
+       the count and the events in the pipeline.
+   * - tracker
+     - ``u_place.u_place_fifo``
+     - 4
+     - Feeds an output register that the host DMA's placement ready empties.
+       Room is reserved at issue.
+   * - aggregator
+     - ``u_nack_queue``
+     - 4
+     - Feeds the upstream output register that the frame transmitter's
+       control ready empties. Room is reserved with the filter's tags before a
+       request enters the filter.
+
+The other instances sit inside one unit: the DMA's issue order queue, AR,
+AW and W queues towards AXI, the tracker's done, work and LOST queues and
+the aggregator's filter tags.
+
+.. list-table:: Readies between units that depend on another unit in the same cycle
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Ready
+     - Depends on
+     - Reason
+   * - frame transmitter's segment ready to the host DMA (source)
+     - control request valid of the repair engine
+     - A control frame takes the next frame boundary ahead of a segment.
+   * - tracker's expiry ready to the timer wheel
+     - segment and control valids of the frame receiver, expiry valid of
+       the wheel
+     - The oldest of the three queues issues first.
+
+Both are valid inputs, which the partner raises from its own flops. No ready
+depends on another unit's ready or error in the same cycle.
+
 Unit notes
 ----------
 
@@ -372,15 +476,18 @@ Host DMA:
   cycle a failed beat of another job of the same group is recognised by its
   group and not reported again, and a segment of the group at the head of
   the queue is dropped as stale.
-- A failed release write waits in the response stage, with BREADY low, while
-  a read error pulses, so the two error sources never pulse together.
+- A failed release write is reported from a register that waits while the
+  read side's registered error pulse is high, so the two error sources never
+  pulse together. A second failed response waits in the response stage, with
+  BREADY low, while the first one waits. The read side's pulse is a flop, so
+  no returning beat reaches the release queue's ready, and through it the
+  repair engine, in the cycle it arrives.
 - Each read slot compares its job's epoch with the scheduler's, and issue,
   retirement and the segment queue only select that flag. Each tag keeps in
   a flop whether its sequence number is the next one its group expects. The
   flag is loaded at allocation, counting a burst of the group that ends in
   that cycle, and again whenever a burst of the group ends. The path from a
-  returning beat to the error report, which goes on through the release
-  unit's hold into the repair engine, then holds only the group compare.
+  returning beat to the error report then holds only the group compare.
   With the compare left combinational, that path missed 96 MHz by 0.34 ns
   in the netlist as written.
 - The read count per group runs up to two bursts ahead of the AR handshake.
