@@ -357,6 +357,7 @@ package sal_pkg;
     psn_t      psn;
     len_t      len;
     buf_slot_t slot;
+    epoch_t    epoch;  // tracker epoch of the group at the header check
   } rx_seg_t;
 
   typedef enum logic [1:0] {

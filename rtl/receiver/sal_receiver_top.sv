@@ -103,6 +103,7 @@ module sal_receiver_top
   logic                  rx_track_seg_valid;
   rx_seg_t               rx_track_seg;
   logic                  track_rx_seg_ready;
+  epoch_t   [GROUPS-1:0] track_rx_epoch;
   logic                  rx_track_ctl_valid;
   ctl_evt_t              rx_track_ctl;
   logic                  track_rx_ctl_ready;
@@ -237,6 +238,7 @@ module sal_receiver_top
     .regs_rx_gcfg        (regs_gcfg),
     .regs_rx_grp_cfg     (regs_grp_cfg),
     .regs_rx_grp_ctl     (regs_grp_ctl),
+    .track_rx_epoch      (track_rx_epoch),
     .unit_rx_init_done   (unit_init_done),
     .mac_rx_tdata        (mac_sal_tdata),
     .mac_rx_tkeep        (mac_sal_tkeep),
@@ -294,6 +296,7 @@ module sal_receiver_top
     .track_rx_ctl_ready      (track_rx_ctl_ready),
     .track_rx_free_valid     (track_rx_free_valid),
     .track_rx_free_slot      (track_rx_free_slot),
+    .track_rx_epoch          (track_rx_epoch),
     .track_dma_place_valid   (track_dma_place_valid),
     .track_dma_place         (track_dma_place),
     .dma_track_place_ready   (dma_track_place_ready),

@@ -13,14 +13,15 @@ module sal_tracker
     output logic                  track_init_done,
 
     // FRAME RECEIVER
-    input  logic      rx_track_seg_valid,
-    input  rx_seg_t   rx_track_seg,
-    output logic      track_rx_seg_ready,
-    input  logic      rx_track_ctl_valid,
-    input  ctl_evt_t  rx_track_ctl,
-    output logic      track_rx_ctl_ready,
-    output logic      track_rx_free_valid,
-    output buf_slot_t track_rx_free_slot,
+    input  logic                   rx_track_seg_valid,
+    input  rx_seg_t                rx_track_seg,
+    output logic                   track_rx_seg_ready,
+    input  logic                   rx_track_ctl_valid,
+    input  ctl_evt_t               rx_track_ctl,
+    output logic                   track_rx_ctl_ready,
+    output logic                   track_rx_free_valid,
+    output buf_slot_t              track_rx_free_slot,
+    output epoch_t    [GROUPS-1:0] track_rx_epoch,
 
     // HOST DMA
     output logic        track_dma_place_valid,
@@ -363,6 +364,7 @@ module sal_tracker
 
   // STATUS
   assign track_aggr_highest = groups_high;
+  assign track_rx_epoch     = groups_epoch;
   assign track_regs_base    = groups_base;
   assign track_regs_error   = groups_error;
 

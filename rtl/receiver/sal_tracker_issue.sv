@@ -335,6 +335,7 @@ module sal_tracker_issue
       issue_event.flags    = rx_track_seg.flags;
       issue_event.len      = rx_track_seg.len;
       issue_event.buf_slot = rx_track_seg.slot;
+      issue_event.epoch    = rx_track_seg.epoch;
       issue_event.resumed  = seg_resumed_q;
     end
   end

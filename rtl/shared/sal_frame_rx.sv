@@ -9,6 +9,7 @@ module sal_frame_rx
     input  gcfg_t                      regs_rx_gcfg,
     input  grp_cfg_t  [    GROUPS-1:0] regs_rx_grp_cfg,
     input  grp_ctl_t  [    GROUPS-1:0] regs_rx_grp_ctl,
+    input  epoch_t    [    GROUPS-1:0] track_rx_epoch,
     input  logic                       unit_rx_init_done,
     input  logic      [    DATA_W-1:0] mac_rx_tdata,
     input  logic      [    KEEP_W-1:0] mac_rx_tkeep,
@@ -118,6 +119,7 @@ module sal_frame_rx
   logic      [             16:0]             check_frame_bytes;
   ctl_evt_t                                  check_evt;
   len_t                                      check_len;
+  epoch_t                                    check_epoch;
   logic                                      check_segment;
   logic                                      check_up;
   logic                                      check_down;
@@ -262,12 +264,14 @@ module sal_frame_rx
       .regs_check_gcfg     (regs_rx_gcfg),
       .regs_check_grp_cfg  (regs_rx_grp_cfg),
       .regs_check_grp_ctl  (regs_rx_grp_ctl),
+      .rx_check_epoch      (track_rx_epoch),
       .rx_check_go         (check_go_q),
       .rx_check_hdr        (hdr_q),
       .check_rx_drop       (check_drop),
       .check_rx_frame_bytes(check_frame_bytes),
       .check_rx_evt        (check_evt),
       .check_rx_len        (check_len),
+      .check_rx_epoch      (check_epoch),
       .check_rx_segment    (check_segment),
       .check_rx_up         (check_up),
       .check_rx_down       (check_down)
@@ -485,6 +489,7 @@ module sal_frame_rx
   assign seg_d.psn = check_evt.psn;
   assign seg_d.len = check_len;
   assign seg_d.slot = tail_s3_q.slot;
+  assign seg_d.epoch = check_epoch;
 
   if (RECEIVER) begin : g_receiver_queues
     logic [CTL_COUNT_W-1:0] down_count;

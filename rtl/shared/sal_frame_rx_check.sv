@@ -10,12 +10,14 @@ module sal_frame_rx_check
     input gcfg_t regs_check_gcfg,
     input grp_cfg_t [GROUPS-1:0] regs_check_grp_cfg,
     input grp_ctl_t [GROUPS-1:0] regs_check_grp_ctl,
+    input epoch_t [GROUPS-1:0] rx_check_epoch,
     input logic rx_check_go,
     input logic [HDR_BEATS-1:0][DATA_W-1:0] rx_check_hdr,  // bus order, byte 0 in bits 7:0
     output logic [REASONS-1:0] check_rx_drop,  // ETHERTYPE to BAD_LEN, in counter order
     output logic [16:0] check_rx_frame_bytes,
     output ctl_evt_t check_rx_evt,
     output len_t check_rx_len,
+    output epoch_t check_rx_epoch,
     output logic check_rx_segment,
     output logic check_rx_up,
     output logic check_rx_down
@@ -118,7 +120,7 @@ module sal_frame_rx_check
   end
 
   sal_reg_nr #(
-      .WIDTH(REASONS + 17 + EVT_W + LEN_W + 3)
+      .WIDTH(REASONS + 17 + EVT_W + LEN_W + EPOCH_W + 3)
   ) u_first (
       .clk(clk),
       .en(rx_check_go),
@@ -127,6 +129,7 @@ module sal_frame_rx_check
         17'(hdr.ip_total_len) + 17'(ETH_HDR_BYTES),
         evt_d,
         hdr.thdr.length[LEN_W-1:0],
+        rx_check_epoch[hdr.thdr.group],
         op_segment,
         op_up,
         op_down
@@ -136,6 +139,7 @@ module sal_frame_rx_check
         check_rx_frame_bytes,
         check_rx_evt,
         check_rx_len,
+        check_rx_epoch,
         check_rx_segment,
         check_rx_up,
         check_rx_down

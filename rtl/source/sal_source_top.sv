@@ -231,6 +231,7 @@ module sal_source_top
     .regs_rx_gcfg        (regs_gcfg),
     .regs_rx_grp_cfg     (regs_grp_cfg),
     .regs_rx_grp_ctl     (regs_grp_ctl),
+    .track_rx_epoch      ('0),
     .unit_rx_init_done   (unit_init_done),
     .mac_rx_tdata        (mac_sal_tdata),
     .mac_rx_tkeep        (mac_sal_tkeep),

@@ -91,6 +91,7 @@ module tb_frame_rx #(
   logic                          down_ready;
   logic                          seg_valid;
   rx_seg_t                       seg;
+  epoch_t       [    GROUPS-1:0] track_epoch;
   logic                          seg_ready;
   logic                          buf_wr_en;
   logic         [BUF_ADDR_W-1:0] buf_wr_addr;
@@ -144,6 +145,7 @@ module tb_frame_rx #(
       .regs_rx_gcfg       (gcfg),
       .regs_rx_grp_cfg    (grp_cfg),
       .regs_rx_grp_ctl    (grp_ctl),
+      .track_rx_epoch     (track_epoch),
       .unit_rx_init_done  (init_done),
       .mac_rx_tdata       (tdata),
       .mac_rx_tkeep       (tkeep),
@@ -194,6 +196,7 @@ module tb_frame_rx #(
       grp_ctl[g] = '0;
       grp_ctl[g].enable = (g % 5) != 4;
       grp_ctl[g].child_mask = 8'($urandom);
+      track_epoch[g] = epoch_t'($urandom);
     end
   endfunction
 
@@ -611,7 +614,7 @@ module tb_frame_rx #(
         check(
             (seg.opcode == frame.evt.opcode) && (seg.flags == frame.evt.flags)
               && (seg.group == frame.evt.group) && (seg.psn == frame.evt.psn)
-              && (seg.len == frame.len),
+              && (seg.len == frame.len) && (seg.epoch == track_epoch[frame.evt.group]),
             "segment record differs");
         for (int i = 0; i < frame.payload.size(); i++) begin
           if (rx_buffer[{seg.slot, 8'(i/16)}][8*(i%16)+:8] != frame.payload[i]) begin
