@@ -47,6 +47,7 @@ module tb_sal_tracker;
   logic                         ctl_ready;
   logic                         free_valid;
   buf_slot_t                    free_slot;
+  epoch_t      [    GROUPS-1:0] seg_epoch;
   logic                         place_valid;
   place_job_t                   place;
   logic                         place_ready;
@@ -95,6 +96,7 @@ module tb_sal_tracker;
       .track_rx_ctl_ready     (ctl_ready),
       .track_rx_free_valid    (free_valid),
       .track_rx_free_slot     (free_slot),
+      .track_rx_epoch         (seg_epoch),
       .track_dma_place_valid  (place_valid),
       .track_dma_place        (place),
       .dma_track_place_ready  (place_ready),
@@ -396,6 +398,11 @@ module tb_sal_tracker;
     g = s.group;
     p = s.psn;
     clear_actions();
+    if (s.epoch != epoch_t'(m_epoch[g])) begin
+      // Checked before the group was closed
+      free_expected[s.slot]++;
+      return;
+    end
     if ((m_mode[g] == M_JOIN) && (s.opcode == OP_DATA)) begin
       m_mode[g] = M_ACTIVE;
       m_base[g] = p;
@@ -873,6 +880,7 @@ module tb_sal_tracker;
     s.len        = len_t'($urandom_range(0, 4096));
     s.slot       = buf_slot_t'($urandom_range(0, BUF_SLOTS - 1));
     s.flags.last = last;
+    s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
   endtask
 
@@ -1235,6 +1243,34 @@ module tb_sal_tracker;
     compare_state("reopened after the error");
   endtask
 
+  // SEGMENT QUEUED ACROSS A CLOSE AND REOPEN
+  task automatic test_stale_segment();
+    int limit;
+    reset_all();
+    open_group(9, 500);
+    send_seg(9, 500);
+    compare_state("stale segment: group open");
+
+    // PSN 502 is received before the close and held in the queue until the
+    // group is open again from the same start.
+    seg_release = cycle + 100_000;
+    send_seg(9, 502);
+    close_group(9);
+    limit = 0;
+    while (!disable_done[9] && (limit < 200)) begin
+      step(1);
+      limit++;
+    end
+    check(disable_done[9], "stale segment: group closed");
+    open_group(9, 500);
+    send_seg(9, 501);
+    seg_release = cycle;
+    compare_state("stale segment: dropped after the reopen");
+    check(recorded.exists(key(9, 501)) && !recorded.exists(key(9, 502)),
+          "stale segment: only the segment received after the reopen is placed");
+    check(int'(highest[9]) == 501, $sformatf("stale segment: highest PSN %0d, expected 501", highest[9]));
+  endtask
+
   // RANDOM TRAFFIC OVER FOUR GROUPS
   task automatic test_random(input int rounds, input int gap_percent);
     int group_list[4] = '{9, 10, 11, 12};
@@ -1555,6 +1591,7 @@ module tb_sal_tracker;
       "confirm": test_confirm();
       "expiry_repair": test_expiry_repair();
       "close": test_close();
+      "stale_segment": test_stale_segment();
       "random": begin
         test_random(3000, 0);
         test_random(3000, 60);
@@ -1578,6 +1615,7 @@ module tb_sal_tracker;
         "confirm",
         "expiry_repair",
         "close",
+        "stale_segment",
         "random",
         "reset",
         "first_cycle",
