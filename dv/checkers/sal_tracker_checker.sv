@@ -7,6 +7,7 @@ module sal_tracker_checker
     input logic                        rst_n,
     input logic                        track_init_done,
     input logic                        rx_track_seg_valid,
+    input rx_seg_t                     rx_track_seg,
     input logic                        track_rx_seg_ready,
     input logic                        rx_track_ctl_valid,
     input logic                        track_rx_ctl_ready,
@@ -28,9 +29,14 @@ module sal_tracker_checker
     input group_t        [PIPE_STAGES-1:0] pipe_stage_group,
     input event_e        [PIPE_STAGES-1:0] pipe_stage_kind,
     input group_update_t               pipe_groups_update,
+    input logic                        pipe_seg_retire,
+    input logic                        pipe_seg_wait,
+    input logic                        pipe_place_push,
+    input logic                        pipe_place_free_valid,
     input mode_e         [ GROUPS-1:0] groups_mode,
     input psn_t          [ GROUPS-1:0] groups_base,
     input psn_t          [ GROUPS-1:0] groups_high,
+    input epoch_t        [ GROUPS-1:0] groups_epoch,
     input logic                        groups_sweep_active,
     input group_t                      groups_sweep_group,
     input logic          [ RANGES-1:0] range_pipe_timer_set,
@@ -147,6 +153,15 @@ module sal_tracker_checker
           groups_mode[g] == MODE_CLOSED |-> range_pipe_state[g*WINDOW_BLOCKS+k] == RANGE_IDLE);
     end
   end
+
+  // EPOCHS
+  // The segment at write back is still the queue head, and no other event of
+  // its group has changed the epoch since the fetch.
+  a_stale_segment_freed :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_seg_retire && rx_track_seg_valid && (rx_track_seg.epoch != groups_epoch[rx_track_seg.group])
+      |-> track_rx_seg_ready && pipe_place_free_valid && !pipe_place_push && !pipe_ram_write && !pipe_seg_wait
+      && !pipe_groups_update.mode_en && !pipe_groups_update.base_en && !pipe_groups_update.high_en);
 
   a_sweep_group_active :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -101,7 +101,10 @@ module sal_tracker_decide
     case (classified.ev.kind)
       EV_SEG: begin
         decided.retire = 1'b1;
-        if ((classified.state.mode == MODE_JOIN) && (classified.ev.opcode == OP_DATA)) begin
+        if (!classified.epoch_ok) begin
+          // Checked before the group was last closed or stopped
+          decided.free = 1'b1;
+        end else if ((classified.state.mode == MODE_JOIN) && (classified.ev.opcode == OP_DATA)) begin
           // JOIN BY DATA
           decided.update.mode_en = 1'b1;
           decided.update.mode    = MODE_ACTIVE;
