@@ -576,6 +576,15 @@ Receive tracker and timer wheel:
   stage, and the copy keeps the search off that fan-out.
 - PSNs at or beyond the ring limit are refused, so a node that was dropped
   from the minimum never overwrites slots that software has not consumed.
+- The frame receiver reads the group's tracker epoch at the header check,
+  in the same cycle as the enable bit, and the segment carries it through
+  the segment queue. The decide stage frees a segment whose epoch is not the
+  group's, as it ignores a placement done of an old epoch. The epoch steps
+  when the tracker handles the close, so a segment checked before the enable
+  bit fell is old however long it waited behind a full placement queue, and
+  a group closed and enabled again never takes it as new data. A segment
+  checked after the enable but before the tracker handled the close is
+  dropped too.
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception there, so a receiver that missed more than a window
   recovers without software.

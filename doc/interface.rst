@@ -1029,12 +1029,16 @@ The initialisation takes at most 300 cycles after ``rst_n`` rises.
 
 Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
-is drained and never sent or placed. A frame already started on the MAC
-completes. A frame has started once its first beat is offered with
-``sal_mac_tvalid``, and a frame whose beats still wait behind another frame
-is withdrawn. A receiver starts no payload or completion-record write of the
-group once the enable bit is cleared. Writes already on the AXI bus
-complete.
+is drained and never sent or placed. A receiver discards every DATA or
+REPAIR frame whose header arrived before the enable bit was cleared, even
+when the group is enabled again before the frame is tracked. A frame that
+arrives after the enable but before GROUP_DISABLE_DONE has set may be
+discarded as well, so software should wait for GROUP_DISABLE_DONE before it
+enables the group again. A frame already started on the MAC completes. A
+frame has started once its first beat is offered with ``sal_mac_tvalid``,
+and a frame whose beats still wait behind another frame is withdrawn. A
+receiver starts no payload or completion-record write of the group once the
+enable bit is cleared. Writes already on the AXI bus complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
 flight. Enabling the group again starts it from START_PSN (or in join mode)
 with every counter of its state cleared.
