@@ -89,6 +89,7 @@ module sal_tracker_issue
   logic                                   ctl_inflight_q;
   logic                                   seg_wait_q;
   logic                                   seg_resumed_q;
+  logic                                   ctl_resumed_q;
   logic                                   ctl_wait_q;
 
   logic                                   ok_command;
@@ -322,6 +323,7 @@ module sal_tracker_issue
       issue_event.opcode = ctl_head.opcode;
       issue_event.flags  = ctl_head.flags;
       issue_event.bitmap = ctl_head.bitmap;
+      issue_event.resumed = ctl_resumed_q;
     end else if (pick_exp) begin
       issue_event.kind  = EV_EXP;
       issue_event.group = wheel_track_exp.group;
@@ -378,6 +380,15 @@ module sal_tracker_issue
       .en   (pipe_seg_retire),
       .d    (pipe_seg_wait),
       .q    (seg_resumed_q)
+  );
+
+  // A SYNC issued again after its sweep goes on to raise the highest PSN.
+  sal_reg u_ctl_resumed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pipe_ctl_retire),
+      .d    (pipe_ctl_wait),
+      .q    (ctl_resumed_q)
   );
 
   sal_reg u_ctl_wait (
