@@ -1032,9 +1032,16 @@ its queued jobs are discarded, and data already requested from host memory
 is drained and never sent or placed. A receiver discards every DATA or
 REPAIR frame whose header arrived before the enable bit was cleared, even
 when the group is enabled again before the frame is tracked. A frame that
-arrives after the enable but before GROUP_DISABLE_DONE has set may be
-discarded as well, so software should wait for GROUP_DISABLE_DONE before it
-enables the group again. A frame already started on the MAC completes. A
+arrives while the disable is still completing may be discarded as well, so
+software waits for GROUP_DISABLE_DONE before it enables the group again.
+The wire format carries no run number, so a receiver cannot tell a frame
+of the group's old run from one of its new run. To restart a group from a
+new START_PSN, software disables it at the source first, waits for the
+source's GROUP_DISABLE_DONE and for the network to deliver or drop the
+frames already sent, and only then enables it again at the receivers. A
+frame of the old run that arrives later is taken as a segment of the new
+run, and one far beyond the window completes the PSNs up to the ring limit
+as LOST. A frame already started on the MAC completes. A
 frame has started once its first beat is offered with ``sal_mac_tvalid``,
 and a frame whose beats still wait behind another frame is withdrawn. A
 receiver starts no payload or completion-record write of the group once the
