@@ -5,7 +5,16 @@ localparam int unsigned DISABLE_LENGTH = 2048;
 // Closes the group at both ends and opens it again from a new PSN with new ring contents
 task automatic disable_restart(input int unsigned group, input int unsigned segments);
   psn_t first;
+  bit held;
   close_source_group(group);
+
+  // The old run's frames leave the network before the receiver opens the new one
+  do begin
+    @(posedge clk);
+    held = 1'b0;
+    foreach (network.queue[1][i]) if (network.queue[1][i].group() == group) held = 1'b1;
+  end while (held);
+  wait_cycles(2 * FRAME_BYTES_MAX / 16);
   close_receiver_group(1, group);
   first = psn_t'(random.next32());
   $display("disable: group %0d restarts at PSN 0x%06x", group, first);
