@@ -85,6 +85,13 @@ class sal_tb_network;
   longint unsigned port_bytes[NODES_MAX][8];         // wire bytes handed to each port, by opcode
   longint unsigned port_frames[NODES_MAX][8];
   bit              drop_plan[longint unsigned];      // DATA to lose, by (port, group, PSN), port UPSTREAM before replication
+  longint unsigned gap_cycle[longint unsigned];      // next DATA of the group ended at a port that lost the PSN
+  longint unsigned nack_sent_cycle[longint unsigned];  // first NACK listing the PSN sent by each receiver, by (node, group, PSN)
+  longint unsigned nack_source_cycle[longint unsigned];  // first NACK listing the PSN ended at the source's port
+  longint unsigned repair_offer_cycle[longint unsigned]; // first REPAIR offered to the source's MAC, by (group, PSN)
+  longint unsigned repair_sent_cycle[longint unsigned];  // first REPAIR ended at the source's MAC
+  bit              gap_open[NODES_MAX][GROUPS];      // a loss at the port waits for the next DATA of its group
+  psn_t            gap_psn[NODES_MAX][GROUPS];
   longint unsigned sync_cycle[GROUPS][$];            // every SYNC the source sent
   bit              partial_at_source[GROUPS];        // the last ACK handed to the source carried PARTIAL
   bit              log_on;                 // keep every frame sent, for checks on the wire
@@ -113,6 +120,9 @@ class sal_tb_network;
     overflow_allowed = 1'b0;
     tracking = 1'b0;
     for (int g = 0; g < GROUPS; g++) partial_at_source[g] = 1'b0;
+    for (int n = 0; n < NODES_MAX; n++) begin
+      for (int g = 0; g < GROUPS; g++) gap_open[n][g] = 1'b0;
+    end
   endfunction
 
   // KEYS
@@ -175,6 +185,10 @@ class sal_tb_network;
     if (!tracking || frame.opcode() != OPC_DATA) return;
     key = key_port(dst_node, frame.group(), frame.psn());
     if (!lost_cycle.exists(key)) lost_cycle[key] = end_cycle(cycle + hop_delay, frame);
+    if (frame.group() < GROUPS) begin
+      gap_open[dst_node][frame.group()] = 1'b1;
+      gap_psn[dst_node][frame.group()] = frame.psn();
+    end
   endfunction
 
   function sal_tb_rule add_rule(input sal_tb_rule::action_e action, input int src, input int dst,
@@ -263,13 +277,18 @@ class sal_tb_network;
       if (frame.opcode() == OPC_DATA && !data_cycle.exists(key)) data_cycle[key] = cycle;
       if (frame.opcode() == OPC_SYNC && frame.group() < GROUPS) sync_cycle[frame.group()].push_back(cycle);
       if (frame.opcode() == OPC_REPAIR) begin
-        if (!repairs_sent.exists(key)) repairs_sent[key] = 0;
+        if (!repairs_sent.exists(key)) begin
+          repairs_sent[key] = 0;
+          repair_offer_cycle[key] = frame.offer_cycle;
+          repair_sent_cycle[key] = cycle;
+        end
         repairs_sent[key]++;
       end
       if (copies == 0 && frame.opcode() == OPC_DATA && frame.group() < GROUPS) begin
         for (int unsigned n = 1; n < nodes; n++) if (member[frame.group()][n]) note_loss(int'(n), frame);
       end
     end
+    if (tracking && src_node > 0 && frame.opcode() == OPC_NACK) note_nack_sent(src_node, frame);
     if (copies == 0) return;
     if (frame.dst_ip()[31:28] == 4'hE) begin
       for (int unsigned n = 0; n < nodes; n++) begin
@@ -354,8 +373,23 @@ class sal_tb_network;
     return frame;
   endfunction
 
+  function void note_nack_sent(input int src_node, input sal_tb_frame frame);
+    bitmap_t bitmap;
+    longint unsigned key;
+    bitmap = frame.bitmap();
+    for (int i = 0; i < BLOCK_PSNS; i++) begin
+      key = key_port(src_node, frame.group(), frame.psn() + psn_t'(i));
+      if (bitmap[i] && !nack_sent_cycle.exists(key)) nack_sent_cycle[key] = cycle;
+    end
+  endfunction
+
   function void note_arrival(input int dst_node, input sal_tb_frame frame);
     longint unsigned key;
+    if (frame.opcode() == OPC_DATA && frame.group() < GROUPS && gap_open[dst_node][frame.group()] &&
+        psn_before(gap_psn[dst_node][frame.group()], frame.psn())) begin
+      gap_cycle[key_port(dst_node, frame.group(), gap_psn[dst_node][frame.group()])] = end_cycle(cycle, frame);
+      gap_open[dst_node][frame.group()] = 1'b0;
+    end
     if (frame.opcode() == OPC_REPAIR) begin
       key = key_port(dst_node, frame.group(), frame.psn());
       if (!repaired_cycle.exists(key)) repaired_cycle[key] = end_cycle(cycle, frame);
@@ -369,7 +403,10 @@ class sal_tb_network;
       for (int i = 0; i < BLOCK_PSNS; i++) begin
         if (bitmap[i]) begin
           key = key_psn(frame.group(), frame.psn() + psn_t'(i));
-          if (!nacks_at_source.exists(key)) nacks_at_source[key] = 0;
+          if (!nacks_at_source.exists(key)) begin
+            nacks_at_source[key] = 0;
+            nack_source_cycle[key] = end_cycle(cycle, frame);
+          end
           nacks_at_source[key]++;
         end
       end

@@ -121,6 +121,35 @@ class sal_tb_trials;
     return losers == 0 ? NEVER : worst;
   endfunction
 
+  // The same up to the completion record, with the receiver that wrote it last.
+  // A record that is missing or LOST counts as never placed.
+  function longint unsigned worst_placement(input int unsigned index, input sal_tb_model view,
+                                            output int slowest);
+    longint unsigned worst;
+    int unsigned losers;
+    worst = 0;
+    losers = 0;
+    slowest = -1;
+    for (int n = 1; n < int'(network.nodes); n++) begin
+      longint unsigned key;
+      longint unsigned record;
+      if (node[index] >= 0 && n != node[index]) continue;
+      key = network.key_port(n, group[index], psn[index]);
+      if (!network.lost_cycle.exists(key)) continue;
+      losers++;
+      record = view.key_node(n, group[index], psn[index]);
+      if (!view.record_status.exists(record) || view.record_status[record] != 8'd1) begin
+        slowest = n;
+        return NEVER;
+      end
+      if (slowest < 0 || view.record_cycle[record] - network.lost_cycle[key] > worst) begin
+        worst = view.record_cycle[record] - network.lost_cycle[key];
+        slowest = n;
+      end
+    end
+    return losers == 0 ? NEVER : worst;
+  endfunction
+
   function void evaluate();
     nacks.delete();
     repairs.delete();
