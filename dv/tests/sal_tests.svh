@@ -15,6 +15,7 @@
 `include "sal_test_goodput.svh"
 `include "sal_test_repair.svh"
 `include "sal_test_repair_loss.svh"
+`include "sal_test_repair_full.svh"
 `include "sal_test_idle.svh"
 `include "sal_test_idle_readmit.svh"
 `include "sal_test_ack_load.svh"
@@ -58,6 +59,7 @@ task automatic run_test(input string name);
     "goodput": fork test_goodput(); join_none
     "repair": fork test_repair(); join_none
     "repair_loss": fork test_repair_loss(); join_none
+    "repair_full": fork test_repair_full(); join_none
     "idle": fork test_idle(); join_none
     "idle_readmit": fork test_idle_readmit(); join_none
     "ack_load": fork test_ack_load(); join_none
