@@ -557,3 +557,107 @@ The test column names the unit tests that hit the point in the last run.
      - The host interrupt is asserted
      - Interrupts
      - ``regs_receiver``, ``regs_source``
+
+Repair latency with full segments
+---------------------------------
+
+``top_repair_full`` measures the requirement that 99 % of single losses are
+repaired at every receiver within 100 µs, in the reference tree (21
+receivers, the root at level 1, four aggregators and sixteen leaves) at the
+default timing, with 4,096-byte segments at line rate. ``top_repair``
+measures the same figure with 64-byte segments, where a repair never waits
+behind a full frame.
+
+Four groups share the line with equal shares, and the pacer at its default
+(98.8 %) is the only limit on the source. The hop delay is 1 µs. Each group
+has one loss outstanding at a time, alternately upstream of the group
+(dropped on the source's link, so all 21 receivers miss it) and at one leaf
+(dropped on that leaf's link, the leaf drawn at random). A trial starts at
+the cycle the lost DATA would have ended at the receiver's port, as in
+``top_repair``, and ends when the last receiver that missed the PSN writes
+its completion record. It is in time at 100 µs or less.
+
+The test fails when the one-sided 95 % Clopper-Pearson lower bound of the
+trials in time is under 99 %. It also fails on a wrong or LOST placement at
+any receiver (the reference model checks every placed byte), on a NACK at
+the source for a PSN that was not dropped, on a planned loss that was never
+dropped, on a trial whose frames are missing from the links, and on every
+check of the environment, among them queue overflow in the network model.
+
+Sizing
+~~~~~~
+
+Showing 99 % takes 299 trials without a miss. The test runs 304, 152 of
+each kind, and both kinds count together towards the bound. Each kind is
+also reported with its own bound, median and 99th percentile.
+
+The cost of the test is its simulated time, about 3 CPU-minutes per
+simulated millisecond in the simulator with 21 receivers at line rate.
+Trials of different groups run at once, so the time falls with the number
+of groups *G*. A group gets a segment only every *G* x 3.39 µs, though, and
+a receiver sees a loss only when the next segment of its group arrives, so
+the gap eats into the 100 µs as *G* grows. A leaf loss with the longest
+suppression draw at level 3 (49 µs) and the median of every other stage in
+the table below takes about 78 µs before its gap is counted. That leaves
+about 22 µs, which 5 groups use up when a repair takes one of the group's
+slots, and with 8 groups (27 µs) we expect every leaf loss that draws more
+than about 44 µs to miss. We chose 4 groups, which find a gap in 13.6 µs,
+or 17 µs when a repair takes one of the group's slots.
+
+A fixed spacing of 100 µs between two losses of a group keeps every trial
+that is in time isolated, but most trials end well before it. The test
+therefore plans a group's next loss on the next PSN to leave the source as
+soon as every receiver holds the record of the previous one. Each group is
+fed a few PSNs ahead of the source until the last trial of all is over, so
+the line stays shared alike to the end. With a fixed spacing of 8 PSNs
+(107 µs) the run took 9.6 ms simulated and 23 CPU-minutes, and with the
+planned spacing 6.0 ms and 19 CPU-minutes.
+
+Results
+~~~~~~~
+
+One run in the simulator with the test's seed gave 304 of 304 trials in
+time, a lower bound of 99.02 %, with the line at 98.4 % while losses ran.
+The stages are cut at the frames seen on the links: the next DATA of the
+group at the receiver that sent the first NACK, that NACK leaving, the first
+NACK listing the PSN at the source, the REPAIR's first beat offered to the
+source's MAC and its last beat, the REPAIR at the slowest receiver's port,
+and that receiver's completion record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage, median and 99th percentile (µs)
+     - Upstream
+     - At one leaf
+   * - gap found
+     - 13.6, 20.6
+     - 13.6, 17.1
+   * - suppression and NACK out
+     - 5.3, 16.0
+     - 29.4, 47.0
+   * - NACK climb to the source
+     - 1.0, 8.7
+     - 7.4, 9.5
+   * - source queue and fetch
+     - 12.1, 18.4
+     - 11.4, 18.2
+   * - REPAIR on the source's line
+     - 3.3, 3.3
+     - 3.3, 3.3
+   * - downstream
+     - 3.9, 4.6
+     - 3.7, 3.7
+   * - placement
+     - 3.3, 3.3
+     - 3.1, 3.3
+   * - loss to record
+     - 44.7, 57.8 (longest 58.1)
+     - 71.1, 91.7 (longest 94.9)
+
+A leaf loss spends most of its time in the suppression draw. The source
+stage matches the repair waiting behind the DATA already fetched into the
+four transmit-buffer slots, and a leaf's NACK waits behind full frames at
+the ports of its aggregator and of the root. The longest leaf trial
+(94.9 µs) found its gap after 20.4 µs and spent 45 µs in suppression, so the
+margin at 4 groups is about 5 µs.
