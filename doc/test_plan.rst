@@ -600,9 +600,10 @@ the gap eats into the 100 µs as *G* grows. A leaf loss with the longest
 suppression draw at level 3 (49 µs) and the median of every other stage in
 the table below takes about 78 µs before its gap is counted. That leaves
 about 22 µs, which 5 groups use up when a repair takes one of the group's
-slots, and with 8 groups (27 µs) we expect every leaf loss that draws more
-than about 44 µs to miss. We chose 4 groups, which find a gap in 13.6 µs,
-or 17 µs when a repair takes one of the group's slots.
+slots. With 8 groups the gap is 27 µs, and a run of 96 trials at 8 groups
+(``+GROUPS=8 +TRIALS=96``) placed 5 of its 48 leaf losses late, the
+longest after 105.6 µs. We chose 4 groups, which find a gap in 13.6 µs, or
+17 µs when a repair takes one of the group's slots.
 
 A fixed spacing of 100 µs between two losses of a group keeps every trial
 that is in time isolated, but most trials end well before it. The test
@@ -660,4 +661,7 @@ stage matches the repair waiting behind the DATA already fetched into the
 four transmit-buffer slots, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial
 (94.9 µs) found its gap after 20.4 µs and spent 45 µs in suppression, so the
-margin at 4 groups is about 5 µs.
+margin at 4 groups is about 5 µs. The run in Verilator also placed 304 of
+304 in time, with medians of 44.6 µs and 71.2 µs and the longest leaf trial
+at 95.1 µs. It took 20 CPU-minutes and 21 minutes of wall time, inside the
+30 minutes each test is given.

@@ -158,6 +158,7 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.1 µs and 31.5 µs | | `make test TESTS=top_repair` |
+| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.8 µs upstream and 91.7 µs at one leaf, medians 44.7 µs and 71.1 µs, longest 94.9 µs | | `make test TESTS=top_repair_full` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,608 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss"` |
 | idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.050 % | 0.025 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
@@ -191,7 +192,7 @@ any loss near it, and the spread then measures latency rather than the
 repair share. Every PSN completes at every receiver, and the steady-state
 rate by completion is the figure in the table.
 
-The repair tests run all 16 groups at once with 64-byte segments. Each group
+`top_repair` and `top_repair_loss` run all 16 groups at once with 64-byte segments. Each group
 gets a segment every 3.34 µs, the line time of a full segment, so a gap is
 found as soon as it would be with full segments at line rate. Each group has
 a loss every 30 PSNs (100 µs), and the losses of the groups are spread
@@ -200,14 +201,25 @@ group, and every trial stays an isolated loss within its group. The bound on
 repairs per lost PSN rests on only three extra repairs, and a Poisson bound
 on those three gives 1.042, which also meets the target.
 
+`top_repair_full` sends 4,096-byte segments at line rate in four groups
+that share the line, so a group gets a segment every 13.6 µs and a receiver
+finds a gap that much later. A group's next loss is planned as soon as every
+receiver has placed its previous one, and the trials of both kinds count
+together towards the 299. Its figures come from one run of
+`make test TESTS=top_repair_full` in the simulator, not from `make ci`. The
+test plan gives its sizing and the stages of a repair (Repair latency with
+full segments).
+
 On the RTL before the last round of changes, with `SEED=7`, the three
 tests also passed. The goodput was then 89.8 % by completion and 90.4 % as
 sent, with a lower bound of 88.3 %, so its margin depends on the seed. The
 repair count was 1.019 with an upper bound of 1.037, and the repair trials
 again had no miss.
 
-In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
-6.5 and `top_goodput` 3, each including its compilation.
+In the simulator, `top_repair_full` takes about 19 CPU-minutes, `top_repair`
+12, `top_repair_loss` 6.5 and `top_goodput` 3, each including its
+compilation. `top_repair_full` also passed in Verilator, in 20 CPU-minutes
+and 21 minutes of wall time.
 
 ## Known issues
 
@@ -243,12 +255,17 @@ In the simulator, `top_repair` takes about 12 CPU-minutes, `top_repair_loss`
   while a pop of its group is in the repair pipeline, so the popped PSN is
   never behind the cumulative ACK, which `sal_repair_checker` asserts
   (`doc/test_plan.rst`).
-- The read error of the DMA still reaches the release unit's hold and,
-  through the release queue's ready, the repair engine without a register in
-  between.
-- The repair latency is measured with 64-byte segments. A full-segment
-  repair also waits behind full frames on the way to the receivers, and that
-  case is not measured at the requirements' confidence. The idle and
+- `top_repair_full` adds about 19 CPU-minutes in the simulator and 20 in
+  Verilator to `make test`, and was not part of the 198 CPU-minutes above.
+  By the same estimate `make ci` on two cores would take about 2 h 05 min,
+  past CI's two-hour limit.
+- The full-segment repair latency is measured with four groups sharing the
+  line. A receiver finds a loss only when the next segment of its group
+  arrives, so the figure depends on how often a group gets a segment, which
+  the requirement does not state. At four groups a leaf loss took at most
+  94.9 µs in the simulator and 95.1 µs in Verilator. At eight groups 5 of
+  48 leaf losses took longer than 100 µs, the longest 105.6 µs, in one run
+  of 96 trials. The idle and
   ACK-load figures come from one seed each. A permanently dropped child's
   12.8 ms probe interval at the default TAIL_INTERVAL is not measured. The
   back-off was measured with TAIL_INTERVAL at 1 µs.
