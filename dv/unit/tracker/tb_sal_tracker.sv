@@ -176,6 +176,8 @@ module tb_sal_tracker;
   bit                  m_complete      [longint];
   bit                  recorded        [longint];
   bit                  seg_counted_beyond;  // the head segment already counted OUT_OF_WINDOW
+  bit                  ctl_swept;  // the head SYNC already swept
+  int                  sweeps_seen     [   GROUPS];
   nack_t               nack_log        [        $];
   logic         [15:0] m_lfsr;
 
@@ -676,15 +678,25 @@ module tb_sal_tracker;
       end
 
       // A segment or SYNC beyond the window starts the sweep before it is taken.
+      // It sweeps once, with the ring limit of that moment. A second sweep
+      // is not applied, so its LOST records show up as unexpected.
       if (u_dut.u_pipe.sweep_start) begin
+        sweeps_seen[u_dut.u_pipe.s4_q.ev.group]++;
         if (u_dut.u_pipe.s4_q.ev.kind == sal_tracker_pkg::EV_SEG) begin
+          check(!seg_counted_beyond, $sformatf("segment %0d of group %0d swept once",
+                                               u_dut.u_pipe.s4_q.ev.psn, u_dut.u_pipe.s4_q.ev.group));
           if (!seg_counted_beyond) begin
             stat_expected[ST_OUT_OF_WINDOW]++;
+            seg_counted_beyond = 1'b1;
+            sweep(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn);
           end
-          seg_counted_beyond = 1'b1;
-          sweep(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn);
         end else begin
-          sweep(u_dut.u_pipe.s4_q.ev.group, wrap(u_dut.u_pipe.s4_q.ev.psn - 1));
+          check(!ctl_swept, $sformatf("SYNC %0d of group %0d swept once", u_dut.u_pipe.s4_q.ev.psn,
+                                      u_dut.u_pipe.s4_q.ev.group));
+          if (!ctl_swept) begin
+            ctl_swept = 1'b1;
+            sweep(u_dut.u_pipe.s4_q.ev.group, wrap(u_dut.u_pipe.s4_q.ev.psn - 1));
+          end
         end
       end
 
@@ -694,6 +706,7 @@ module tb_sal_tracker;
       end
       if (ctl_valid && ctl_ready) begin
         model_control(ctl);
+        ctl_swept = 1'b0;
       end
       if (exp_valid && exp_ready) begin
         model_expiry(exp);
@@ -1003,6 +1016,7 @@ module tb_sal_tracker;
       command_expected[g].delete();
       grp_ctl[g].enable = 1'b0;
       ack_seen_valid[g] = 1'b0;
+      sweeps_seen[g]    = 0;
     end
     m_received.delete();
     m_complete.delete();
@@ -1010,6 +1024,7 @@ module tb_sal_tracker;
     nack_log.delete();
     stat_start = stat_seen;
     seg_counted_beyond = 1'b0;
+    ctl_swept = 1'b0;
     ok_expected.delete();
     ok_optional.delete();
     lost_expected.delete();
@@ -1385,6 +1400,17 @@ module tb_sal_tracker;
     step(2);
   endtask
 
+  // Software reads records as they are written and moves the consumer PSN
+  // past them, but never past the PSN stop.
+  function automatic void follow_records(input int g, input int stop);
+    int consumer;
+    consumer = grp_ctl[g].doorbell_psn;
+    while (recorded.exists(key(g, consumer)) && (consumer != stop)) begin
+      consumer = wrap(consumer + 1);
+    end
+    grp_ctl[g].doorbell_psn = psn_t'(consumer);
+  endfunction
+
   // DATA in bursts of one block, with software catching up after each
   task automatic stream(input int g, input int first, input int count);
     for (int i = 0; i < count; i++) begin
@@ -1525,6 +1551,93 @@ module tb_sal_tracker;
     check(counted(ST_LOST) == 64 + 52, "released limit: 448 to 499 LOST");
   endtask
 
+  // SWEEP ONCE WHILE THE CONSUMER MOVES
+  // Software consumes the LOST records of a sweep as they appear, so the
+  // ring limit moves on while the sweep runs. A segment or SYNC far beyond
+  // the window sweeps once, to the ring limit it started with, and then
+  // goes on, while an event of another group waits behind it.
+  task automatic test_sweep_once();
+    int start;
+    int limit;
+    int stop;
+    int syncs_before;
+    int lost_before;
+    int beyond_before;
+    int full_before;
+    reset_all();
+
+    // A segment far ahead, with software keeping up
+    open_group(6, 2048, 1'b0, 9);
+    open_group(7, 0);
+    for (int psn = 2048; psn < 2058; psn++) begin
+      send_seg(6, psn);
+    end
+    send_seg(6, 2148);
+    for (int psn = 0; psn < 4; psn++) begin
+      send_seg(7, psn);
+    end
+    settle();
+    consume(6);
+    compare_state("sweep once: before");
+    check(int'(grp_ctl[6].doorbell_psn) == 2058, "sweep once: consumer at 2058");
+    send_seg(6, 2048 + 100_000);
+    send_seg(7, 4);
+    // A sweep of a 512-entry ring takes about a thousand cycles here. One
+    // that repeats while software keeps up takes a hundred times that.
+    limit = 0;
+    while (!recorded.exists(key(7, 4)) && (limit < 20_000)) begin
+      step(1);
+      if (counted(ST_LOST) != 0) begin
+        follow_records(6, 2048 + 100_000);
+      end
+      limit++;
+    end
+    check(recorded.exists(key(7, 4)), "sweep once: segment of another group taken behind the sweep");
+    compare_state("sweep once: segment far beyond the window");
+    check(sweeps_seen[6] == 1, $sformatf("sweep once: segment swept %0d times", sweeps_seen[6]));
+    check(int'(regs_base[6]) == 2058 + 512, "sweep once: base at the first ring limit");
+    check(counted(ST_LOST) == 511, "sweep once: 2058 to 2569 but 2148 LOST");
+    check(counted(ST_OUT_OF_WINDOW) == 1, "sweep once: one OUT_OF_WINDOW count");
+    check(counted(ST_RING_FULL) == 1, "sweep once: segment refused at the ring limit");
+
+    // A SYNC far ahead. Software stops 128 PSNs in, long before the
+    // sweep's last record, so the SYNC meets a settled ring limit when it
+    // comes back.
+    open_group(2, 640, 1'b0, 9);
+    for (int psn = 640; psn < 645; psn++) begin
+      send_seg(2, psn);
+    end
+    settle();
+    consume(2);
+    compare_state("sweep once: SYNC group open");
+    start         = grp_ctl[2].doorbell_psn;
+    stop          = start + 128;
+    lost_before   = counted(ST_LOST);
+    beyond_before = counted(ST_OUT_OF_WINDOW);
+    full_before   = counted(ST_RING_FULL);
+    syncs_before  = sync_seen[7];
+    send_ctl(2, OP_SYNC, 640 + 100_000);
+    send_ctl(7, OP_SYNC, 10);
+    limit = 0;
+    while ((sync_seen[7] == syncs_before) && (limit < 20_000)) begin
+      step(1);
+      if (counted(ST_LOST) != lost_before) begin
+        follow_records(2, stop);
+      end
+      limit++;
+    end
+    check(sync_seen[7] != syncs_before, "sweep once: SYNC of another group taken behind the sweep");
+    compare_state("sweep once: SYNC far beyond the window");
+    check(int'(grp_ctl[2].doorbell_psn) == stop, "sweep once: consumer moved during the SYNC's sweep");
+    check(sweeps_seen[2] == 1, $sformatf("sweep once: SYNC swept %0d times", sweeps_seen[2]));
+    check(int'(regs_base[2]) == start + 512, "sweep once: base at the ring limit the SYNC's sweep began with");
+    check(int'(highest[2]) == stop + 511, "sweep once: SYNC raises the highest PSN to the moved ring limit");
+    check(counted(ST_LOST) - lost_before == 512, "sweep once: one LOST record per swept PSN");
+    check(counted(ST_OUT_OF_WINDOW) == beyond_before, "sweep once: SYNC counts no OUT_OF_WINDOW");
+    check(counted(ST_RING_FULL) == full_before, "sweep once: SYNC counts no RING_FULL");
+    resolve(2, 1'b0, "sweep once: released gap after the SYNC");
+  endtask
+
   // SECOND READ IN THE WRITE-BACK CYCLE
   // A segment and a control frame reach the tracker 0 to 4 cycles apart, of
   // two groups and of one group. Every frame writes or reads the state RAM,
@@ -1601,6 +1714,7 @@ module tb_sal_tracker;
       "outage": test_outage();
       "paused": test_paused();
       "sync_outage": test_sync_outage();
+      "sweep_once": test_sweep_once();
       default: test_released_limit();
     endcase
   endtask
@@ -1622,7 +1736,8 @@ module tb_sal_tracker;
         "outage",
         "paused",
         "sync_outage",
-        "released_limit"
+        "released_limit",
+        "sweep_once"
     };
     bit known;
     known = name == "all";
