@@ -340,14 +340,18 @@ module tb_sal_tracker;
     stat_expected[ST_LOST]++;
   endfunction
 
-  // Sweep to the base that a PSN beyond the window proves released, held
-  // at the ring limit
-  function automatic void sweep(input int g, input int target_psn);
+  // The base that a PSN beyond the window proves released, held at the
+  // ring limit
+  function automatic int sweep_bound(input int g, input int target_psn);
     int released;
+    released = wrap((target_psn & ~(BLOCK_PSNS - 1)) - (WINDOW_PSNS - BLOCK_PSNS));
+    return ring_full(g, released) ? ring_limit(g) : released;
+  endfunction
+
+  function automatic void sweep(input int g, input int target_psn);
     int bound;
     int old_start;
-    released = wrap((target_psn & ~(BLOCK_PSNS - 1)) - (WINDOW_PSNS - BLOCK_PSNS));
-    bound = ring_full(g, released) ? ring_limit(g) : released;
+    bound = sweep_bound(g, target_psn);
     for (
         int start = window_start(g); earlier(start, bound); start = wrap(start + BLOCK_PSNS)
     ) begin
@@ -428,6 +432,8 @@ module tb_sal_tracker;
       // Any sweep this segment called for has been applied at its start.
       check(ring_full(g, p), $sformatf("segment %0d of group %0d beyond the window below the ring limit",
                                        p, g));
+      check(in_window(g, p) || seg_counted_beyond || !earlier(m_base[g], sweep_bound(g, p)),
+            $sformatf("segment %0d of group %0d beyond the window taken without its sweep", p, g));
       if (!in_window(g, p) && !seg_counted_beyond) begin
         stat_expected[ST_OUT_OF_WINDOW]++;
       end
@@ -505,6 +511,8 @@ module tb_sal_tracker;
         m_high[g] = t;
         sync_expected[g]++;
       end else if (m_mode[g] == M_ACTIVE) begin
+        check(in_window(g, t) || ctl_swept || !earlier(m_base[g], sweep_bound(g, t)), $sformatf(
+              "SYNC %0d of group %0d beyond the window taken without its sweep", c.psn, g));
         sync_expected[g]++;
         if (earlier(m_high[g], t)) begin
           int bound;
