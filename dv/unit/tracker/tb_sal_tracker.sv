@@ -1646,6 +1646,40 @@ module tb_sal_tracker;
     resolve(2, 1'b0, "sweep once: released gap after the SYNC");
   endtask
 
+  // SWEEP BEHIND ANOTHER GROUP'S SWEEP
+  // A segment and then a SYNC beyond the window arrive while a sweep of
+  // another group runs, and each must still sweep before it goes on.
+  task automatic test_sweep_queued();
+    reset_all();
+    open_group(3, 0, 1'b0, 9);
+    open_group(4, 1000, 1'b0, 12);
+    open_group(5, 3000, 1'b0, 12);
+    for (int psn = 0; psn < 10; psn++) begin
+      send_seg(4, 1000 + psn);
+      send_seg(5, 3000 + psn);
+    end
+    compare_state("sweep queued: groups open");
+
+    send_ctl(3, OP_SYNC, 100_000);
+    seg_release = cycle + 40;
+    send_seg(4, 1700);
+    compare_state("sweep queued: segment behind a SYNC's sweep");
+    seg_release = 0;
+    check(sweeps_seen[4] == 1, "sweep queued: segment 1700 swept");
+    check(int'(regs_base[4]) == 1216 && int'(highest[4]) == 1700,
+          "sweep queued: 1010 to 1215 LOST and segment 1700 accepted");
+
+    consume(3);
+    send_seg(3, 200_000);
+    ctl_release = cycle + 40;
+    send_ctl(5, OP_SYNC, 3700);
+    compare_state("sweep queued: SYNC behind a segment's sweep");
+    ctl_release = 0;
+    check(sweeps_seen[5] == 1, "sweep queued: SYNC 3700 swept");
+    check(int'(regs_base[5]) == 3200 && int'(highest[5]) == 3699,
+          "sweep queued: 3010 to 3199 LOST and seen to 3699");
+  endtask
+
   // SECOND READ IN THE WRITE-BACK CYCLE
   // A segment and a control frame reach the tracker 0 to 4 cycles apart, of
   // two groups and of one group. Every frame writes or reads the state RAM,
@@ -1704,6 +1738,7 @@ module tb_sal_tracker;
   task automatic run_test(input string name);
     case (name)
       "pipeline_gaps": test_pipeline_gaps();
+      "sweep_queued": test_sweep_queued();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -1750,7 +1785,7 @@ module tb_sal_tracker;
     bit known;
     known = name == "all";
     // Run by name only
-    if (name == "pipeline_gaps") begin
+    if ((name == "pipeline_gaps") || (name == "sweep_queued")) begin
       known = 1'b1;
       run_test(name);
     end
