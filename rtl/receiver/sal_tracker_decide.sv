@@ -130,14 +130,14 @@ module sal_tracker_decide
         end else if (classified.before_base || (classified.in_window && classified.seen[classified.target[BLOCK_SHIFT-1:0]])) begin
           decided.free           = 1'b1;
           decided.stat_duplicate = 1'b1;
-        end else if (!classified.in_window && sweep_wanted && !classified.ev.resumed) begin
+        end else if (!classified.in_window && sweep_wanted && !classified.ev.swept) begin
           // Beyond the window: sweep once, then classify again. A segment
           // back from its sweep goes on to the ring check, or a consumer that
           // keeps up would sweep for it forever at the head of the queue.
           decided.want_sweep          = 1'b1;
           decided.retire              = 1'b0;
           decided.update.sweep_target = classified.sweep_bound;
-          decided.stat_out_of_window  = 1'b1;
+          decided.stat_out_of_window  = !classified.ev.resumed;
         end else if (classified.ring_full || !classified.in_window) begin
           // A segment still beyond the window after its sweep is at or
           // beyond the ring limit.
@@ -193,7 +193,7 @@ module sal_tracker_decide
             decided.update.high    = classified.target;
             decided.sync_pulse     = 1'b1;
           end else if (classified.state.mode == MODE_ACTIVE) begin
-            if (classified.after_high && !classified.in_window && sweep_wanted && !classified.ev.resumed) begin
+            if (classified.after_high && !classified.in_window && sweep_wanted && !classified.ev.swept) begin
               decided.want_sweep          = 1'b1;
               decided.retire              = 1'b0;
               decided.update.sweep_target = classified.sweep_bound;

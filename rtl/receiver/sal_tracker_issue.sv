@@ -89,7 +89,8 @@ module sal_tracker_issue
   logic                                   ctl_inflight_q;
   logic                                   seg_wait_q;
   logic                                   seg_resumed_q;
-  logic                                   ctl_resumed_q;
+  logic                                   seg_swept_q;
+  logic                                   ctl_swept_q;
   logic                                   ctl_wait_q;
 
   logic                                   ok_command;
@@ -323,7 +324,7 @@ module sal_tracker_issue
       issue_event.opcode = ctl_head.opcode;
       issue_event.flags  = ctl_head.flags;
       issue_event.bitmap = ctl_head.bitmap;
-      issue_event.resumed = ctl_resumed_q;
+      issue_event.swept  = ctl_swept_q;
     end else if (pick_exp) begin
       issue_event.kind  = EV_EXP;
       issue_event.group = wheel_track_exp.group;
@@ -339,6 +340,7 @@ module sal_tracker_issue
       issue_event.buf_slot = rx_track_seg.slot;
       issue_event.epoch    = rx_track_seg.epoch;
       issue_event.resumed  = seg_resumed_q;
+      issue_event.swept    = seg_swept_q;
     end
   end
 
@@ -373,7 +375,7 @@ module sal_tracker_issue
       .q    (seg_wait_q)
   );
 
-  // A segment issued again after its sweep was already counted beyond the window.
+  // A segment issued again after a wait was already counted beyond the window
   sal_reg u_seg_resumed (
       .clk  (clk),
       .rst_n(rst_n),
@@ -382,13 +384,22 @@ module sal_tracker_issue
       .q    (seg_resumed_q)
   );
 
-  // A SYNC issued again after its sweep goes on to raise the highest PSN.
-  sal_reg u_ctl_resumed (
+  // A wait behind another group's sweep is not a sweep of its own, so only a
+  // wait that started the sweep sends the event on to the next check.
+  sal_reg u_seg_swept (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pipe_seg_retire),
+      .d    (pipe_seg_wait && !groups_sweep_active),
+      .q    (seg_swept_q)
+  );
+
+  sal_reg u_ctl_swept (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (pipe_ctl_retire),
-      .d    (pipe_ctl_wait),
-      .q    (ctl_resumed_q)
+      .d    (pipe_ctl_wait && !groups_sweep_active),
+      .q    (ctl_swept_q)
   );
 
   sal_reg u_ctl_wait (

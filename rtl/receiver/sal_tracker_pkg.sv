@@ -65,7 +65,8 @@ package sal_tracker_pkg;
     logic [WHEEL_W-1:0] slot;
     epoch_t             epoch;
     logic               error;
-    logic               resumed;   // segment issued again after a sweep
+    logic               resumed;   // segment issued again, already counted
+    logic               swept;     // issued again after its own sweep
   } event_t;
 
   // Flop state changes of one group at write back
