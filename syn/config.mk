@@ -24,7 +24,9 @@ export ADDITIONAL_GDS = $(SAL_MACRO_GDS)
 export SAL_MACRO_CELLS = $(SAL_MACROS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 55
+# At 55 % the receiver's macro placement leaves a Metal1 channel that the
+# power grid cannot repair (PDN-0179), so the receiver takes 50 %.
+export CORE_UTILIZATION ?= $(if $(filter receiver,$(SAL_BUILD)),50,55)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(SAL_SYN_DIR)/pdn.tcl
