@@ -285,3 +285,58 @@ with its case in the failure notes.
        frame of every top-level test; ``top_multi_group_ack_rate``,
        ``top_lost_final_ack``: both pass, and no source frame broke either
        rule in the runs of these tests
+
+Review of the ready-path change
+-------------------------------
+
+Taking every FIFO's input ready from its own count moved the timing of the
+whole block by a cycle here and there. The runs that followed, and a
+gate-level run from unknown state, found the faults below. Each was fixed in
+the RTL or the specification, and the column names its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A frame sent just before a group closes at the source reaches a
+       receiver after the group reopened at a new PSN. The receiver takes
+       it as a segment millions of PSNs ahead, sweeps to the ring limit,
+       and sweeps again for the same segment whenever software consumes the
+       LOST records, at the head of the queue that every group shares.
+     - high
+     - A segment or SYNC beyond the window sweeps once and then goes on to
+       the ring check. Software restarts a group at the receivers only after
+       its old run has left the network, since the wire carries no run
+       number.
+     - ``top_disable``: passes; ``tracker`` (case ``sweep_once``)
+   * - T2
+     - A segment checked while its group was enabled waits in the segment
+       queue across a close and reopen, and is then taken as data of the
+       new run.
+     - medium
+     - Every segment carries its group's epoch from the header check, and
+       one of an older epoch is freed.
+     - ``tracker`` (case ``stale_segment``)
+   * - T3
+     - With the sweep-once rule, a segment or SYNC that waited behind
+       another group's sweep was sent on without a sweep of its own, so a
+       segment below the ring limit was refused.
+     - medium
+     - The tracker marks an event as swept only when its own sweep started,
+       and counts it beyond the window once.
+     - ``tracker_sweep_queued``: passes
+   * - T4
+     - Started from unknown state, both netlists drive ``sal_mac_tlast``
+       (and the receiver ``sal_mem_wlast``) unknown while their valid is low,
+       because the FIFOs that hold them are not reset.
+     - low
+     - TLAST and WLAST are gated with their valid, and the bound checkers
+       assert that each is low while its valid is low.
+     - ``make gls`` reset bench: passes
+

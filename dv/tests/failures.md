@@ -162,3 +162,33 @@ Outcome: under Verilator the clock process now sets the node clocks after a
 where the earlier build measured 28,801. The simulator's branch
 of the clock process is unchanged apart from the copy of `clk` for the APB
 class.
+
+## F11. A frame of a group's old run taken as new data after the group reopened (settled)
+
+- Test: `top_disable`, once the FIFOs took their input ready from their own
+  count. With the old FIFO timing the frame in question left the source a
+  few cycles earlier and reached the receiver before its group closed.
+- Stimulus: group 1 streams, and the test closes it at the source, then at
+  the receiver, and opens both again at PSN 0x6d6d1f. The source's last
+  frame of the old run (PSN 0xc727ce) starts on the wire four cycles before
+  the receiver closes the group and reaches the receiver after the reopen.
+- Expected: no such frame on the wire. The specification had no rule for a
+  frame of the old run that is still in the network at a reopen.
+- Seen: the tracker takes PSN 0xc727ce as a segment of the new run, about
+  5.8 million PSNs beyond its window. It completes PSNs up to the ring limit
+  as LOST, and as software consumes those records the ring limit moves and
+  the same segment sweeps again, at the head of the segment queue that all
+  groups share. No group's ACK moves after cycle 53,300, and group 0 misses
+  its 3,000,000-cycle limit.
+
+Outcome: a segment or SYNC beyond the window now sweeps once and then goes
+on to the ring check, as the specification's receiver rules say, so a stale
+frame can cost its own group a ring of LOST records but never blocks the
+other groups. The specification now says that software restarts a group at
+the receivers only after its old run has left the network, because the wire
+carries no run number, and `top_disable` waits for the network to carry the
+old run's frames before it opens the receiver group again. Segments whose
+header was checked before their group closed carry the group's epoch and
+are freed, which the tracker's `stale_segment` case checks. A first version
+of the sweep-once rule also skipped the sweep of a segment that had waited
+behind another group's sweep, which `tracker_sweep_queued` found.
