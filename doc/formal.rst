@@ -18,11 +18,14 @@ Results
 -------
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
-time, on an eight-core machine that other jobs kept at a load average of 5
-to 13. The whole run took 16.5 min and 33 CPU-minutes, 16 of them
-``aggr-minimum``, and every task passed. The last column names the
-concurrent assertion that carries the same property in simulation (see
-Assertions for the bound checkers).
+time, on an eight-core machine that other jobs kept at a load average of
+about 10 to 30. The run took 58 CPU-minutes, 29 of them ``aggr-minimum``,
+and every task passed. The receive tracker changed once more after it, so
+``cancel-bmc``, ``cancel-cover`` and ``window-prove``, whose harnesses read
+tracker files, were run again on the final RTL and passed, and their times
+below are from that second run. No file that the other harnesses read
+changed after the first run. The last column names the concurrent assertion that carries the same
+property in simulation (see Assertions for the bound checkers).
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +43,7 @@ Assertions for the bound checkers).
      - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 7 s, pass
+     - 8 s, pass
      - ``a_data_in_window``, ``a_high_inside_window``,
        ``a_limit_follows_consumer``
    * - ``cancel-bmc``
@@ -48,14 +51,14 @@ Assertions for the bound checkers).
      - ``sal_cancel_formal``, groups 0 and 1, one watched range
      - smtbmc yices
      - bounded, 20 cycles
-     - 317 s, pass
+     - 1,194 s, pass
      - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 20 cycles
-     - 119 s, pass
+     - 329 s, pass
      - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
@@ -63,35 +66,35 @@ Assertions for the bound checkers).
      - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
      - smtbmc bitwuzla
      - bounded, 12 cycles
-     - 947 s, pass
+     - 1,729 s, pass
      - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``, groups 0 and 1, eight children
      - smtbmc yices
      - bounded, 18 cycles
-     - 296 s, pass
+     - 429 s, pass
      - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 10 cycles
-     - 42 s, pass
+     - 61 s, pass
      - none
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
      - ``sal_release_formal``, groups 0 and 1
      - smtbmc yices
      - full proof (3-induction)
-     - 54 s, pass
+     - 38 s, pass
      - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - same
      - smtbmc yices
      - bounded, 16 cycles
-     - 131 s, pass
+     - 133 s, pass
      - ``a_released_behind_pop``, ``a_released_behind_offer``,
        ``a_released_behind_fetch``
    * - ``release-cover``
@@ -99,7 +102,7 @@ Assertions for the bound checkers).
      - same
      - smtbmc yices
      - 14 cycles
-     - 46 s, pass
+     - 38 s, pass
      - none
 
 A cover task fails when any of its cover statements is not reached, so a

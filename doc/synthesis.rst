@@ -66,14 +66,14 @@ and two runs of the same RTL gave the same figures.
      - Source build
      - Receiver build
    * - Cells
-     - 90,594
-     - 159,858
+     - 89,444
+     - 157,174
    * - Registers
      - 13,417
-     - 26,999
+     - 26,988
    * - Area (um2)
-     - 2,796,119
-     - 4,428,303
+     - 2,782,697
+     - 4,402,499
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -84,14 +84,14 @@ and two runs of the same RTL gave the same figures.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.038
-     - +0.137
+     - +0.100
+     - +0.030
    * - Worst setup slack, netlist as written (ns)
-     - +0.642
-     - +0.312
+     - -0.353
+     - -0.112
    * - Failing endpoints, netlist as written
-     - 0
-     - 0
+     - 6
+     - 1
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -102,9 +102,16 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in both figures. Synthesis trades spare time for
-area, so the worst slack sits close to zero whenever a build meets the clock,
-and a change anywhere in a build can move its worst path to another unit.
+Both builds meet 96 MHz in the layout estimate. In the netlist as written
+the source misses by 0.353 ns on 6 endpoints and the receiver by 0.112 ns on
+one. These are paths that synthesis leaves to the layout's sizing, and the
+routed layout below meets the clock on both builds, with +1.278 ns and
++0.796 ns to spare. Synthesis trades spare time for area, so the worst
+slack sits close to zero whenever a build meets the clock, and a change
+anywhere in a build can move its worst path to another unit. A receiver run
+on the RTL just before its last tracker change missed by 1.916 ns in the
+netlist as written, on a fan-out chain of eight inverters out of the
+tracker's classify stage, while its layout estimate still met the clock.
 
 Flops by unit
 -------------
@@ -123,16 +130,16 @@ that holds them (``registers.tsv`` of each build).
      - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,779
+     - 8,784
    * - ``u_aggr`` (``sal_aggr``)
      - \
-     - 5,563
+     - 5,527
    * - ``u_repair`` (``sal_repair``)
      - 3,443
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
-     - 2,971
+     - 2,991
    * - ``u_host_dma`` (``sal_host_dma``)
      - 1,647
      - 2,571
@@ -150,7 +157,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
    * - Total
      - 13,417
-     - 26,999
+     - 26,988
 
 These units hold more than 2,000 flops:
 
@@ -164,19 +171,19 @@ These units hold more than 2,000 flops:
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
-  pipeline stages (1,978, of which the fetch stage's copy of the group state
+  pipeline stages (1,985, of which the fetch stage's copy of the group state
   is most), and the done, placement, LOST and NACK queues.
 - ``u_aggr``: the per-group ACK state (1,200) and child-table state
   (1,184), the minimum's two stages (676), the registered subtree minimum
-  and own limit of every group (768), the NACK queue (375), the NACK filter
+  and own limit of every group (768), the NACK queue (351), the NACK filter
   (427) and the table's pipeline registers (585, of which 81 carry the
   group's child state into stage C).
 - ``u_repair``: the tail timers (624), the CONFIRM queue (432), the released
   PSN (400) and cumulative ACK (384) of every group, the pipeline stages,
   and the two age flops of each of the 128 held-PSN entries (256).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
-  eight events each (1,088 and 816), the header capture (382), the segment
-  queue (212), the check stage (182) and the input beat (147).
+  eight events each (1,098 and 826), the header capture (382), the segment
+  queue (235), the check stage (208) and the input beat (147).
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
   stage.
@@ -250,36 +257,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.642
-     - ``apb_sal_pwrite`` (``sal_source_top``)
-     - ``u_repair.g_group[7].u_summary.q[0]`` (``sal_repair``)
-   * - +0.647
-     - ``apb_sal_pwrite`` (``sal_source_top``)
-     - ``u_repair.u_ctl.u_entry.q[310]`` (``sal_repair_ctl``)
-   * - +0.648
-     - ``apb_sal_pwrite`` (``sal_source_top``)
-     - ``u_repair.g_group[7].u_summary.q[7]`` (``sal_repair``)
-   * - +0.649
-     - ``apb_sal_pwrite`` (``sal_source_top``)
-     - ``u_repair.u_ctl.u_entry.q[311]`` (``sal_repair_ctl``)
-   * - +0.673
-     - ``apb_sal_pwrite`` (``sal_source_top``)
-     - ``u_repair.u_ctl.u_entry.q[313]`` (``sal_repair_ctl``)
-   * - +0.689
-     - ``u_host_dma.g_source.u_read.u_ready_queue.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_repair.u_tail.g_group[12].u_scale.q[3]`` (``sal_repair_tail``)
-   * - +0.702
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[0]`` (``sal_fifo``)
-   * - +0.702
-     - ``u_host_dma.g_source.u_read.u_issue_order.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_host_dma.g_source.u_read.u_issue_order.g_slot[1].u_data.q[1]`` (``sal_fifo``)
-   * - +0.716
-     - ``u_host_dma.g_source.u_read.u_ready_queue.u_rd_ptr.q[0]`` (``sal_fifo``)
-     - ``u_repair.u_tail.g_group[15].u_scale.q[3]`` (``sal_repair_tail``)
-   * - +0.738
-     - ``apb_sal_paddr[5]`` (``sal_source_top``)
-     - ``u_regs.u_read_data.q[30]`` (``sal_regs``)
+   * - -0.353
+     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
+     - ``u_repair.u_stage3.q[152]`` (``sal_repair``)
+   * - -0.219
+     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
+     - ``u_repair.u_stage3.q[151]`` (``sal_repair``)
+   * - -0.085
+     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
+     - ``u_repair.u_stage3.q[150]`` (``sal_repair``)
+   * - -0.006
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.g_group[6].u_summary.q[0]`` (``sal_repair``)
+   * - -0.005
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.g_group[6].u_summary.q[2]`` (``sal_repair``)
+   * - -0.000
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.g_group[6].u_summary.q[3]`` (``sal_repair``)
+   * - +0.070
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.u_release.g_released[11].u_released.q[21]`` (``sal_repair_release``)
+   * - +0.081
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.u_release.u_offset_s2.q[70]`` (``sal_repair_release``)
+   * - +0.082
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.u_release.u_offset_s2.q[71]`` (``sal_repair_release``)
+   * - +0.082
+     - ``apb_sal_psel`` (``sal_source_top``)
+     - ``u_repair.u_release.u_offset_s2.q[72]`` (``sal_repair_release``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -287,36 +294,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.312
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[164]`` (``sal_tracker_pipe``)
-   * - +0.540
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[165]`` (``sal_tracker_pipe``)
-   * - +0.540
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[168]`` (``sal_tracker_pipe``)
-   * - +0.569
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[170]`` (``sal_tracker_pipe``)
-   * - +0.688
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[174]`` (``sal_tracker_pipe``)
-   * - +0.711
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[176]`` (``sal_tracker_pipe``)
-   * - +0.727
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[163]`` (``sal_tracker_pipe``)
-   * - +0.752
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[166]`` (``sal_tracker_pipe``)
-   * - +0.777
-     - ``u_tracker.u_pipe.u_s2.q[164]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s3.q[175]`` (``sal_tracker_pipe``)
-   * - +0.784
-     - ``apb_sal_pstrb[1]`` (``sal_receiver_top``)
-     - ``u_aggr.u_settle.q[16]`` (``sal_aggr``)
+   * - -0.112
+     - ``u_tracker.u_pipe.u_s3.q[264]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[310]`` (``sal_tracker_pipe``)
+   * - +0.324
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[304]`` (``sal_tracker_pipe``)
+   * - +0.326
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[297]`` (``sal_tracker_pipe``)
+   * - +0.330
+     - ``u_tracker.u_range.u_current.q[18]`` (``sal_tracker_range``)
+     - ``u_wheel.u_lag.q[8]`` (``sal_wheel``)
+   * - +0.335
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[298]`` (``sal_tracker_pipe``)
+   * - +0.336
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[300]`` (``sal_tracker_pipe``)
+   * - +0.369
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[299]`` (``sal_tracker_pipe``)
+   * - +0.374
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[301]`` (``sal_tracker_pipe``)
+   * - +0.410
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[303]`` (``sal_tracker_pipe``)
+   * - +0.425
+     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
+     - ``u_tracker.u_pipe.u_s4.q[302]`` (``sal_tracker_pipe``)
 
 ``summary.txt`` also groups every failing endpoint by register word, with
 the worst slack and the number of endpoints in each group.
@@ -406,9 +413,9 @@ Both builds are proved whole, in a few minutes each.
    * - Result
      - equivalent (exit 0)
      - equivalent (exit 0)
-   * - Run time, 3 threads (s)
-     - 103
-     - 159
+   * - Run time, 3 threads, on a loaded machine (s)
+     - 193
+     - 388
    * - Compare points
      - 2,853
      - 4,687
@@ -419,8 +426,8 @@ Both builds are proved whole, in a few minutes each.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 14,858
-     - 27,302
+     - 13,417
+     - 26,988
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout against the same reference, with the stages
@@ -428,16 +435,19 @@ of the last ``make synth`` as hints. The netlist is named by
 ``source_ROUTED_NETLIST`` or ``receiver_ROUTED_NETLIST``, which default to
 ``build/layout/<build>/results/ihp-sg13g2/sal_<build>/base/6_final.v``, and
 the work folder is ``build/eqcheck/<build>/routed/``. No routed netlist has
-been proved yet. The source layout adds buffers, delay cells and tie cells
-to the synthesized netlist and holds 14,828 flops against its 14,858. Its
-proof had no verdict after 1,603 s without hints and after 862 s with them,
-when each run was stopped, so it is not known whether it ends within the
-budget of 3,600 s. The receiver layout has not been tried.
+been proved. On the tree before the register and ready-path changes, the
+source layout added buffers, delay cells and tie cells to the synthesized
+netlist and held 14,828 flops against its 14,858. Its proof had no verdict
+after 1,603 s without hints and after 862 s with them, when each run was
+stopped, so it is not known whether it ends within the budget of 3,600 s.
+The routed netlists of the current tree and the receiver's routed netlist
+have not been tried.
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
 of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
-same proof on the copy, which must end as not equivalent (exit 1). It did so
+same proof on the copy, which must end as not equivalent (exit 1). In its
+one run, on the tree before the register and ready-path changes, it did so
 after 697 s, naming ``sal_host_irq`` as the output that differs and the
 changed inverter as the suspect.
 
@@ -481,8 +491,8 @@ Two steps run:
      - Source build
      - Receiver build
    * - Reset bench
-     - fails, ``sal_mac_tlast`` unknown
-     - fails, ``sal_mac_tlast`` and ``sal_mem_wlast`` unknown
+     - passes
+     - passes
    * - Control outputs checked, other outputs unknown
      - 11, none
      - 11, none
@@ -492,24 +502,25 @@ Two steps run:
    * - Valid or ready high before initialisation ended
      - none
      - none
+   * - Cycles checked after reset release
+     - 2,151
+     - 2,279
    * - Reset bench run time, compilation included
-     - 1.6 s
-     - 2.5 s
+     - 0.5 s
+     - 1.4 s
    * - ``top_stream`` on both netlists
      - passes, 102,220 checks and 1,925 capture checks
      - same run
    * - ``top_stream`` run time, compilation included
-     - 340 s (40 s on the RTL)
+     - 343 CPU-seconds (40 s on the RTL)
      - same run
 
-Both builds fail the reset bench, and ``make gls`` fails with them.
-``sal_mac_tlast`` is read from the data slots of the frame transmitter's
-output FIFO, and the receiver's ``sal_mem_wlast`` from those of the
-placement's W queue. These slots are not reset, so each output is unknown
-while its valid is low and the slot at the read pointer has never been
-written. The reset bench sends nothing and writes nothing, and both stayed
-unknown in every cycle. Every other control output is known from the first
-cycle after the release.
+The first run of the reset bench failed on both builds. ``sal_mac_tlast``
+was read from the data slots of the frame transmitter's output FIFO, and the
+receiver's ``sal_mem_wlast`` from those of the placement's W queue. These
+slots are not reset, so each output was unknown while its valid was low.
+Both are now gated with their valid (design review row T4), and every
+control output is known from the first cycle after the release.
 
 The netlists hold no assertion, because synthesis drops them, and the run
 of ``top_stream`` leaves out the checkers, cover modules and activity
@@ -554,14 +565,14 @@ the GDS merge, which the stock flow always remakes (about a minute).
 Results
 ~~~~~~~
 
-Every figure comes from one ``make layout NPROC=4`` run on the netlists of
-the ``make synth`` run above. Slacks are taken after detailed routing, with
-parasitics extracted from the routed wires. Setup is reported at the slow
-corner (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C for the
-cells, -55 C for the macros), each by ``syn/corner_reports.tcl``, because
-the flow's own slack figures merge both corners. A second run of each
-build, started on its own, gave the same figures. The machine was shared,
-with a load average of about 20 on eight cores, so the run times are long.
+Every figure comes from one run of ``make layout-source NPROC=3`` and one
+of ``make layout-receiver NPROC=2`` on the netlists of the ``make synth``
+run above. Slacks are taken after detailed routing, with parasitics
+extracted from the routed wires. Setup is reported at the slow corner
+(1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C for the cells,
+-55 C for the macros), each by ``syn/corner_reports.tcl``, because the
+flow's own slack figures merge both corners. The machine was shared with
+other jobs, so the run times are long.
 
 .. list-table::
    :header-rows: 1
@@ -570,35 +581,41 @@ with a load average of about 20 on eight cores, so the run times are long.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.344
-     - +1.080
+     - +1.278
+     - +0.796
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.153
-     - +0.162
+     - +0.142
+     - +0.150
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
+   * - Least recovery slack of the reset tree (ns)
+     - +3.62
+     - +4.00
    * - Die (um)
-     - 2,337.6 x 2,337.6
-     - 2,882.6 x 2,882.6
+     - 2,283.8 x 2,283.8
+     - 3,002.8 x 3,002.8
    * - Die area (um2)
-     - 5,464,440
-     - 8,309,530
+     - 5,215,930
+     - 9,016,600
    * - Core area (um2)
-     - 5,290,730
-     - 8,093,790
+     - 5,048,200
+     - 8,793,830
+   * - Core utilization setting
+     - 55 %
+     - 50 %
    * - Utilization, macros included
-     - 57.7 %
-     - 57.3 %
+     - 57.5 %
+     - 52.4 %
    * - Standard-cell share of the core outside the macros
-     - 42.1 %
-     - 44.1 %
+     - 40.7 %
+     - 39.1 %
    * - Standard cells after layout, fillers left out
-     - 113,607
-     - 183,326
+     - 102,527
+     - 180,709
    * - Macros
      - 8
      - 15
@@ -609,27 +626,23 @@ with a load average of about 20 on eight cores, so the run times are long.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 84.2
-     - 135
+     - 78.6
+     - 134
    * - Power estimate, fast corner (mW)
-     - 131
-     - 208
-   * - Run time of the flow on four cores (s)
-     - 408
-     - 645
+     - 122
+     - 207
+   * - Run time of the flow (s)
+     - 235 on three cores
+     - 1,066 on two cores
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
-RTL. The 20 paths with the least setup slack in each build all start at an
-APB input (``paddr``, ``pstrb`` or ``psel``), which arrives 3.125 ns into
-the cycle. They run through the register block's decode and read
-multiplexer into ``u_regs.u_read_data`` and into registers written over APB
-(``u_regs``, ``u_repair`` in the source, ``u_aggr`` in the receiver), with 19
-to 30 cells of which 5 to 18 are buffers. No path from a flop or a macro is
-among them, because the layout sizes and buffers the paths that synthesis
-left close to zero. The reset tree is timed from clock tree synthesis on,
-and its least recovery slack is +3.345 ns in the source and +3.655 ns in the
-receiver.
+RTL. The setup paths with the least slack in both builds start at an APB
+input (``paddr`` or ``pwdata``), which arrives 3.125 ns into the cycle, and
+run through the register block's decode into ``u_regs``. No path from a
+flop or a macro is among the worst, because the layout sizes and buffers the
+paths that synthesis left close to zero. The reset tree is timed from clock
+tree synthesis on.
 
 Settings
 ~~~~~~~~
@@ -645,11 +658,14 @@ Settings
      - Setup is signed off at the slow corner and hold at the fast one. The
        macros' Liberty files of both corners are added to the cells' own.
    * - ``CORE_UTILIZATION``
-     - 55
+     - 55 (source), 50 (receiver)
      - Sizes a square die for the cell and macro area of the netlist. At 40
-       both builds also routed clean, but the dies were 37 % larger. The
-       source's worst setup slack was then 0.605 ns smaller, because wires
-       were longer, and the receiver's 0.078 ns larger.
+       both builds also routed clean on an earlier tree, but the dies were
+       37 % larger. On the current tree the receiver's macro placement at
+       55 left a Metal1 channel that the power grid could not repair
+       (PDN-0179). At 50 it built, and so did 55 with a 25 um halo, but
+       that run met setup by only 0.044 ns against 0.446 ns at 50 on the
+       same netlist.
    * - ``PLACE_DENSITY``
      - 0.60
      - Spreads the standard cells to at most 60 % of each placement bin, so
@@ -674,7 +690,7 @@ Settings
    * - ``HOLD_SLACK_MARGIN``
      - 0.2
      - Hold is repaired to 0.2 ns, which leaves a margin for the routed
-       wires. After routing the least hold slack was +0.153 ns and +0.162
+       wires. After routing the least hold slack was +0.142 ns and +0.150
        ns.
    * - ``TNS_END_PERCENT``
      - 100
@@ -695,10 +711,10 @@ Notes
   default activity, and no simulation activity was read.
 - Antenna violations were found on the global routes and cured with
   diodes, and none was left after detailed routing.
-- The receiver's global route leaves one gcell edge one track over its
-  capacity, which detailed routing clears.
-- The macro placer took 147 s for the receiver's 15 macros on four cores,
-  nearly a quarter of the receiver's run.
+- The receiver's global route leaves a total overflow of 23 tracks, at most
+  two on one gcell edge, which detailed routing clears.
+- The macro placer took 505 s for the receiver's 15 macros on two cores of
+  a loaded machine, about half of the receiver's run.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default

@@ -1,11 +1,12 @@
-# Saltarello-RDMA
+# Saltarello-RDMA 1.0
 
 Saltarello-RDMA is a reliable-multicast RDMA-write transport engine. One
 source streams segments of up to 4,096 bytes over UDP on IPv4 multicast to 16
 groups of receivers. Receivers report losses with selective NACKs that are
 merged through an aggregation tree of fan-out 8, and the source repairs them
 by multicast. The block is hand-written SystemVerilog for IHP SG13G2 at
-96 MHz and ships as two builds from one tree.
+96 MHz and ships as two builds from one tree. This is release 1.0, and the
+ID register of both builds reads version 1.
 
 ```
                source build                              receiver-aggregator build
@@ -81,9 +82,9 @@ differs from the unit benches' in four ways:
   (`--unroll-stmts 100`).
 - Its C++ is compiled with `-O1`, since its largest file is 3 MB.
 
-On eight cores shared with other work, and with four build jobs, the build
-took 21 to 22.5 minutes of wall time. Verilating the model around the
-receivers took about 14 minutes on one thread, and the C++ 4.5 and 7.
+In the last CI run the build took 29 minutes of wall time and 40
+CPU-minutes, on eight cores that other jobs shared.
+
 A bench named in `VERILATOR_SKIPPED` runs in the simulator only. The list
 is empty by default.
 
@@ -101,14 +102,15 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-On a clean clone with eight cores, `.ci/run` took 48.3 minutes from start
-to end and 198 CPU-minutes. `make test` ran 138 tests, 69 in each
-simulator. Its builds took 54 CPU-minutes, 33 of them the top-level bench in
-Verilator (22 minutes of wall time), and its runs 124 CPU-minutes: 68 for
-the top-level tests in Verilator, 48 for them in the simulator. The longest
-path is the top-level build followed by `top_repair` in Verilator (21
-minutes). `make mutants` then ran its 27 rows. On two cores we expect about
-1 h 45 min.
+On a clean clone with eight cores, which other jobs shared for most of the
+run, `.ci/run` took 59 minutes from start to end and 281 CPU-minutes.
+`make test` ran 142 tests, 71 in each simulator. Its builds took 69
+CPU-minutes, 40 of them the top-level bench in Verilator (29 minutes of
+wall time), and its runs 198 CPU-minutes: 104 for the top-level tests in
+Verilator and 84 in the simulator. The longest path is the top-level build
+followed by `top_repair_full` in Verilator (about 25 minutes). `make
+mutants` then ran its 27 rows. `.ci/run` was not run on two cores, where
+its CPU-minutes give about 2 h 20 min (Known issues).
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -139,8 +141,9 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 - Repair engine with cumulative ACK and release (held back for repairs being
   fetched), NACK classification, repair holdoff, the CONFIRM queue, and the
   tail probe by SYNC with its PARTIAL back-off and LAST spacing.
-- APB register file with statistics counters and interrupts. Post-reset
-  initialisation of every control table. C register header in `sw/`,
+- APB register file with statistics counters and interrupts. Each build
+  holds only the register fields it uses, and the other build's fields read
+  as zero. Post-reset initialisation of every control table. C register header in `sw/`,
   which `top_registers` reads through DPI-C to reach every register and
   counter of both builds.
 
@@ -148,26 +151,35 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 90,594 | 159,858 | `make synth` |
-| area, of which SRAM macros (µm²) | 2,796,119, 1,429,391 | 4,428,303, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.038 ns | +0.137 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | +0.642 ns, no failing endpoint | +0.312 ns, no failing endpoint | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner, and worst hold slack, fast corner | +1.344 ns, +0.153 ns | +1.080 ns, +0.162 ns | `make layout` |
-| after detailed routing: die, routing DRC violations | 2,337.6 x 2,337.6 µm, 0 | 2,882.6 x 2,882.6 µm, 0 | `make layout` |
+| cells | 89,444 | 157,174 | `make synth` |
+| area, of which SRAM macros (µm²) | 2,782,697, 1,429,391 | 4,402,499, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.100 ns | +0.030 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -0.353 ns on 6 endpoints | -0.112 ns on 1 endpoint | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.278 ns | +0.796 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.142 ns | +0.150 ns | `make layout` |
+| routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
+| die, utilization with macros | 2,283.8 x 2,283.8 µm, 57.5 % | 3,002.8 x 3,002.8 µm, 52.4 % | `make layout` |
+| power estimate, vectorless, slow corner | 78.6 mW | 134 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 193 s | yes, 4,687 compare points, 388 s | `make eqcheck` |
+| routed netlist proved equal to the RTL | not proved (see Known issues) | not proved | `make eqcheck-routed-<build>` |
+| netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
+| `top_stream` on both synthesized netlists, started from unknown state | passes, 102,220 checks | | `make gls` |
+| formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.1 µs and 31.5 µs | | `make test TESTS=top_repair` |
 | isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.8 µs upstream and 91.7 µs at one leaf, medians 44.7 µs and 71.1 µs, longest 94.9 µs | | `make test TESTS=top_repair_full` |
-| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,608 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss"` |
+| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,800 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
 | idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.050 % | 0.025 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
 | the same after a leaf was dropped and admitted again | 0.050 %, no RAM access | 0.025 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 98.4 % (1,753 of 1,782), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 97.5 % (6,359 of 6,521) | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,768 of 1,835), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.0 % (6,461 of 6,799) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 92 of 93, 1 waived with its reason | | `make test coverage-check` |
+| mutants of `dv/mutants.tsv` killed by their tests (30 drawn, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
@@ -205,12 +217,10 @@ on those three gives 1.042, which also meets the target.
 that share the line, so a group gets a segment every 13.6 µs and a receiver
 finds a gap that much later. A group's next loss is planned as soon as every
 receiver has placed its previous one, and the trials of both kinds count
-together towards the 299. Its figures come from one run of
-`make test TESTS=top_repair_full` in the simulator, not from `make ci`. The
-test plan gives its sizing and the stages of a repair (Repair latency with
+together towards the 299. The test plan gives its sizing and the stages of a repair (Repair latency with
 full segments).
 
-On the RTL before the last round of changes, with `SEED=7`, the three
+On an earlier RTL, with `SEED=7`, the goodput and the two 64-byte repair
 tests also passed. The goodput was then 89.8 % by completion and 90.4 % as
 sent, with a lower bound of 88.3 %, so its margin depends on the seed. The
 repair count was 1.019 with an upper bound of 1.037, and the repair trials
@@ -223,63 +233,90 @@ and 21 minutes of wall time.
 
 ## Known issues
 
-- `make ci` on two cores is estimated at about 1 h 45 min from its 198
-  CPU-minutes (see Use), which is inside CI's two-hour limit but not well
-  inside it, and on eight cores it took 48 minutes against an aim of half an
-  hour. Most of the growth is the top-level bench in Verilator: its build
-  takes about 22 minutes, most of it verilation on one thread, and its runs
-  68 CPU-minutes. The verilation grows faster than the number of tests (21
-  CPU-seconds for the model around the receivers without tests, 49 with ten
-  tests, about 14 CPU-minutes with all of them), because Verilator copies
-  every task of the environment into each call. Moving more of the
-  environment's tasks into classes, as was done for the register access, is
-  the next step.
-- `make formal` and `make model` are not part of CI. The nine proofs take
-  33 CPU-minutes, and `aggr-minimum` alone runs for 16 minutes of wall time,
-  which would take `make ci` on two cores past two hours. All nine passed
-  in one run (`doc/formal.rst`), and the three release tasks passed again
-  after the last change to the repair engine.
-- `aggr-minimum` (the upstream ACK never passes a counted child or the own
-  value and never moves back) is proved only to 12 cycles, with two of the
-  eight children and without NACKs. A child's report reaches a committed ACK
-  after nine cycles, so the proof covers little more than one report.
-  `cancel-bmc`, `aggr-union` and `release-holds` are bounded proofs as well.
-  The same properties run as concurrent assertions in the checkers in every
-  simulation.
-- The message model took 125 s at a load average of about 14. A run on an
-  idle machine took 141 s before its idle states were merged, and 569 s on a
-  more heavily loaded one, so on a busy machine it can still pass the
+- CI time. `.ci/run` took 59 minutes on eight cores, against an aim of
+  half an hour, and was not run on two cores. From its 281 CPU-minutes we
+  expect about 2 h 20 min on two cores, which is past the 75-minute aim and
+  past CI's two-hour limit, so a submission from a two-core machine would
+  not land. The top-level
+  bench in Verilator takes about 22 minutes to build, mostly verilation on
+  one thread, and `top_repair_full` adds about 20 CPU-minutes in each
+  simulator. Moving more of the environment's tasks into classes, as was
+  done for the register access, is the next step.
+- `make formal` and `make model` are not part of CI. The nine proofs took
+  58 CPU-minutes in their last run, on a loaded machine. `aggr-minimum` (the upstream ACK never passes a
+  counted child or the own value and never moves back) is proved only to 12
+  cycles, with two of the eight children and without NACKs, which covers
+  little more than one report. `cancel-bmc`, `aggr-union` and
+  `release-holds` are bounded proofs as well. The same properties run as
+  concurrent assertions in the checkers in every simulation.
+- The message model took 125 s at a load average of about 14 and 569 s on a
+  more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- One cover point of the test plan is waived because it cannot occur: a
-  release held by a repair popped in the cycle of the ACK. An ACK waits
-  while a pop of its group is in the repair pipeline, so the popped PSN is
-  never behind the cumulative ACK, which `sal_repair_checker` asserts
-  (`doc/test_plan.rst`).
-- `top_repair_full` adds about 19 CPU-minutes in the simulator and 20 in
-  Verilator to `make test`, and was not part of the 198 CPU-minutes above.
-  By the same estimate `make ci` on two cores would take about 2 h 05 min,
-  past CI's two-hour limit.
+- In the netlist as written, synthesis misses 96 MHz by 0.353 ns on 6
+  endpoints of the source's repair pipeline and by 0.112 ns on one endpoint
+  of the receiver's tracker pipeline. Both builds meet the clock in the
+  layout estimate and after place and route (see Measured results). The
+  receiver missed by 1.916 ns in the netlist as written on the RTL just
+  before its last change, so that figure moves by more than a nanosecond
+  between nearly equal netlists.
 - The full-segment repair latency is measured with four groups sharing the
   line. A receiver finds a loss only when the next segment of its group
   arrives, so the figure depends on how often a group gets a segment, which
-  the requirement does not state. At four groups a leaf loss took at most
-  94.9 µs in the simulator and 95.1 µs in Verilator. At eight groups 5 of
-  48 leaf losses took longer than 100 µs, the longest 105.6 µs, in one run
-  of 96 trials. The idle and
-  ACK-load figures come from one seed each. A permanently dropped child's
-  12.8 ms probe interval at the default TAIL_INTERVAL is not measured. The
-  back-off was measured with TAIL_INTERVAL at 1 µs.
+  the requirement does not state. At four groups the slowest leaf loss took
+  94.9 µs. At eight groups 5 of 48 leaf losses took longer than 100 µs (the
+  longest 105.6 µs) in one run of 96 trials, so the target is missed there.
+  Most of a leaf loss's time is its suppression draw (up to 49 µs), the gap
+  (one segment time of its group), the NACK waiting behind full frames on
+  the way up (about 7 µs) and the repair waiting behind DATA already in the
+  transmit buffer (11 to 18 µs). A repair ahead of fetched DATA at the
+  source has not been tried.
+- The idle and ACK-load figures come from one seed each. A permanently
+  dropped child's 12.8 ms probe interval at the default TAIL_INTERVAL is not
+  measured; the back-off was measured with TAIL_INTERVAL at 1 µs.
+- The wire format carries no run number. A frame of a group's old run that
+  reaches a receiver after the group was enabled again at a new START_PSN
+  is taken as a segment of the new run and can complete up to a ring of its
+  PSNs as LOST. The specification makes software wait for the old run to
+  leave the network before a restart. CONFIRM and SYNC events carry no
+  epoch, so one that waits in the tracker's control queue across a close
+  and reopen is applied to the new run.
+- Eight FIFOs whose producers never look at the input ready (the DMA's W
+  queue, the tracker's NACK, work, done, placement and LOST queues, and the
+  aggregator's tag and NACK queues) rely on counts of their own units to
+  never fill, and no assertion checks that a push is never refused. The
+  tracker's count of placements in flight drops when a done event is
+  pushed, not when it is taken, so its done queue is not proved to never
+  fill.
 - The reference model checks a completion record against the receiver's
   group state when the record's data beat arrives, not when its address was
-  taken. A record whose address was taken just before the group closed is
-  then reported as written for a disabled group. `top_stop_backpressure`
-  waits 10 µs before it closes a receiver group to stay clear of this.
+  taken. `top_stop_backpressure` waits 10 µs before it closes a receiver
+  group to stay clear of this.
 - The register accesses of the top-level bench wait on a copy of the clock
   in an interface, and the order in which the simulator resumes the waiters
-  of the two clock edges decides the cycle count an access ends on. The
-  copy changes first, as the clock did when the access waited on it
-  directly. With the copy changing second, `top_expiry_repair` failed in the
-  simulator. The bench therefore depends on the order of events within one
-  time step.
+  of the two clock edges decides the cycle an access ends on. With the copy
+  changing second, `top_expiry_repair` failed in the simulator.
+- Line and branch coverage fell from 98.4 % and 97.5 % to 96.3 % and
+  95.0 %. The register block's functions that pick each build's fields run
+  only at elaboration, so Verilator counts their 39 lines as never run and
+  the block shows 68.5 % of its lines. The tracker's decide stage lost the
+  join by DATA at the ring limit and a placement answered with a write
+  error, which no test of this tree reaches. These lines are not waived.
+- One cover point of the test plan is waived because it cannot occur: a
+  release held by a repair popped in the cycle of the ACK. An ACK waits
+  while a pop of its group is in the repair pipeline, which
+  `sal_repair_checker` asserts (`doc/test_plan.rst`).
+- The layout's only design-rule check is the router's own. KLayout's DRC
+  and LVS of the GDS were not run, the power figures are vectorless, and
+  each build was laid out with one seed. No routed netlist has been proved
+  equal to the RTL: a proof of the source's routed netlist from an earlier
+  tree had no verdict after 1,603 s when it was stopped, and the routed
+  netlists of this tree were not tried.
+- Gate-level simulation runs without timing and without the bound checkers
+  and cover modules, which bind to RTL modules a flat netlist does not
+  have. `top_stop_backpressure` reads an RTL flop and cannot run on
+  netlists.
+- `make eqcheck` proves the netlist of the last `make synth` with the
+  stages of that run, and does not check that the two come from the same
+  run.
 - `make test-lint` reports four warnings on the top-level bench that its
   build waives, because it does not read `lint/hierarchical.vlt`.
