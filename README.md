@@ -180,6 +180,7 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | RTL branches taken, same runs (target 90 %) | 95.0 % (6,461 of 6,799) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 92 of 93, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 drawn, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
+| `.ci/run` on a clean clone, eight cores shared with other jobs (aim half an hour) | 59 min, 281 CPU-minutes; two cores not run | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
