@@ -30,6 +30,7 @@ package sal_pkg;
   localparam int unsigned SEG_BEATS_MAX = SEG_BYTES_MAX / KEEP_W;
   localparam int unsigned WIRE_OVERHEAD_BYTES = 24;  // FCS, preamble and gap
   localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned SEG_SEQ_W = 5;  // wraps well past the segments a receiver holds
 
   // HOST MEMORY
   localparam int unsigned BURST_BYTES = 256;
@@ -79,6 +80,7 @@ package sal_pkg;
   typedef logic [31:0] ip_t;
   typedef logic [BUF_SLOT_W-1:0] buf_slot_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [SEG_SEQ_W-1:0] seg_seq_t;
   typedef logic [TIMER_W-1:0] timer_t;
   typedef logic [LONG_TIMER_W-1:0] long_timer_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
@@ -346,8 +348,10 @@ package sal_pkg;
     child_t  child;
     level_t  level;
     psn_t    psn;
-    bitmap_t bitmap;
-    ip_t     src_ip;
+    bitmap_t  bitmap;
+    ip_t      src_ip;
+    epoch_t   epoch;    // tracker epoch of the group at the header check
+    seg_seq_t seg_seq;  // segments queued to the tracker before this event
   } ctl_evt_t;
 
   typedef struct packed {

@@ -158,6 +158,8 @@ module sal_frame_rx
   logic      [       STAT_W-1:0]             stat_index_q;
   logic                                      stat_valid_q;
   rx_seg_t                                   seg_d;
+  ctl_evt_t                                  ctl_d;
+  seg_seq_t                                  seg_pushed_q;
 
   // INPUT STAGE
   // After reset the stream is entered only at a frame boundary: an idle
@@ -462,6 +464,12 @@ module sal_frame_rx
 
   // CONTROL QUEUES
   logic [CTL_COUNT_W-1:0] up_count;
+
+  always_comb begin
+    ctl_d = check_evt;
+    ctl_d.epoch = check_epoch;
+    ctl_d.seg_seq = seg_pushed_q;
+  end
   logic                   up_push_ready;
 
   sal_fifo #(
@@ -472,7 +480,7 @@ module sal_frame_rx
       .rst_n    (rst_n),
       .in_valid (push_up),
       .in_ready (up_push_ready),
-      .in_data  (check_evt),
+      .in_data  (ctl_d),
       .out_valid(rx_up_ctl_valid),
       .out_ready(up_rx_ctl_ready),
       .out_data (rx_up_ctl),
@@ -504,7 +512,7 @@ module sal_frame_rx
         .rst_n    (rst_n),
         .in_valid (push_down),
         .in_ready (down_queue_ready),
-        .in_data  (check_evt),
+        .in_data  (ctl_d),
         .out_valid(rx_down_ctl_valid),
         .out_ready(down_rx_ctl_ready),
         .out_data (rx_down_ctl),
@@ -530,6 +538,17 @@ module sal_frame_rx
     );
 
     assign unused_count = ^seg_count;
+
+    // Segments queued so far, stamped on each control event behind them
+    sal_reg #(
+        .WIDTH(SEG_SEQ_W)
+    ) u_seg_pushed (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (push_seg),
+        .d    (seg_pushed_q + 1'b1),
+        .q    (seg_pushed_q)
+    );
   end else begin : g_source_queues
     logic unused_ports;
 
@@ -540,6 +559,7 @@ module sal_frame_rx
     assign down_full = 1'b0;
     assign down_queue_ready = 1'b0;
     assign seg_queue_ready = 1'b0;
+    assign seg_pushed_q = '0;
     assign unused_ports = ^{
       down_rx_ctl_ready,
       track_rx_seg_ready,
