@@ -30,6 +30,7 @@ module sal_aggr
     input  logic                    track_aggr_data_last,
     input  logic                    track_aggr_sync_valid,
     input  group_t                  track_aggr_sync_group,
+    input  seg_seq_t                track_aggr_seg_seq,
 
     // UPSTREAM FRAMES
     output logic    aggr_tx_ctl_valid,
@@ -93,7 +94,7 @@ module sal_aggr
   // configuration reach this unit
   logic                   unused_inputs;
 
-  assign unused_inputs = ^{regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
+  assign unused_inputs = ^{track_aggr_seg_seq, regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
                            regs_aggr_gcfg.udp_port, regs_aggr_gcfg.ip_ttl, regs_aggr_gcfg.prescale,
                            regs_aggr_gcfg.supp_interval_us, regs_aggr_gcfg.retry_us,
                            regs_aggr_gcfg.tail_interval_us, regs_aggr_gcfg.pace_rate,

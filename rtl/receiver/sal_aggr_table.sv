@@ -124,7 +124,7 @@ module sal_aggr_table
   // address check
   logic unused_s2_fields;
 
-  assign unused_s2_fields = ^{s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
+  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.seg_seq, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
                               s2_event_q.level, s2_event_q.src_ip};
 
   // An ACK that arrives before the node has a base of its own cannot be

@@ -147,6 +147,7 @@ module sal_receiver_top
   logic                  track_aggr_data_last;
   logic                  track_aggr_sync_valid;
   group_t                track_aggr_sync_group;
+  seg_seq_t              track_aggr_seg_seq;
   psn_t     [GROUPS-1:0] track_regs_base;
   psn_t     [GROUPS-1:0] aggr_regs_reported;
   logic     [GROUPS-1:0] track_regs_disable_done;
@@ -183,6 +184,7 @@ module sal_receiver_top
   logic                  dma_unused_seg_valid;
   tx_seg_t               dma_unused_seg;
   logic                  dma_unused_release_ready;
+  logic     [GROUPS-1:0] dma_unused_release_busy;
   logic                  tx_unused_seg_ready;
   logic                  tx_unused_buf_rd_en;
   logic [BUF_ADDR_W-1:0] tx_unused_buf_rd_addr;
@@ -322,6 +324,7 @@ module sal_receiver_top
     .track_aggr_data_last    (track_aggr_data_last),
     .track_aggr_sync_valid   (track_aggr_sync_valid),
     .track_aggr_sync_group   (track_aggr_sync_group),
+    .track_aggr_seg_seq      (track_aggr_seg_seq),
     .track_regs_base         (track_regs_base),
     .track_regs_disable_done (track_regs_disable_done),
     .track_regs_error        (track_regs_error),
@@ -368,6 +371,7 @@ module sal_receiver_top
     .track_aggr_data_last  (track_aggr_data_last),
     .track_aggr_sync_valid (track_aggr_sync_valid),
     .track_aggr_sync_group (track_aggr_sync_group),
+    .track_aggr_seg_seq    (track_aggr_seg_seq),
     .aggr_tx_ctl_valid     (aggr_tx_ctl_valid),
     .aggr_tx_ctl           (aggr_tx_ctl),
     .tx_aggr_ctl_ready     (tx_aggr_ctl_ready),
@@ -412,6 +416,7 @@ module sal_receiver_top
     .repair_dma_release_valid (1'b0),
     .repair_dma_release       ('0),
     .dma_repair_release_ready (dma_unused_release_ready),
+    .dma_sched_release_busy   (dma_unused_release_busy),
     .track_dma_place_valid    (track_dma_place_valid),
     .track_dma_place          (track_dma_place),
     .dma_track_place_ready    (dma_track_place_ready),

@@ -53,6 +53,7 @@ module sal_tracker
     output logic                    track_aggr_data_last,
     output logic                    track_aggr_sync_valid,
     output group_t                  track_aggr_sync_group,
+    output seg_seq_t                track_aggr_seg_seq,
 
     // REGISTERS
     output psn_t [    GROUPS-1:0] track_regs_base,
@@ -378,5 +379,16 @@ module sal_tracker
   end
 
   assign track_regs_irq = '0;
+
+  // SEGMENTS TAKEN
+  sal_reg #(
+      .WIDTH(SEG_SEQ_W)
+  ) u_seg_taken (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rx_track_seg_valid && track_rx_seg_ready),
+      .d    (track_aggr_seg_seq + 1'b1),
+      .q    (track_aggr_seg_seq)
+  );
 
 endmodule

@@ -11,6 +11,7 @@ module sal_dma_release
     input  logic       repair_dma_release_valid,
     input  group_psn_t repair_dma_release,
     output logic       dma_repair_release_ready,
+    output logic [GROUPS-1:0] release_busy,
 
     // ERROR EVENTS
     input  logic   release_error_hold,
@@ -157,5 +158,7 @@ module sal_dma_release
 
   logic unused_track_count;
   assign unused_track_count = ^{track_count, mem_dma_bresp[0]};
+
+  assign release_busy = '0;
 
 endmodule

@@ -36,6 +36,7 @@ module sal_host_dma
     input  logic       repair_dma_release_valid,
     input  group_psn_t repair_dma_release,
     output logic       dma_repair_release_ready,
+    output logic [GROUPS-1:0] dma_sched_release_busy,
 
     // PLACEMENT
     input  logic                         track_dma_place_valid,
@@ -169,6 +170,7 @@ module sal_host_dma
         .repair_dma_release_valid(repair_dma_release_valid),
         .repair_dma_release      (repair_dma_release),
         .dma_repair_release_ready(dma_repair_release_ready),
+        .release_busy            (dma_sched_release_busy),
         .release_error_hold      (read_error_count),
         .release_error_valid     (release_error_valid),
         .release_error_group     (release_error_group),
@@ -266,6 +268,7 @@ module sal_host_dma
     assign dma_sched_done_valid = 1'b0;
     assign dma_sched_done_group = '0;
     assign dma_repair_busy = '0;
+    assign dma_sched_release_busy = '0;
     assign dma_buf_wr_en = 1'b0;
     assign dma_buf_wr_addr = '0;
     assign dma_buf_wr_data = '0;

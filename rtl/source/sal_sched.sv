@@ -15,6 +15,7 @@ module sal_sched
     output tx_job_t                sched_dma_job,
     input  logic                   dma_sched_job_ready,
     input  inflight_t [GROUPS-1:0] dma_sched_inflight,
+    input  logic      [GROUPS-1:0] dma_sched_release_busy,
     input  logic                   dma_sched_done_valid,
     input  group_t                 dma_sched_done_group,
     input  logic                   dma_sched_error_valid,
@@ -588,7 +589,7 @@ module sal_sched
     assign owned = ((state_q == PICK_POP) || (state_q == PICK_OFFER)) && (winner_group == group_t'(g));
 
     assign sched_regs_disable_done[g] = !group_enabled[g] && (dma_sched_inflight[g] == '0)
-        && (waiting_q[g] == '0) && !owned;
+        && (waiting_q[g] == '0) && !owned && !dma_sched_release_busy[g];
   end
 
 

@@ -121,6 +121,7 @@ module sal_source_top
 
   // HOST DMA
   inflight_t [GROUPS-1:0]   dma_sched_inflight;
+  logic      [GROUPS-1:0]   dma_sched_release_busy;
   logic                     dma_sched_done_valid;
   group_t                   dma_sched_done_group;
   logic                     dma_sched_error_valid;
@@ -269,6 +270,7 @@ module sal_source_top
     .sched_dma_job           (sched_dma_job),
     .dma_sched_job_ready     (dma_sched_job_ready),
     .dma_sched_inflight      (dma_sched_inflight),
+    .dma_sched_release_busy  (dma_sched_release_busy),
     .dma_sched_done_valid    (dma_sched_done_valid),
     .dma_sched_done_group    (dma_sched_done_group),
     .dma_sched_error_valid   (dma_sched_error_valid),
@@ -361,6 +363,7 @@ module sal_source_top
     .repair_dma_release_valid (repair_dma_release_valid),
     .repair_dma_release       (repair_dma_release),
     .dma_repair_release_ready (dma_repair_release_ready),
+    .dma_sched_release_busy   (dma_sched_release_busy),
     .track_dma_place_valid    (1'b0),
     .track_dma_place          ('0),
     .dma_track_place_ready    (dma_unused_place_ready),

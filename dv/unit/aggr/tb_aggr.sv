@@ -270,6 +270,7 @@ module tb_aggr_bench;
       .track_aggr_data_last (data_last),
       .track_aggr_sync_valid(sync_valid),
       .track_aggr_sync_group(sync_group),
+      .track_aggr_seg_seq   ('0),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx_ctl),
       .tx_aggr_ctl_ready    (tx_ready),

@@ -103,6 +103,7 @@ module tb_sal_dma_receiver;
   logic                         seg_valid;
   tx_seg_t                      seg;
   logic                         release_ready;
+  logic [GROUPS-1:0] release_busy;
   logic                         place_valid;
   place_job_t                   place;
   logic                         place_ready;
@@ -176,6 +177,7 @@ module tb_sal_dma_receiver;
       .repair_dma_release_valid(1'b0),
       .repair_dma_release      ('0),
       .dma_repair_release_ready(release_ready),
+      .dma_sched_release_busy  (release_busy),
       .track_dma_place_valid   (place_valid),
       .track_dma_place         (place),
       .dma_track_place_ready   (place_ready),

@@ -102,6 +102,7 @@ module tb_sal_dma_source;
   logic                         release_valid;
   group_psn_t                   release_request;
   logic                         release_ready;
+  logic [GROUPS-1:0] release_busy;
   logic                         place_ready;
   logic                         track_done_valid;
   place_done_t                  track_done;
@@ -172,6 +173,7 @@ module tb_sal_dma_source;
       .repair_dma_release_valid(release_valid),
       .repair_dma_release      (release_request),
       .dma_repair_release_ready(release_ready),
+      .dma_sched_release_busy  (release_busy),
       .track_dma_place_valid   (1'b0),
       .track_dma_place         ('0),
       .dma_track_place_ready   (place_ready),

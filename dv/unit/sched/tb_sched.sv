@@ -76,6 +76,7 @@ module tb_sched #(
       .sched_dma_job          (job),
       .dma_sched_job_ready    (job_ready),
       .dma_sched_inflight     (inflight),
+      .dma_sched_release_busy ('0),
       .dma_sched_done_valid   (done_valid),
       .dma_sched_done_group   (done_group),
       .dma_sched_error_valid  (error_valid),

@@ -73,6 +73,7 @@ module tb_sal_tracker;
   logic                         data_last;
   logic                         sync_valid;
   group_t                       sync_group;
+  seg_seq_t seg_seq;
   psn_t        [    GROUPS-1:0] regs_base;
   logic        [    GROUPS-1:0] disable_done;
   logic        [    GROUPS-1:0] group_error;
@@ -122,6 +123,7 @@ module tb_sal_tracker;
       .track_aggr_data_last   (data_last),
       .track_aggr_sync_valid  (sync_valid),
       .track_aggr_sync_group  (sync_group),
+      .track_aggr_seg_seq     (seg_seq),
       .track_regs_base        (regs_base),
       .track_regs_disable_done(disable_done),
       .track_regs_error       (group_error),
