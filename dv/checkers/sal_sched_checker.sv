@@ -26,12 +26,19 @@ module sal_sched_checker
 
   logic              pop_outstanding_q;
   logic [GROUPS-1:0] group_event_q;  // closed or stopped in the previous cycle
+  psn_t [GROUPS-1:0] doorbell_q;  // producer PSN of the previous cycle
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_event_q <= '0;
     end else begin
       group_event_q <= grp_close | ({GROUPS{error_valid}} & (GROUPS'(1) << error_group));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      doorbell_q[g] <= grp_ctl[g].doorbell_psn;
     end
   end
 
@@ -63,10 +70,12 @@ module sal_sched_checker
       cumack[job.group], job.psn
   ) && (job.psn == next[job.group]) && (job.psn != grp_ctl[job.group].doorbell_psn));
 
+  // LAST is decided against the producer PSN of the decide cycle, the cycle
+  // before the job is offered.
   a_data_last :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && $rose(
       job_valid
-  ) && !job.repair |-> job.last == ((job.psn + 1'b1) == grp_ctl[job.group].doorbell_psn));
+  ) && !job.repair |-> job.last == ((job.psn + 1'b1) == doorbell_q[job.group]));
 
   a_repair_not_last :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job.repair |-> !job.last);

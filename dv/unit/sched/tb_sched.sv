@@ -492,9 +492,10 @@ module tb_sched #(
   // TEST: DIRECTED CASES
   task automatic test_directed();
     int   served;
-    int   count  [GROUPS];
+    int   count       [GROUPS];
     seq_t base;
     bit   repair;
+    int   wait_cycles;
 
     // Tie-break: equal weights and credits go to the fewest reads in
     // flight, then the lowest group.
@@ -689,6 +690,44 @@ module tb_sched #(
       step();
     end
     close_group(12);
+
+    // A second DOORBELL four cycles after the first lands in the cycle the
+    // first PSN is offered. Its LAST follows the producer PSN of the cycle
+    // before the offer, and the next PSN carries LAST as well.
+    cumack[13] = psn_t'(24'h00_0100);
+    grp_ctl[13].doorbell_psn = psn_t'(24'h00_0100);
+    open_group(13, 24'h00_0100, 1);
+    repeat (3) step();
+    grp_ctl[13].doorbell_psn = psn_t'(24'h00_0101);
+    step();
+    `CHECK(model_pick(repair) == 13 && !repair, "group 13 is the only eligible group")
+    job_ready   = 1'b1;
+    wait_cycles = 0;
+    while (!job_valid && wait_cycles < TIMEOUT) begin
+      step();
+      wait_cycles++;
+    end
+    `CHECK(wait_cycles == 4, $sformatf("first job offered %0d cycles after the DOORBELL",
+                                       wait_cycles))
+    grp_ctl[13].doorbell_psn = psn_t'(24'h00_0102);
+    `CHECK(job_valid && (job.group == 13) && (job.psn == psn_t'(24'h00_0100)) && job.last,
+           "PSN 0x100 carries LAST against the producer PSN of its decision")
+    m_waiting[13]++;
+    dma_jobs.push_back(13);
+    m_next[13] = m_next[13] + 1'b1;
+    m_data_notice = 1;
+    m_data_group = group_t'(13);
+    data_jobs++;
+    step();
+    job_ready = 1'b0;
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 13 && (job.psn == psn_t'(24'h00_0101)) && job.last,
+           "PSN 0x101 carries LAST at the new producer PSN")
+    close_group(13);
+    while (dma_jobs.size() != 0) begin
+      dma_done_any();
+      step();
+    end
   endtask
 
   // TEST: RANDOM TRAFFIC
