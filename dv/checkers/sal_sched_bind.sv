@@ -20,5 +20,6 @@ bind sal_sched sal_sched_checker u_checker (
     .data_valid  (sched_repair_data_valid),
     .hold        (sched_repair_hold),
     .waiting     (waiting_q),
-    .disable_done(sched_regs_disable_done)
+    .disable_done(sched_regs_disable_done),
+    .release_busy(dma_sched_release_busy)
 );

@@ -21,7 +21,8 @@ module sal_sched_checker
     input logic                        data_valid,
     input psn_hold_t                   hold,
     input logic      [GROUPS-1:0][2:0] waiting,
-    input logic      [GROUPS-1:0]      disable_done
+    input logic      [GROUPS-1:0]      disable_done,
+    input logic      [GROUPS-1:0]      release_busy
 );
 
   logic              pop_outstanding_q;
@@ -135,6 +136,14 @@ module sal_sched_checker
 
     a_disable_done_idle :
     assert property (@(posedge clk) disable iff (!rst_n) disable_done[g] |-> waiting[g] == '0);
+
+    // The DMA takes no release record of a group whose disable is done.
+    a_disable_done_no_release :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        release_busy[g]
+    ) |-> !$past(
+        disable_done[g]
+    ));
   end
 
   a_data_notice :

@@ -8,10 +8,10 @@ module sal_dma_release
     input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
 
     // RELEASE REQUESTS
-    input  logic       repair_dma_release_valid,
-    input  group_psn_t repair_dma_release,
-    output logic       dma_repair_release_ready,
-    output logic [GROUPS-1:0] release_busy,
+    input  logic                    repair_dma_release_valid,
+    input  group_psn_t              repair_dma_release,
+    output logic                    dma_repair_release_ready,
+    output logic       [GROUPS-1:0] release_busy,
 
     // ERROR EVENTS
     input  logic   release_error_hold,
@@ -159,6 +159,32 @@ module sal_dma_release
   logic unused_track_count;
   assign unused_track_count = ^{track_count, mem_dma_bresp[0]};
 
-  assign release_busy = '0;
+  // RECORDS IN FLIGHT
+  // A group counts from the cycle its record is taken until the cycle after
+  // its B response, when the record leaves the tracking FIFO.
+  logic track_pop;
+
+  assign track_pop = track_valid && b_valid_q && !b_stall;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_busy
+    logic                           take_group;
+    logic                           pop_group;
+    logic [OUTSTANDING_COUNT_W-1:0] flight_q;
+
+    assign take_group = release_take && (repair_dma_release.group == group_t'(g));
+    assign pop_group  = track_pop && (track_group == group_t'(g));
+
+    sal_reg #(
+        .WIDTH(OUTSTANDING_COUNT_W)
+    ) u_flight (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (take_group != pop_group),
+        .d    (take_group ? flight_q + 1'b1 : flight_q - 1'b1),
+        .q    (flight_q)
+    );
+
+    assign release_busy[g] = flight_q != '0;
+  end
 
 endmodule

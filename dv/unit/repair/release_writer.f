@@ -1,0 +1,20 @@
+rtl/common/sal_pkg.sv
+rtl/common/sal_reg.sv
+rtl/common/sal_reg_nr.sv
+rtl/common/sal_reset_sync.sv
+rtl/common/sal_ram_1p.sv
+rtl/common/sal_ram_2p.sv
+rtl/common/sal_fifo.sv
+rtl/common/sal_skid.sv
+rtl/common/sal_timebase.sv
+rtl/common/sal_held.sv
+rtl/shared/sal_dma_release.sv
+dv/checkers/sal_fifo_checker.sv
+dv/checkers/sal_skid_checker.sv
+dv/checkers/sal_ram_1p_checker.sv
+dv/checkers/sal_ram_2p_checker.sv
+dv/checkers/sal_held_checker.sv
+dv/checkers/sal_timebase_checker.sv
+dv/checkers/sal_reset_sync_checker.sv
+dv/checkers/sal_common_bind.sv
+dv/unit/repair/tb_release_writer.sv
