@@ -65,14 +65,15 @@ module sal_frame_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n) !tx_mac_tvalid |-> !tx_mac_tlast);
 
   // REQUEST PORTS
+  // The repair engine withdraws a waiting CONFIRM or SYNC, and the DMA a
+  // waiting segment, whose group was closed or stopped, so valid may fall,
+  // but a request still offered never changes.
   a_ctl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unit_tx_ctl_valid && !tx_unit_ctl_ready |=> unit_tx_ctl_valid && $stable(
+      unit_tx_ctl_valid && !tx_unit_ctl_ready |=> !unit_tx_ctl_valid || $stable(
       unit_tx_ctl
   ));
 
-  // The DMA withdraws a waiting segment whose group was closed, so valid may
-  // fall, but a segment still offered never changes.
   a_seg_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_tx_seg_valid && !tx_dma_seg_ready |=> !dma_tx_seg_valid || $stable(

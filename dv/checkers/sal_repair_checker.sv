@@ -5,7 +5,11 @@ module sal_repair_checker
     input logic                       clk,
     input logic                       rst_n,
     input logic                       init_done,
+    input grp_ctl_t   [   GROUPS-1:0] grp_ctl,
     input logic       [   GROUPS-1:0] grp_open,
+    input logic       [   GROUPS-1:0] grp_close,
+    input logic                       error_valid,
+    input group_t                     error_group,
     input logic                       rx_valid,
     input logic                       rx_ready,
     input logic                       req_valid,
@@ -47,6 +51,31 @@ module sal_repair_checker
 
   logic                 pop_outstanding_q;
   logic [BUF_SLOTS-1:0] busy_stale_q;
+  logic [   GROUPS-1:0] group_event;  // opened, closed or stopped
+  logic [   GROUPS-1:0] blocked_q;  // closed or stopped, until opened
+  psn_t [   GROUPS-1:0] next_q;
+  logic                 tx_load_q;  // the control output may take a new entry
+
+  always_comb begin
+    group_event = grp_open | grp_close;
+    if (error_valid) begin
+      group_event[error_group] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '0;
+      tx_load_q <= 1'b1;
+    end else begin
+      blocked_q <= (blocked_q | group_event) & ~grp_open;
+      tx_load_q <= !tx_valid || tx_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    next_q <= next;
+  end
 
   // A fetch that outlives a reopen of its group belongs to the old epoch.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,17 +108,36 @@ module sal_repair_checker
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
 
   // HANDSHAKES
+  // A CONFIRM or SYNC and a release record are withdrawn only at an event of
+  // their group.
   a_tx_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_valid && !tx_ready && !group_event[tx_ctl.group] |=> tx_valid && $stable(
       tx_ctl
   ));
 
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid && !release_ready |=> release_valid && $stable(
+      release_valid && !release_ready && !grp_open[release_record.group]
+      && !grp_close[release_record.group] |=> release_valid
+      && $stable(
       release_record
   ));
+
+  // GROUP EVENTS
+  // Nothing of a closed or stopped group is offered after the event, and a
+  // SYNC carries the next PSN of the cycle it was taken in.
+  a_tx_group_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid |-> grp_ctl[tx_ctl.group].enable && !blocked_q[tx_ctl.group]);
+
+  a_sync_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_load_q && (tx_ctl.opcode == OP_SYNC) |-> tx_ctl.psn == next_q[tx_ctl.group]);
+
+  a_release_group_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> grp_ctl[release_record.group].enable);
 
   a_tx_opcode :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,8 @@ module sal_repair
     input  grp_ctl_t   [    GROUPS-1:0] regs_repair_grp_ctl,
     input  logic       [    GROUPS-1:0] regs_repair_grp_open,
     input  logic       [    GROUPS-1:0] regs_repair_grp_close,
+    input  logic                        dma_repair_error_valid,
+    input  group_t                      dma_repair_error_group,
     output logic                        repair_init_done,
     input  logic                        rx_repair_ctl_valid,
     // Child, level, flags and source address matter only to the receiver.
@@ -643,6 +645,8 @@ module sal_repair
       .rst_n              (rst_n),
       .regs_ctl_grp_open  (regs_repair_grp_open),
       .regs_ctl_grp_close (regs_repair_grp_close),
+      .dma_ctl_error_valid(dma_repair_error_valid),
+      .dma_ctl_error_group(dma_repair_error_group),
       .nack_ctl_push_valid(push_valid),
       .nack_ctl_push      (push_item),
       .ctl_nack_free      (confirm_free),

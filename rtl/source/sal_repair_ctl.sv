@@ -6,6 +6,8 @@ module sal_repair_ctl
     input  logic                 rst_n,
     input  logic    [GROUPS-1:0] regs_ctl_grp_open,
     input  logic    [GROUPS-1:0] regs_ctl_grp_close,
+    input  logic                 dma_ctl_error_valid,
+    input  group_t               dma_ctl_error_group,
     input  logic                 nack_ctl_push_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  tx_ctl_t              nack_ctl_push,        // the opcode is set here
@@ -51,6 +53,11 @@ module sal_repair_ctl
   logic                        head_live;
   logic                        head_pop;
   logic    [      ENTRIES-1:0] entry_reset;
+  logic                        push_live;
+
+  // GROUP EVENTS
+  logic    [       GROUPS-1:0] group_event;  // opened, closed or stopped
+  logic    [       GROUPS-1:0] blocked_q;  // closed or stopped, until opened
 
   // OUTPUT
   logic                        out_valid_q;
@@ -59,6 +66,8 @@ module sal_repair_ctl
   tx_ctl_t                     out_q;
   logic                        load_confirm;
   logic                        load_sync;
+  logic                        load_sync_live;
+  logic                        out_withdraw;
   logic                        prefer_sync_q;
   logic                        sync_valid;
   group_t                      sync_group;
@@ -66,6 +75,7 @@ module sal_repair_ctl
   // SYNC ROUND ROBIN
   logic    [       GROUPS-1:0] sync_passed_q;  // groups up to the last SYNC taken
   logic    [       GROUPS-1:0] sync_passed_d;
+  logic    [       GROUPS-1:0] sync_request;
   logic    [       GROUPS-1:0] sync_later;
   logic    [       GROUPS-1:0] sync_grant;
 
@@ -77,24 +87,44 @@ module sal_repair_ctl
     return lowest;
   endfunction
 
-  // A queued CONFIRM of a group that is opened or closed is dropped when it
-  // reaches the head.
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry_reset
-    assign entry_reset[entry] = regs_ctl_grp_open[entry_q[entry].group]
-        || regs_ctl_grp_close[entry_q[entry].group];
+  // GROUP EVENTS
+  // A closed or stopped group offers nothing until it is opened again. Every
+  // queued CONFIRM of the group is marked dead at the event and dropped when
+  // it reaches the head, so none of them outlives a later open.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_event
+    assign group_event[g] = regs_ctl_grp_open[g] || regs_ctl_grp_close[g]
+        || (dma_ctl_error_valid && (dma_ctl_error_group == group_t'(g)));
+
+    sal_reg u_blocked (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (group_event[g]),
+        .d    (!regs_ctl_grp_open[g]),
+        .q    (blocked_q[g])
+    );
   end
 
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry_reset
+    assign entry_reset[entry] = group_event[entry_q[entry].group];
+  end
+
+  // A push never comes from a group in its open or close cycle, but an AXI
+  // error stop comes from the DMA, so a push can meet it and is dropped.
+  assign push_live = nack_ctl_push_valid && !blocked_q[nack_ctl_push.group]
+      && !(dma_ctl_error_valid && (dma_ctl_error_group == nack_ctl_push.group));
+
   // OUTPUT CHOICE
-  assign out_free   = !out_valid_q || tx_ctl_ready;
+  assign out_free = !out_valid_q || tx_ctl_ready;
   assign head_valid = count_q != '0;
-  assign head_live  = head_valid && alive_q[0] && !entry_reset[0];
+  assign head_live = head_valid && alive_q[0] && !entry_reset[0];
 
   // The pick is one-hot from the flops of the requests and of the passed
   // groups, because its decode loads the tail unit's spacing counts late in
   // the cycle.
-  assign sync_valid = tail_ctl_sync != '0;
-  assign sync_later = tail_ctl_sync & ~sync_passed_q;
-  assign sync_grant = (sync_later != '0) ? lowest_set(sync_later) : lowest_set(tail_ctl_sync);
+  assign sync_request = tail_ctl_sync & ~blocked_q;
+  assign sync_valid = sync_request != '0;
+  assign sync_later = sync_request & ~sync_passed_q;
+  assign sync_grant = (sync_later != '0) ? lowest_set(sync_later) : lowest_set(sync_request);
 
   always_comb begin
     sync_group = '0;
@@ -112,13 +142,14 @@ module sal_repair_ctl
   // spacing behind it, so a head dropped in that cycle can put the SYNC
   // behind the next CONFIRM.
   assign load_sync = out_free && sync_valid && (prefer_sync_q || !(head_valid && alive_q[0]));
+  assign load_sync_live = load_sync && ((sync_grant & group_event) == '0);
   assign load_confirm = out_free && head_live && !load_sync;
   assign head_pop = load_confirm || (head_valid && !head_live);
 
   // QUEUE UPDATE
   // The head leaves first, then a push merges into a remaining entry or takes
-  // the first free one. A push never comes from a group in its reset cycle,
-  // so the merge compare leaves the reset out.
+  // the first free one. A live push never comes from a group in its event
+  // cycle, so the merge compare leaves the event out.
   function automatic queue_next_t queue_update(
       input logic pop, input logic push_valid, input queue_t entry_now,
       input logic [ENTRIES-1:0] alive_now, input logic [COUNT_W-1:0] count_now,
@@ -171,7 +202,8 @@ module sal_repair_ctl
 
   // Every outcome of the head and the push is built, and the two late
   // decisions only select one. The head decision follows an open or close
-  // pulse from APB, and the push follows the repair pipeline's group reset.
+  // pulse from APB, and the push follows the repair pipeline's group reset
+  // and the AXI error stop.
   always_comb begin
     queue_next_t outcome[2][2];
     for (int pop = 0; pop < 2; pop++) begin
@@ -180,14 +212,14 @@ module sal_repair_ctl
             queue_update(pop[0], push[0], entry_q, alive_q, count_q, entry_reset, nack_ctl_push);
       end
     end
-    {entry_d, alive_d, count_d, merge_hit} = outcome[head_pop][nack_ctl_push_valid];
+    {entry_d, alive_d, count_d, merge_hit} = outcome[head_pop][push_live];
   end
 
   sal_reg_nr #(
       .WIDTH(ENTRIES * CTL_W)
   ) u_entry (
       .clk(clk),
-      .en (head_pop || nack_ctl_push_valid),
+      .en (head_pop || push_live),
       .d  (entry_d_bits),
       .q  (entry_q_bits)
   );
@@ -232,11 +264,17 @@ module sal_repair_ctl
     end
   end
 
+  // The registered CONFIRM or SYNC is withdrawn at an event of its group
+  // while the transmitter has not taken it. The transmitter cancels one taken
+  // in that cycle itself. A SYNC chosen in the event cycle is not loaded,
+  // because it would carry the next PSN of the old run.
+  assign out_withdraw = out_valid_q && !tx_ctl_ready && group_event[out_q.group];
+
   sal_reg u_out_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (load_sync || load_confirm || (out_valid_q && tx_ctl_ready)),
-      .d    (load_sync || load_confirm),
+      .en   (load_sync || load_confirm || (out_valid_q && tx_ctl_ready) || out_withdraw),
+      .d    (load_sync_live || load_confirm),
       .q    (out_valid_q)
   );
 
@@ -271,6 +309,6 @@ module sal_repair_ctl
   assign ctl_tx_valid = out_valid_q;
   assign ctl_tx = out_q;
   assign ctl_tail_sync_taken = {GROUPS{load_sync}} & sync_grant;
-  assign ctl_regs_tail_probe = load_sync;
+  assign ctl_regs_tail_probe = load_sync_live;
 
 endmodule

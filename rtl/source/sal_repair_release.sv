@@ -72,6 +72,8 @@ module sal_repair_release
   logic         [GROUPS-1:0] record_pending_q;
   logic                      record_valid_q;
   logic                      record_load;
+  logic                      record_live;
+  logic                      record_withdraw;
   group_t                    record_group;
   group_t                    record_rr_q;
   group_psn_t                record_q;
@@ -298,11 +300,13 @@ module sal_repair_release
         .q    (released_q[g])
     );
 
+    // A disabled group writes no record, because its released PSN can still
+    // advance as the fetches of its old run drain.
     sal_reg u_record_pending (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (group_reset[g] || advance_group || (record_load && (record_group == group_t'(g)))),
-        .d    (!group_reset[g] && advance_group),
+        .d    (!group_reset[g] && advance_group && regs_release_grp_ctl[g].enable),
         .q    (record_pending_q[g])
     );
   end
@@ -312,16 +316,21 @@ module sal_repair_release
 
   // RECORD OUTPUT
   // The record takes the newest released PSN when it is loaded, so several
-  // advances of one group coalesce into one write.
+  // advances of one group coalesce into one write. A record that the DMA has
+  // not taken is withdrawn when its group is opened or closed, and one chosen
+  // in that cycle is not loaded.
   assign {record_load, record_group} = rr_pick(
       record_pending_q, record_rr_q
   ) & {(GROUP_W + 1) {!record_valid_q || dma_release_ready}};
 
+  assign record_live = record_load && !group_reset[record_group];
+  assign record_withdraw = record_valid_q && !dma_release_ready && group_reset[record_q.group];
+
   sal_reg u_record_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (record_load || (record_valid_q && dma_release_ready)),
-      .d    (record_load),
+      .en   (record_load || (record_valid_q && dma_release_ready) || record_withdraw),
+      .d    (record_live),
       .q    (record_valid_q)
   );
 

@@ -301,6 +301,8 @@ module sal_source_top
     .regs_repair_grp_ctl      (regs_grp_ctl),
     .regs_repair_grp_open     (regs_grp_open),
     .regs_repair_grp_close    (regs_grp_close),
+    .dma_repair_error_valid   (dma_sched_error_valid),
+    .dma_repair_error_group   (dma_sched_error_group),
     .repair_init_done         (repair_init_done),
     .rx_repair_ctl_valid      (rx_repair_ctl_valid),
     .rx_repair_ctl            (rx_repair_ctl),

@@ -30,6 +30,8 @@ module tb_repair #(
   grp_ctl_t [GROUPS-1:0] grp_ctl;
   logic [GROUPS-1:0] grp_open;
   logic [GROUPS-1:0] grp_close;
+  logic error_valid;
+  group_t error_group;
   logic init_done;
   logic rx_valid;
   ctl_evt_t rx_ctl;
@@ -132,6 +134,11 @@ module tb_repair #(
   bit rx_accepted;
   int hold_delay;
   bit close_pulse[GROUPS];
+  int error_pulse_group;  // -1 when no AXI error stop is asked
+  bit event_sampled[GROUPS];  // opened, closed or stopped at the last edge
+  int syncs_withdrawn[GROUPS];
+  int syncs_withdrawn_total;
+  int records_withdrawn;
   bit data_pulse;
   int data_pulse_group;
   bit frame_pulse;
@@ -167,6 +174,8 @@ module tb_repair #(
       .regs_repair_grp_ctl     (grp_ctl),
       .regs_repair_grp_open    (grp_open),
       .regs_repair_grp_close   (grp_close),
+      .dma_repair_error_valid  (error_valid),
+      .dma_repair_error_group  (error_group),
       .repair_init_done        (init_done),
       .rx_repair_ctl_valid     (rx_valid),
       .rx_repair_ctl           (rx_ctl),
@@ -482,7 +491,11 @@ module tb_repair #(
       record_seen[g] = 1'b0;
       open_pulse[g] = 1'b0;
       close_pulse[g] = 1'b0;
+      event_sampled[g] = 1'b0;
+      syncs_withdrawn[g] = 0;
     end
+    syncs_withdrawn_total = 0;
+    error_pulse_group = -1;
     for (int index = 0; index < STATS; index++) begin
       m_stat[index] = 0;
       seen_stat[index] = 0;
@@ -547,9 +560,23 @@ module tb_repair #(
     // Completed handshakes of the rising edge just passed.
     if (tx_valid_prev && tx_ready_prev) take_ctl(tx_ctl_prev);
     if (release_valid_prev && release_ready_prev) take_record(release_record_prev);
+    // A CONFIRM, SYNC or release record leaves its output without being
+    // taken only at an event of its group.
     if (release_valid_prev && !release_ready_prev) begin
-      `CHECK(release_valid && release_record == release_record_prev,
-             "release record held until taken")
+      if (!release_valid && event_sampled[release_record_prev.group]) begin
+        records_withdrawn++;
+      end else begin
+        `CHECK(release_valid && release_record == release_record_prev,
+               "release record held until taken")
+      end
+    end
+    if (tx_valid_prev && !tx_ready_prev && !tx_valid) begin
+      `CHECK(event_sampled[tx_ctl_prev.group],
+             $sformatf("control frame of group %0d withdrawn with no event", tx_ctl_prev.group))
+      if (tx_ctl_prev.opcode == OP_SYNC) begin
+        syncs_withdrawn[tx_ctl_prev.group]++;
+        syncs_withdrawn_total++;
+      end
     end
     if (tx_valid && (!tx_valid_prev || tx_ready_prev) && tx_ctl.opcode == OP_SYNC) begin
       sync_next[tx_ctl.group] = next_sampled[tx_ctl.group];
@@ -718,6 +745,8 @@ module tb_repair #(
       end
       if (close_pulse[g]) grp_close[g] = 1'b1;
     end
+    error_valid = error_pulse_group >= 0;
+    error_group = group_t'((error_pulse_group >= 0) ? error_pulse_group : 0);
     data_valid = data_pulse;
     data_group = group_t'(data_pulse_group);
     // The frame transmitter sets LAST only while the engine allows it.
@@ -840,7 +869,9 @@ module tb_repair #(
     for (int g = 0; g < GROUPS; g++) begin
       next_sampled[g] = next[g];
       open_pulse_sampled[g] = grp_open[g];
+      event_sampled[g] = grp_open[g] || grp_close[g] || (error_valid && (error_group == group_t'(g)));
     end
+    error_pulse_group = -1;
     tx_valid_prev = tx_valid;
     tx_ready_prev = tx_ready;
     tx_ctl_prev = tx_ctl;
@@ -875,6 +906,16 @@ module tb_repair #(
     close_pulse[g] = 1'b1;
     step();
     grp_ctl[g].enable = 1'b0;
+  endtask
+
+  // An AXI error stops the group, which stays enabled. Its CONFIRMs are no
+  // longer owed.
+  task automatic stop_group(input int g);
+    error_pulse_group = g;
+    foreach (m_required[name]) begin
+      if (name.atoi() == g) m_required[name] = 1'b0;
+    end
+    step();
   endtask
 
   // DATA goes out for a group: next moves and the tail timer restarts.
@@ -965,12 +1006,13 @@ module tb_repair #(
         `CHECK(last_record[g] == seq_t'(released[g]),
                $sformatf("%s: last release record of group %0d", where, g))
       end
-      `CHECK(m_sync_sent[g] == m_tail_expired[g] - m_sync_merged[g], $sformatf(
-             "%s: %0d SYNC sent for group %0d, %0d expiries",
+      `CHECK(m_sync_sent[g] == m_tail_expired[g] - m_sync_merged[g] - syncs_withdrawn[g], $sformatf(
+             "%s: %0d SYNC sent for group %0d, %0d expiries, %0d withdrawn",
              where,
              m_sync_sent[g],
              g,
-             m_tail_expired[g]
+             m_tail_expired[g],
+             syncs_withdrawn[g]
              ))
     end
     `CHECK(!tx_valid && !release_valid, $sformatf("%s: outputs drained", where))
@@ -996,9 +1038,9 @@ module tb_repair #(
              m_stat[index]
              ))
     end
-    `CHECK(seen_stat[ST_TAIL_PROBE] == syncs_seen,
-           $sformatf("%s: TAIL_PROBE counted %0d, %0d SYNC sent", where, seen_stat[ST_TAIL_PROBE],
-                     syncs_seen))
+    `CHECK(seen_stat[ST_TAIL_PROBE] == syncs_seen + syncs_withdrawn_total,
+           $sformatf("%s: TAIL_PROBE counted %0d, %0d SYNC sent, %0d withdrawn", where,
+                     seen_stat[ST_TAIL_PROBE], syncs_seen, syncs_withdrawn_total))
     `CHECK(seen_irq[IRQ_ERROR] == m_irq_error, $sformatf("%s: error interrupts %0d expected %0d",
                                                          where, seen_irq[IRQ_ERROR], m_irq_error))
     `CHECK(seen_irq[IRQ_COMPLETION] == released_moves,
@@ -1342,6 +1384,144 @@ module tb_repair #(
     test_release_queue();
     test_partial();
     test_spacing();
+    test_withdraw();
+  endtask
+
+  function automatic int frames_of(input int g, input opcode_e opcode);
+    int count;
+    count = 0;
+    foreach (ctl_frames[index]) begin
+      if (ctl_frames[index].group == group_t'(g) && ctl_frames[index].opcode == opcode) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic wait_offer(input int g, input opcode_e opcode, input string what);
+    int cycles;
+    cycles = 0;
+    while (!(tx_valid && tx_ctl.group == group_t'(g) && tx_ctl.opcode == opcode) && cycles < 2000)
+    begin
+      step();
+      cycles++;
+    end
+    `CHECK(tx_valid && tx_ctl.group == group_t'(g) && tx_ctl.opcode == opcode, what)
+  endtask
+
+  // WITHDRAWAL AT CLOSE AND STOP
+  // Nothing of a closed or stopped group's run leaves: not the CONFIRM or
+  // SYNC on offer, not a queued CONFIRM, and not a release record that the
+  // DMA has not taken, even when the group is opened again at once.
+  task automatic test_withdraw();
+    // A RELEASED CONFIRM on offer while the sink stalls, and a live one
+    // queued behind it, across a close and a reopen at the same START_PSN.
+    open_group(14, 2048);
+    next[14] = psn_t'(2048 + 40);
+    send_ack(14, 2048 + 20);
+    drain();
+    ctl_frames.delete();
+    tx_ready_percent = 0;
+    send_nack(14, 2048, bit_range(5, 5));
+    send_nack(14, 2048, bit_range(30, 30));
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(20);
+    `CHECK(tx_valid && tx_ctl.group == 14 && tx_ctl.flags.released,
+           "the RELEASED CONFIRM of group 14 is on offer")
+    close_group(14);
+    `CHECK(!tx_valid, "close withdraws the CONFIRM on offer")
+    run(3);
+    open_group(14, 2048);
+    next[14] = psn_t'(2048 + 40);
+    tx_ready_percent = 100;
+    drain();
+    `CHECK(frames_of(14, OP_CONFIRM) == 0,
+           $sformatf("%0d CONFIRM of the old run sent in the new run", frames_of(14, OP_CONFIRM)))
+    check_rest("close and reopen");
+
+    // An AXI error stop withdraws the CONFIRM on offer and the queued ones of
+    // its group. Another group's CONFIRM behind them still leaves.
+    open_group(15, 3072);
+    next[15] = psn_t'(3072 + 100);
+    step();
+    ctl_frames.delete();
+    tx_ready_percent = 0;
+    send_nack(15, 3072, bit_range(7, 7));
+    send_nack(15, 3136, bit_range(2, 3));
+    send_nack(14, 2048, bit_range(12, 12));
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(20);
+    `CHECK(tx_valid && tx_ctl.group == 15, "a CONFIRM of group 15 is on offer")
+    stop_group(15);
+    `CHECK(!tx_valid, "the stop withdraws the CONFIRM on offer")
+    send_nack(15, 3072, bit_range(9, 9));
+    tx_ready_percent = 100;
+    drain();
+    `CHECK(frames_of(15, OP_CONFIRM) == 0, $sformatf("%0d CONFIRM of the stopped group 15 sent",
+                                                     frames_of(15, OP_CONFIRM)))
+    `CHECK(frames_of(14, OP_CONFIRM) == 1, "the CONFIRM of group 14 leaves")
+    close_group(15);
+    drain();
+    check_rest("stop");
+
+    // A SYNC on offer at the close, with the group reopened from another
+    // START_PSN, and a SYNC of a stopped group.
+    gcfg.tail_interval_us = 12'd2;
+    gcfg.ack_interval_us  = 12'd0;
+    open_group(15, 24'hFF_FF20);
+    send_data(15, 15);
+    ctl_frames.delete();
+    tx_ready_percent = 0;
+    blocked[15] = 1'b1;
+    wait_offer(15, OP_SYNC, "a SYNC of group 15 is on offer");
+    close_group(15);
+    `CHECK(!tx_valid, "close withdraws the SYNC on offer")
+    blocked[15] = 1'b0;
+    open_group(15, 24'hFE_3941);
+    tx_ready_percent = 100;
+    run(10 * TICK_CYCLES);
+    `CHECK(frames_of(15, OP_SYNC) == 0, "no SYNC of the old run in the new run")
+    send_data(15, 3);
+    tx_ready_percent = 0;
+    blocked[15] = 1'b1;
+    wait_offer(15, OP_SYNC, "a SYNC of group 15 is on offer again");
+    stop_group(15);
+    `CHECK(!tx_valid, "the stop withdraws the SYNC on offer")
+    // The scheduler no longer reports a stopped group as blocked, so its
+    // timer stops. A request that expires at the stop is not sent.
+    blocked[15] = 1'b0;
+    tx_ready_percent = 100;
+    run(40 * TICK_CYCLES);
+    `CHECK(frames_of(15, OP_SYNC) == 0, "a stopped group sends no SYNC")
+    close_group(15);
+    send_ack(14, 2048 + 40);
+    drain();
+    check_rest("withdraw");
+
+    // A release record that the DMA has not taken is withdrawn at the close,
+    // and the reopened group writes its own records only.
+    release_ready_percent = 0;
+    next[14] = psn_t'(2048 + 60);
+    send_ack(14, 2048 + 50);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    open_group(13, 6000);
+    next[13] = psn_t'(6100);
+    send_ack(13, 6010);
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(20);
+    `CHECK(release_valid && release_record.group == 14, "the record of group 14 waits")
+    records_withdrawn = 0;
+    records_seen = 0;
+    close_group(14);
+    `CHECK(!release_valid, "close withdraws the waiting record")
+    `CHECK(records_withdrawn == 1, "one record withdrawn")
+    run(4);
+    open_group(14, 2048);
+    release_ready_percent = 100;
+    run(20);
+    `CHECK(records_seen == 1 && last_record[13] == 6010 && !record_seen[14],
+           "only the record of group 13 is written")
+    check_rest("record withdraw");
+    close_group(13);
+    close_group(14);
   endtask
 
   // RELEASE QUEUE
@@ -1695,6 +1875,9 @@ module tb_repair #(
     grp_ctl = '0;
     grp_open = '0;
     grp_close = '0;
+    error_valid = 1'b0;
+    error_group = '0;
+    records_withdrawn = 0;
     rx_valid = 1'b0;
     rx_ctl = '0;
     next = '0;
