@@ -2,7 +2,8 @@
 module sal_dma_read_checker
   import sal_pkg::*;
 #(
-    localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1
+    localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1,
+    localparam int unsigned READS_RESERVED = 4  // tags kept for groups that hold none
 ) (
     input logic clk,
     input logic rst_n,
@@ -107,6 +108,21 @@ module sal_dma_read_checker
 
   a_beat_has_tag :
   assert property (@(posedge clk) disable iff (!checks_on) beat_valid |-> beat_hit);
+
+  // A group that holds a tag takes another only while more than
+  // READS_RESERVED are free
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    a_group_tags_bounded :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        int'(inflight[group]) <= READS_MAX - READS_RESERVED);
+
+    a_group_tags_reserved :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        inflight[group] != '0 && tags_open + READS_RESERVED >= READS_MAX |=>
+        inflight[group] <= $past(
+        inflight[group]
+    ));
+  end
 
   // BUFFER AND SEGMENTS
   // A slot is written only while its job fetches, so a canceled job never

@@ -208,41 +208,60 @@ module sal_dma_read
   assign setup_page = page_sum(setup_ring_base_q, setup_index_q);
 
   // ISSUE ORDER
-  logic                          issue_valid;
-  buf_slot_t                     issue_slot;
-  logic                          issue_pop;
-  logic                          issue_push;
-  logic      [QUEUE_COUNT_W-1:0] issue_count;
-  logic                          issue_in_ready;
+  logic      [BUF_SLOTS-1:0][BUF_SLOTS-1:0] slot_older_q;  // slots taken before this one
+  logic                                     issue_valid;
+  buf_slot_t                                issue_slot;
+  logic                                     issue_pop;
+  logic                                     issue_push;
+  logic                                     issue_in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t                       issue_job;
+  tx_job_t                                  issue_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          issue_stale;
-  logic                          issue_cancel;
-  logic                          issue_final;
-  burst_t                        issue_burst;
-  logic                          tag_free_any;
-  logic                          ar_push;
-  logic                          ar_in_ready;
-  logic      [         AR_W-1:0] ar_in_data;
-  logic      [         AR_W-1:0] ar_out_data;
+  logic                                     issue_stale;
+  logic                                     issue_cancel;
+  logic                                     issue_final;
+  burst_t                                   issue_burst;
+  logic                                     tags_free;
+  logic                                     tags_spare;
+  logic                                     tag_free_any;
+  logic      [BUF_SLOTS-1:0]                slot_issue_wait;
+  logic      [BUF_SLOTS-1:0]                slot_cancel;
+  logic      [BUF_SLOTS-1:0]                slot_tag_room;
+  logic      [BUF_SLOTS-1:0]                slot_issue_ready;
+  logic      [BUF_SLOTS-1:0]                issue_choice;
+  logic      [BUF_SLOTS-1:0]                issue_select;
+  logic                                     ar_push;
+  logic                                     ar_in_ready;
+  logic      [     AR_W-1:0]                ar_in_data;
+  logic      [     AR_W-1:0]                ar_out_data;
 
+  // A slot waits to issue from the cycle after its setup until its last
+  // burst issues or it is canceled. The bound checker sees the setup as a
+  // push, which finds its slot fresh.
   assign issue_push = setup_valid_q && !setup_no_read;
+  assign issue_in_ready = slot_fetch_q[setup_slot_q] && !slot_issue_done_q[setup_slot_q];
 
-  sal_fifo #(
-      .WIDTH(BUF_SLOT_W),
-      .DEPTH(BUF_SLOTS)
-  ) u_issue_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_push),
-      .in_ready (issue_in_ready),
-      .in_data  (setup_slot_q),
-      .out_valid(issue_valid),
-      .out_ready(issue_pop),
-      .out_data (issue_slot),
-      .count    (issue_count)
-  );
+  // Slots that may issue now: a canceled job needs no tag, and any other job
+  // needs room for its group in the tag table. The oldest of them goes first,
+  // so a group whose reads are slow never holds back a younger slot of
+  // another group.
+  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_issue
+    assign slot_issue_wait[slot] = slot_fetch_q[slot] && !slot_issue_done_q[slot] && !slot_setup[slot];
+    assign slot_cancel[slot] = slot_stale[slot] || slot_error_q[slot];
+    assign slot_tag_room[slot] = tags_spare || (group_inflight_q[slot_job_q[slot].group] == '0);
+    assign slot_issue_ready[slot] = slot_issue_wait[slot] && (slot_cancel[slot] || slot_tag_room[slot]);
+  end
+
+  assign issue_valid  = |slot_issue_wait;
+  assign issue_choice = (|slot_issue_ready) ? slot_issue_ready : slot_issue_wait;
+
+  always_comb begin
+    issue_slot = '0;
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      issue_select[slot] = issue_choice[slot] && !(|(slot_older_q[slot] & issue_choice));
+      issue_slot |= issue_select[slot] ? buf_slot_t'(slot) : '0;
+    end
+  end
 
   assign issue_job = slot_job_q[issue_slot];
   assign issue_stale = slot_stale[issue_slot];
@@ -251,7 +270,10 @@ module sal_dma_read
 
   // A job of an old epoch or with a failed burst stops reading. Its slot stays
   // held until the bursts already issued have returned.
-  assign issue_cancel = issue_valid && (issue_stale || slot_error_q[issue_slot]);
+  assign issue_cancel = issue_valid && slot_cancel[issue_slot];
+
+  // The issue slot has a tag it may take
+  assign tag_free_any = tags_free && slot_tag_room[issue_slot];
 
   assign ar_push = issue_valid && !issue_cancel && tag_free_any && ar_in_ready;
   assign issue_pop = issue_cancel || (ar_push && issue_final);
@@ -300,7 +322,8 @@ module sal_dma_read
       .issue_tags_group   (issue_job.group),
       .issue_tags_slot    (issue_slot),
       .issue_tags_burst   (issue_burst),
-      .tags_issue_free    (tag_free_any),
+      .tags_issue_free    (tags_free),
+      .tags_issue_spare   (tags_spare),
       .tags_valid         (tag_valid_q),
       .tags_sched_inflight(group_inflight_q),
       .mem_dma_rid        (mem_dma_rid),
@@ -490,6 +513,19 @@ module sal_dma_read
         .q    (slot_busy_q[slot])
     );
 
+    // AGE
+    // Every busy slot is older than the one taken, and the taken slot becomes
+    // younger than every other.
+    sal_reg #(
+        .WIDTH(BUF_SLOTS)
+    ) u_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (job_accept),
+        .d    (slot_accept[slot] ? slot_busy_q : slot_older_q[slot] & ~slot_accept),
+        .q    (slot_older_q[slot])
+    );
+
     sal_reg u_fetch (
         .clk  (clk),
         .rst_n(rst_n),
@@ -561,8 +597,10 @@ module sal_dma_read
         };
   end
 
-  // Both queues hold at most one entry per slot, so their input is never refused.
+  // The segment queue holds at most one entry per slot, so its input is never
+  // refused. The issue push and the stale flag of the issue slot are read only
+  // by the bound checker and cover.
   logic unused_queue_state;
-  assign unused_queue_state = ^{issue_in_ready, issue_count, ready_in_ready, ready_count};
+  assign unused_queue_state = ^{issue_push, issue_in_ready, issue_stale, ready_in_ready, ready_count};
 
 endmodule

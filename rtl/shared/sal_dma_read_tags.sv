@@ -12,6 +12,7 @@ module sal_dma_read_tags
     input  buf_slot_t                              issue_tags_slot,
     input  logic      [$clog2(BURSTS_PER_SEG)-1:0] issue_tags_burst,
     output logic                                   tags_issue_free,
+    output logic                                   tags_issue_spare,
     output logic      [             READS_MAX-1:0] tags_valid,
     output inflight_t [                GROUPS-1:0] tags_sched_inflight,
 
@@ -44,6 +45,8 @@ module sal_dma_read_tags
   localparam int unsigned TAG_W = $clog2(TAGS);
   localparam int unsigned SEQ_W = $clog2(READS_MAX);
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned USED_W = $clog2(TAGS + 1);
+  localparam int unsigned TAGS_RESERVED = 4;  // kept for groups that hold no tag
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
@@ -62,6 +65,7 @@ module sal_dma_read_tags
   logic      [    TAGS-1:0] tag_hit;
   logic                     tag_free_any;
   logic      [   TAG_W-1:0] tag_free;
+  logic      [  USED_W-1:0] tags_used_q;
 
   // GROUP COUNTERS
   seq_t      [  GROUPS-1:0] group_issue_seq_q;
@@ -95,6 +99,22 @@ module sal_dma_read_tags
 
   assign tags_issue_free = tag_free_any;
   assign tags_valid = tag_valid_q;
+
+  // TAGS IN USE
+  // A group that already holds a tag takes another only while more than
+  // TAGS_RESERVED are free. One group with slow reads then cannot hold every
+  // tag, and each group that holds none can still start a read.
+  sal_reg #(
+      .WIDTH(USED_W)
+  ) u_tags_used (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (issue_tags_valid ^ burst_done),
+      .d    (issue_tags_valid ? tags_used_q + 1'b1 : tags_used_q - 1'b1),
+      .q    (tags_used_q)
+  );
+
+  assign tags_issue_spare = tags_used_q < USED_W'(TAGS - TAGS_RESERVED);
 
   // READ DATA CAPTURE
   assign dma_mem_rready = running && (|tag_valid_q);

@@ -15,6 +15,13 @@ module tb_sal_dma_source;
   localparam group_t STOP_GROUP = group_t'(0);  // 4,096-byte segments, 16 bursts
   localparam int unsigned STOP_HOLD_CYCLES = 600;
   localparam longint unsigned STOP_BOUND_CYCLES = 2;  // error beat to the group's stop
+  localparam int unsigned READS_RESERVED = 4;  // tags kept for groups that hold none
+  localparam group_t SLOW_GROUP = group_t'(3);  // 4,096-byte segments, 16 bursts
+  localparam group_t FAST_GROUP = group_t'(7);  // 256-byte segments, one burst
+  localparam longint unsigned SLOW_READ_CYCLES = 30_000;
+  localparam int unsigned SLOW_PARK_LIMIT = 2;
+  localparam int unsigned SLOW_WINDOW_CYCLES = 20_000;
+  localparam int unsigned FAST_SEGMENT_CYCLES = 200;  // one fast read at a time, with margin
 
   // Segment lengths per group, chosen around beat and burst edges
   localparam int unsigned SEG_LENS[GROUPS] = '{
@@ -37,23 +44,23 @@ module tb_sal_dma_source;
   };
 
   class read_job;
-    int unsigned              id;
-    group_t                   group;
-    psn_t                     psn;
-    logic                     repair;
-    logic                     last;
-    epoch_t                   epoch;
-    int unsigned              generation;
-    int unsigned              len;
-    logic        [ADDR_W-1:0] page;
-    int unsigned              bursts;
-    int unsigned              issued;
-    int unsigned              returned;
-    bit                       accepted;
-    bit                       error;
-    longint unsigned          error_cycle;
-    bit                       reported;
-    bit                       delivered;
+    int unsigned                  id;
+    group_t                       group;
+    psn_t                         psn;
+    logic                         repair;
+    logic                         last;
+    epoch_t                       epoch;
+    int unsigned                  generation;
+    int unsigned                  len;
+    logic            [ADDR_W-1:0] page;
+    int unsigned                  bursts;
+    int unsigned                  issued;
+    int unsigned                  returned;
+    bit                           accepted;
+    bit                           error;
+    longint unsigned              error_cycle;
+    bit                           reported;
+    bit                           delivered;
   endclass
 
   typedef struct {
@@ -102,7 +109,7 @@ module tb_sal_dma_source;
   logic                         release_valid;
   group_psn_t                   release_request;
   logic                         release_ready;
-  logic [GROUPS-1:0] release_busy;
+  logic        [    GROUPS-1:0] release_busy;
   logic                         place_ready;
   logic                         track_done_valid;
   place_done_t                  track_done;
@@ -838,7 +845,8 @@ module tb_sal_dma_source;
           "release queue: ready with %0d records queued", release_queued));
     if (release_idle_before && release_queued < RELEASE_QUEUE) begin
       check(release_ready, $sformatf(
-            "release queue: not ready with %0d records queued and both skids empty", release_queued));
+            "release queue: not ready with %0d records queued and both skids empty", release_queued
+            ));
     end
     if (release_popped_full && take) begin
       release_full_refills++;
@@ -919,6 +927,23 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // SLOW GROUP
+  // Every read of the slow group is answered SLOW_READ_CYCLES after its
+  // address, while the other IDs keep their own pace.
+  bit slow_case_on = 1'b0;
+
+  function automatic void hold_slow_reads();
+    if (!slow_case_on) return;
+    u_mem.r_hold_until[SLOW_GROUP] = u_mem.cycle + SLOW_READ_CYCLES;
+  endfunction
+
+  function automatic void release_slow_reads();
+    u_mem.r_hold_until[SLOW_GROUP] = '0;
+    foreach (u_mem.read_queue[SLOW_GROUP][index]) begin
+      u_mem.read_queue[SLOW_GROUP][index].ready_cycle = u_mem.cycle;
+    end
+  endfunction
+
   // TESTBENCH PROCESS
   always @(posedge clk) begin
     job_valid_next = job_valid;
@@ -961,6 +986,7 @@ module tb_sal_dma_source;
       check_counts();
       monitor_reads();
       monitor_stop_case();
+      hold_slow_reads();
       monitor_buffer();
       monitor_events();
       frame_engine();
@@ -1221,12 +1247,12 @@ module tb_sal_dma_source;
   // are held for hundreds of cycles. Two complete segments of the group wait
   // for the frame transmitter, which is held back until the error beat.
   task automatic read_error_stop_case();
-    read_job     waiting     [$];
-    read_job     fresh_jobs  [$];
-    read_job     failing;
-    psn_t        base;
-    int unsigned done_mark;
-    int unsigned taken;
+    read_job         waiting         [$];
+    read_job         fresh_jobs      [$];
+    read_job         failing;
+    psn_t            base;
+    int unsigned     done_mark;
+    int unsigned     taken;
     longint unsigned stop_wait_start;
 
     u_mem.latency_min = 4;
@@ -1253,8 +1279,8 @@ module tb_sal_dma_source;
     failing = directed_job(STOP_GROUP, base - 24'd1, 1'b1);
     check(failing.bursts == BURSTS_PER_SEG, $sformatf(
           "read error stop: the failing job has %0d bursts", failing.bursts));
-    u_mem.r_fail_addr = failing.page;
-    u_mem.r_fail_hold = STOP_HOLD_CYCLES;
+    u_mem.r_fail_addr  = failing.page;
+    u_mem.r_fail_hold  = STOP_HOLD_CYCLES;
     u_mem.r_fail_armed = 1'b1;
     clear_stop_case();
     stop_case_on = 1'b1;
@@ -1329,6 +1355,68 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
+  // SLOW GROUP BESIDE A FAST ONE
+  // The slow group's reads take SLOW_READ_CYCLES. As the scheduler parks it,
+  // the bench offers at most SLOW_PARK_LIMIT of its jobs and fills the other
+  // slots with the fast group. The slow group may hold up to
+  // READS_MAX - READS_RESERVED tags, and the fast group keeps sending from a
+  // tag of the reserve.
+  task automatic slow_group_case();
+    longint unsigned start_cycle;
+    int unsigned     sent_mark;
+    int unsigned     slow_done_mark;
+    int unsigned     slow_offered;
+    int unsigned     slow_peak;
+    int unsigned     fast_sent;
+    int unsigned     fast_expected;
+
+    seg_ready_pct = 100;
+    hold_max = 4;
+    slow_offered = 0;
+    slow_peak = 0;
+    sent_mark = sent_jobs.size();
+    slow_done_mark = done_count[SLOW_GROUP];
+    slow_case_on = 1'b1;
+    start_cycle = cycle;
+    while (cycle < start_cycle + 64'(SLOW_WINDOW_CYCLES)) begin
+      @(posedge clk);
+      if (presented == null && directed_jobs.size() == 0) begin
+        group_t group;
+        group = (slow_offered < SLOW_PARK_LIMIT) ? SLOW_GROUP : FAST_GROUP;
+        slow_offered += int'(group == SLOW_GROUP);
+        directed_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
+        next_psn[group]++;
+      end
+      if (int'(inflight[SLOW_GROUP]) > slow_peak) begin
+        slow_peak = int'(inflight[SLOW_GROUP]);
+      end
+    end
+
+    fast_sent = 0;
+    for (int index = sent_mark; index < sent_jobs.size(); index++) begin
+      fast_sent += int'(sent_jobs[index].group == FAST_GROUP);
+    end
+    fast_expected = SLOW_WINDOW_CYCLES / FAST_SEGMENT_CYCLES;
+    check(done_count[SLOW_GROUP] == slow_done_mark, "slow group: a slow job retired in the window");
+    check(slow_peak == READS_MAX - READS_RESERVED, $sformatf(
+          "slow group: held at most %0d tags, expected %0d", slow_peak, READS_MAX - READS_RESERVED
+          ));
+    check(fast_sent >= fast_expected, $sformatf(
+          "slow group: the fast group sent %0d segments in %0d cycles, expected at least %0d",
+          fast_sent,
+          SLOW_WINDOW_CYCLES,
+          fast_expected
+          ));
+    $display("slow group: %0d tags held by the slow group, %0d fast segments in %0d cycles",
+             slow_peak, fast_sent, SLOW_WINDOW_CYCLES);
+
+    slow_case_on = 1'b0;
+    release_slow_reads();
+    drain("slow group");
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
   // RELEASE QUEUE AT FULL AND EMPTY
   // Responses are held until four records wait, then return one at a time,
   // so the queue pops at full with a record offered, and at the end it drains
@@ -1349,17 +1437,24 @@ module tb_sal_dma_source;
     release_pct = 100;
     repeat (60) @(posedge clk);
     check(release_queued == RELEASE_QUEUE && release_aw.size() == 0 && release_w.size() == 0,
-          $sformatf("release queue: %0d records queued, %0d addresses and %0d data left",
-                    release_queued, release_aw.size(), release_w.size()));
+          $sformatf(
+          "release queue: %0d records queued, %0d addresses and %0d data left",
+          release_queued,
+          release_aw.size(),
+          release_w.size()
+          ));
     check(release_empty_takes == 1 && release_pairs >= 1, $sformatf(
-          "release queue: %0d takes at empty, %0d back to back", release_empty_takes, release_pairs));
+          "release queue: %0d takes at empty, %0d back to back", release_empty_takes, release_pairs
+          ));
 
     // Pops at full
     u_mem.b_gap_pct = 90;
     repeat (1500) @(posedge clk);
     check(release_full_pops >= 20 && release_full_refills >= 10, $sformatf(
           "release queue: %0d pops at full, %0d records taken the cycle after",
-          release_full_pops, release_full_refills));
+          release_full_pops,
+          release_full_refills
+          ));
 
     // Drain, then back to back from empty
     release_pct = 0;
@@ -1377,7 +1472,9 @@ module tb_sal_dma_source;
     repeat (40) @(posedge clk);
     check(release_empty_takes >= 1 && release_pairs >= 4, $sformatf(
           "release queue: %0d takes at empty, %0d back to back after the drain",
-          release_empty_takes, release_pairs));
+          release_empty_takes,
+          release_pairs
+          ));
     $display("release queue: %0d pops at full, %0d refills the cycle after, %0d pairs back to back",
              release_full_pops, release_full_refills, release_pairs);
     release_case_on = 1'b0;
@@ -1551,6 +1648,7 @@ module tb_sal_dma_source;
 
     read_error_stop_case();
     stale_segment_case();
+    slow_group_case();
     release_queue_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(
