@@ -152,6 +152,38 @@ module sal_dma_read_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       error_valid && seg_valid |-> seg.group != error_group);
 
+  // SEGMENT ORDER
+  // Slots are numbered in the order they are set up, which is job order, and
+  // each group's offers must follow that order. A segment of an old epoch is
+  // never offered, so the order holds across epochs.
+  longint unsigned setup_count;
+  longint unsigned slot_order   [BUF_SLOTS];
+  longint unsigned group_offered[   GROUPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_count <= 0;
+      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        slot_order[slot] <= 0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        group_offered[group] <= 0;
+      end
+    end else begin
+      if (setup_valid) begin
+        setup_count <= setup_count + 1;
+        slot_order[setup_slot] <= setup_count + 1;
+      end
+      if (seg_valid) begin
+        group_offered[seg.group] <= slot_order[seg.slot];
+      end
+    end
+  end
+
+  a_group_offers_in_job_order :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      seg_valid |-> slot_order[seg.slot] >= group_offered[seg.group]);
+
   a_free_of_sent_slot :
   assert property (@(posedge clk) disable iff (!checks_on)
       free_valid |-> slot_busy[free_slot] && !slot_fetch[free_slot]);

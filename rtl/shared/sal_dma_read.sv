@@ -91,6 +91,8 @@ module sal_dma_read
   logic      [BUF_SLOTS-1:0] slot_free;
   logic      [BUF_SLOTS-1:0] slot_complete;
   logic      [BUF_SLOTS-1:0] slot_stale;
+  logic      [BUF_SLOTS-1:0] slot_retire_block;
+  logic      [BUF_SLOTS-1:0] slot_retire_ready;
 
   // TAGS
   // The tag valids are read only by the bound checker.
@@ -404,11 +406,25 @@ module sal_dma_read
   logic      retire_error;
   logic      done_valid_q;
 
+  // A complete slot waits while an older current slot of its group has not
+  // retired, so each group's segments enter the queue in job order. Slots of
+  // other groups, and slots of an old epoch, do not hold it back.
+  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_retire
+    logic [BUF_SLOTS-1:0] same_group;
+
+    for (genvar other = 0; other < BUF_SLOTS; other++) begin : g_other
+      assign same_group[other] = slot_job_q[other].group == slot_job_q[slot].group;
+    end
+
+    assign slot_retire_block[slot] = |(slot_older_q[slot] & same_group & slot_fetch_q & ~slot_stale);
+    assign slot_retire_ready[slot] = slot_complete[slot] && !slot_retire_block[slot];
+  end
+
   always_comb begin
     retire_any  = 1'b0;
     retire_slot = '0;
     for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_complete[slot]) begin
+      if (slot_retire_ready[slot]) begin
         retire_any  = 1'b1;
         retire_slot = buf_slot_t'(slot);
       end

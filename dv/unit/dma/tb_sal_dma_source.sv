@@ -22,6 +22,10 @@ module tb_sal_dma_source;
   localparam int unsigned SLOW_PARK_LIMIT = 2;
   localparam int unsigned SLOW_WINDOW_CYCLES = 20_000;
   localparam int unsigned FAST_SEGMENT_CYCLES = 200;  // one fast read at a time, with margin
+  localparam group_t ORDER_GROUP = group_t'(8);  // 16-byte segments, one beat
+  localparam group_t EMPTY_GROUP = group_t'(2);  // zero-length segments, no read
+  localparam int unsigned ORDER_JOBS = 3000;
+  localparam int unsigned ORDER_PAIRS_MIN = 5;
 
   // Segment lengths per group, chosen around beat and burst edges
   localparam int unsigned SEG_LENS[GROUPS] = '{
@@ -57,6 +61,7 @@ module tb_sal_dma_source;
     int unsigned                  issued;
     int unsigned                  returned;
     bit                           accepted;
+    int unsigned                  accept_order;
     bit                           error;
     longint unsigned              error_cycle;
     bit                           reported;
@@ -297,6 +302,8 @@ module tb_sal_dma_source;
   int unsigned              dropped_repairs = 0;
   int unsigned              releases_written = 0;
   int unsigned              r_beats = 0;
+  int unsigned              accept_count = 0;
+  int unsigned              order_errors = 0;
 
   // Segments in the order sent
   read_job                  sent_jobs                [        $];
@@ -446,6 +453,7 @@ module tb_sal_dma_source;
   function automatic void drive_jobs();
     if (job_valid && job_ready) begin
       presented.accepted = 1'b1;
+      presented.accept_order = accept_count++;
       accepted_count[presented.group]++;
       if (presented.repair) begin
         pending_busy.push_back(presented);
@@ -555,6 +563,27 @@ module tb_sal_dma_source;
           ));
   endfunction
 
+  // A group's segments leave in the order its jobs were taken. Jobs of an
+  // earlier epoch are never sent and do not count.
+  function automatic void check_job_order(read_job owner);
+    foreach (open_jobs[owner.group][index]) begin
+      read_job earlier;
+      earlier = open_jobs[owner.group][index];
+      if (earlier != owner && earlier.accepted && earlier.generation == owner.generation
+          && earlier.accept_order < owner.accept_order) begin
+        order_errors++;
+        check(1'b0, $sformatf(
+              "job %0d (group %0d PSN %h) sent ahead of job %0d (PSN %h) taken before it",
+              owner.id,
+              owner.group,
+              owner.psn,
+              earlier.id,
+              earlier.psn
+              ));
+      end
+    end
+  endfunction
+
   // FRAME ENGINE
   function automatic void frame_engine();
     free_valid_next = 1'b0;
@@ -585,6 +614,7 @@ module tb_sal_dma_source;
         check(seg.len == len_t'(owner.len) && seg.last == owner.last, $sformatf(
               "job %0d segment length %0d last %0d", owner.id, seg.len, seg.last));
         check_payload(owner, seg.slot, "when sent");
+        check_job_order(owner);
         owner.delivered = 1'b1;
         delivered_count++;
         sent_jobs.push_back(owner);
@@ -944,6 +974,27 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // ORDER OBSERVER
+  // Counts the cycles in which two complete slots of the order group wait
+  // together, which is when retirement could swap them.
+  bit          order_case_on = 1'b0;
+  int unsigned order_pairs;
+
+  function automatic void monitor_order_case();
+    int unsigned complete;
+    if (!order_case_on) return;
+    complete = 0;
+    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      if (u_dut.g_source.u_read.slot_complete[slot]
+          && u_dut.g_source.u_read.slot_job_q[slot].group == ORDER_GROUP) begin
+        complete++;
+      end
+    end
+    if (complete >= 2) begin
+      order_pairs++;
+    end
+  endfunction
+
   // TESTBENCH PROCESS
   always @(posedge clk) begin
     job_valid_next = job_valid;
@@ -986,6 +1037,7 @@ module tb_sal_dma_source;
       check_counts();
       monitor_reads();
       monitor_stop_case();
+      monitor_order_case();
       hold_slow_reads();
       monitor_buffer();
       monitor_events();
@@ -1417,6 +1469,44 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
+  // ORDER OF A GROUP'S SEGMENTS
+  // Short reads of one group beside zero-length jobs of another, which
+  // complete at setup and, from a lower slot, can hold a complete slot back a
+  // cycle while a younger slot of its group completes.
+  task automatic ordered_retire_case();
+    int unsigned order_mark;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 100;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 100;
+    hold_max = 2;
+    job_pct = 100;
+    repair_pct = 0;
+    release_pct = 0;
+    active_groups = (GROUPS'(1) << ORDER_GROUP) | (GROUPS'(1) << EMPTY_GROUP);
+    order_mark = order_errors;
+    order_pairs = 0;
+    order_case_on = 1'b1;
+    run_jobs(ORDER_JOBS);
+    drain("ordered retire");
+    order_case_on = 1'b0;
+    check(order_pairs >= ORDER_PAIRS_MIN, $sformatf(
+          "ordered retire: two complete slots of group %0d together in only %0d cycles",
+          ORDER_GROUP,
+          order_pairs
+          ));
+    $display("ordered retire: %0d cycles with two complete slots of a group, %0d out of order",
+             order_pairs, order_errors - order_mark);
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+    job_pct = 60;
+    repair_pct = 15;
+  endtask
+
   // RELEASE QUEUE AT FULL AND EMPTY
   // Responses are held until four records wait, then return one at a time,
   // so the queue pops at full with a record offered, and at the end it drains
@@ -1649,6 +1739,7 @@ module tb_sal_dma_source;
     read_error_stop_case();
     stale_segment_case();
     slow_group_case();
+    ordered_retire_case();
     release_queue_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(
