@@ -6,7 +6,7 @@ module tb_sal_dma_source;
   localparam int unsigned DRAIN_LIMIT = 200000;
   localparam int unsigned ERRORS_SHOWN = 50;
   localparam int unsigned ERRORS_FATAL = 500;  // the run stops at this many failed checks
-  localparam int unsigned WATCHDOG_CYCLES = 500_000;  // over twice the longest passing run
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;  // over twice the longest passing run
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam int unsigned RECENT_PSNS = 16;
   localparam group_t STALE_GROUP = group_t'(3);
@@ -24,7 +24,8 @@ module tb_sal_dma_source;
   localparam int unsigned FAST_SEGMENT_CYCLES = 200;  // one fast read at a time, with margin
   localparam group_t ORDER_GROUP = group_t'(8);  // 16-byte segments, one beat
   localparam group_t EMPTY_GROUP = group_t'(2);  // zero-length segments, no read
-  localparam int unsigned ORDER_JOBS = 3000;
+  localparam int unsigned ORDER_JOBS_STEP = 1000;
+  localparam int unsigned ORDER_JOBS_MAX = 12000;
   localparam int unsigned ORDER_PAIRS_MIN = 5;
 
   // Segment lengths per group, chosen around beat and burst edges
@@ -1475,6 +1476,7 @@ module tb_sal_dma_source;
   // cycle while a younger slot of its group completes.
   task automatic ordered_retire_case();
     int unsigned order_mark;
+    int unsigned order_jobs;
     u_mem.latency_min = 2;
     u_mem.latency_max = 100;
     u_mem.ar_ready_pct = 100;
@@ -1488,7 +1490,11 @@ module tb_sal_dma_source;
     order_mark = order_errors;
     order_pairs = 0;
     order_case_on = 1'b1;
-    run_jobs(ORDER_JOBS);
+    order_jobs = 0;
+    while (order_pairs < ORDER_PAIRS_MIN && order_jobs < ORDER_JOBS_MAX) begin
+      run_jobs(ORDER_JOBS_STEP);
+      order_jobs += ORDER_JOBS_STEP;
+    end
     drain("ordered retire");
     order_case_on = 1'b0;
     check(order_pairs >= ORDER_PAIRS_MIN, $sformatf(
@@ -1496,8 +1502,9 @@ module tb_sal_dma_source;
           ORDER_GROUP,
           order_pairs
           ));
-    $display("ordered retire: %0d cycles with two complete slots of a group, %0d out of order",
-             order_pairs, order_errors - order_mark);
+    $display(
+        "ordered retire: %0d jobs, %0d cycles with two complete slots of a group, %0d out of order",
+        order_jobs, order_pairs, order_errors - order_mark);
     u_mem.latency_max = 40;
     u_mem.ar_ready_pct = 70;
     u_mem.r_gap_pct = 20;
