@@ -854,6 +854,10 @@ module sal_tb_env
                model.records_ok[n], model.records_repair[n], model.records_lost[n], memory[n].peak_reads,
                memory[n].peak_writes);
     end
+    if (model.records_old_run != 0) begin
+      $display("%0d completion records of disabled groups written after their address was taken",
+               model.records_old_run);
+    end
     pcap.close();
     command = $sformatf("scripts/pcap_check.py %s", pcap_path);
     status = $system(command);

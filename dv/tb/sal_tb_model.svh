@@ -88,6 +88,8 @@ class sal_tb_model;
   bit           lost_floor_valid[NODES_MAX][GROUPS];
   psn_t         lost_floor[NODES_MAX][GROUPS];     // every PSN before it is released at the node
   longint unsigned record_cycle[longint unsigned];
+  // Group membership when each completion record's address was taken, by node and address
+  bit record_member_at_address[longint unsigned];
   psn_t         slot_holder[longint unsigned];  // last PSN completed in (epoch, node, group, slot)
   bit           delivered_within[longint unsigned];  // delivered while before the ring limit
   psn_t         consumer_before[NODES_MAX][GROUPS];
@@ -100,6 +102,7 @@ class sal_tb_model;
   int unsigned  received[NODES_MAX][8];
   int unsigned  dropped_group[NODES_MAX];
   int unsigned  records_ok[NODES_MAX];
+  int unsigned  records_old_run;  // written after their group was disabled, address taken before
   int unsigned  records_lost[NODES_MAX];
   int unsigned  records_repair[NODES_MAX];
   int unsigned  lost_delivered[NODES_MAX];     // LOST records of delivered segments where drops are allowed
@@ -349,6 +352,7 @@ class sal_tb_model;
     if (slot >= 0) begin
       if (beats != 1) fail($sformatf("node %0d writes a record of %0d beats", node, beats));
       if (node != 0) begin
+        record_member_at_address[key_address(node, addr)] = member[node][group];
         checks++;
         if (memories[node].write_open(ring_base(group) + addr_t'(slot) * 4096, 4096)) begin
           fail($sformatf("node %0d writes the record of group %0d slot %0d before the B of its payload",
@@ -383,8 +387,25 @@ class sal_tb_model;
     slot = record_slot(node, addr, group);
     if (slot < 0) return;
     if (strobe != '1) fail($sformatf("node %0d writes a record without every strobe", node));
-    if (node == 0) release_record(group, data);
-    else completion_record(node, group, slot, data);
+    if (node == 0) begin
+      release_record(group, data);
+      return;
+    end
+
+    // A record whose address was taken before its group was disabled is
+    // already on the bus and completes; it belongs to the old run.
+    if (!member[node][group] && record_member_at_address.exists(key_address(node, addr)) &&
+        record_member_at_address[key_address(node, addr)]) begin
+      record_member_at_address.delete(key_address(node, addr));
+      records_old_run++;
+      return;
+    end
+    record_member_at_address.delete(key_address(node, addr));
+    completion_record(node, group, slot, data);
+  endfunction
+
+  function longint unsigned key_address(input int unsigned node, input addr_t addr);
+    return (longint'(node) << 48) | longint'(addr);
   endfunction
 
   function void release_record(input int unsigned group, input logic [127:0] data);

@@ -69,8 +69,7 @@ task automatic test_stop_backpressure();
     mac_ready_percent[0] = 100;
     wait_disabled(0, group);
 
-    // The receiver is closed once the last frames of the group are placed. The reference model checks a
-    // completion record at its W beat, so a record whose AW was taken before the close fails it.
+    // The receiver is closed once the group's last frames have left the network and been placed
     wait_cycles(10 * CYCLES_PER_US);
     close_receiver_group(1, group);
 
