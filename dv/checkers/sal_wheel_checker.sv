@@ -2,20 +2,20 @@
 module sal_wheel_checker
   import sal_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         wheel_init_done,
-    input logic                         track_wheel_cmd_valid,
-    input wheel_cmd_t                   track_wheel_cmd,
-    input logic                         wheel_track_cmd_ready,
-    input logic       [    WHEEL_W-1:0] wheel_track_slot_now,
-    input logic                         wheel_track_exp_valid,
-    input expiry_t                      wheel_track_exp,
-    input logic                         track_wheel_exp_ready,
-    input logic       [      WHEEL_W:0] lag,
-    input logic                         advance,
-    input logic                         read_pending,
-    input logic       [WHEEL_SLOTS-1:0] occupied,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  wheel_init_done,
+    input logic                                  track_wheel_cmd_valid,
+    input wheel_cmd_t                            track_wheel_cmd,
+    input logic                                  wheel_track_cmd_ready,
+    input logic       [             WHEEL_W-1:0] wheel_track_slot_now,
+    input logic                                  wheel_track_exp_valid,
+    input expiry_t                               wheel_track_exp,
+    input logic                                  track_wheel_exp_ready,
+    input logic       [               WHEEL_W:0] lag,
+    input logic                                  advance,
+    input logic                                  read_pending,
+    input logic       [         WHEEL_SLOTS-1:0] occupied,
     input logic       [GROUPS*WINDOW_BLOCKS-1:0] drain
 );
 
@@ -52,8 +52,14 @@ module sal_wheel_checker
   ));
 
   // SLOT POINTER
+  // The pointer waits only for a slot read and for a command, never for the
+  // tracker, so an owed tick is worked off within two cycles and the pointer
+  // stays well inside one turn of the ticks however long expiries wait.
   a_lag_bounded :
   assert property (@(posedge clk) disable iff (!checks_on) lag < (WHEEL_W + 1)'(WHEEL_SLOTS));
+
+  a_lag_worked_off :
+  assert property (@(posedge clk) disable iff (!checks_on) lag != '0 |-> ##[0:2] advance);
 
   a_pointer_steps_by_one :
   assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |=> wheel_track_slot_now == $past(
@@ -66,31 +72,34 @@ module sal_wheel_checker
   assert property (@(posedge clk) disable iff (!checks_on) advance |=> !occupied[wheel_track_slot_now]);
 
   // EXPIRIES
+  // An expiry on offer stays until it is taken or its range is canceled.
+  logic cmd_cancels_shown;
+
+  assign cmd_cancels_shown = track_wheel_cmd_valid && wheel_track_cmd_ready
+      && (track_wheel_cmd.op == WHEEL_CANCEL) && (track_wheel_cmd.group == wheel_track_exp.group)
+      && (track_wheel_cmd.block == wheel_track_exp.block);
+
   a_exp_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      wheel_track_exp_valid && !track_wheel_exp_ready |=> wheel_track_exp_valid && $stable(
+      wheel_track_exp_valid && !track_wheel_exp_ready && !cmd_cancels_shown |=> wheel_track_exp_valid
+      && $stable(
       wheel_track_exp
   ));
 
-  a_exp_after_read :
-  assert property (@(posedge clk) disable iff (!checks_on) read_pending |-> !wheel_track_exp_valid);
-
-  a_exp_current_slot :
+  a_exp_withdrawn :
   assert property (@(posedge clk) disable iff (!checks_on)
-      wheel_track_exp_valid |-> wheel_track_exp.slot == wheel_track_slot_now);
+      wheel_track_exp_valid && !track_wheel_exp_ready && cmd_cancels_shown |=> !wheel_track_exp_valid);
 
   // ARMED TIMERS
-  // Every arm taken is kept by range and slot until its expiry is taken. A
-  // cancel removes it, unless it names the slot being drained and the range's
-  // bit was already read, in which case the expiry still comes. The drain
-  // input holds the ranges read and not yet taken, the one waiting at the
-  // output included.
-  logic                     armed_q      [logic [RANGE_W+WHEEL_W-1:0]];
-  logic [RANGE_W-1:0]       cmd_range;
-  logic [RANGE_W-1:0]       exp_range;
-  logic                     cmd_taken;
-  logic                     exp_taken;
-  logic                     exp_armed;
+  // Every arm taken is kept by range and slot until its expiry is taken or
+  // it is canceled. An expiry taken in the cycle of its cancel still counts.
+  logic                            armed_q       [logic [RANGE_W+WHEEL_W-1:0]];
+  logic [GROUPS*WINDOW_BLOCKS-1:0] range_armed_q;
+  logic [             RANGE_W-1:0] cmd_range;
+  logic [             RANGE_W-1:0] exp_range;
+  logic                            cmd_taken;
+  logic                            exp_taken;
+  logic                            exp_armed;
 
   assign cmd_range = {track_wheel_cmd.group, track_wheel_cmd.block};
   assign exp_range = {wheel_track_exp.group, wheel_track_exp.block};
@@ -110,15 +119,57 @@ module sal_wheel_checker
       end
       if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
         armed_q[{cmd_range, track_wheel_cmd.slot}] = 1'b1;
-      end else if (cmd_taken && !((track_wheel_cmd.slot == wheel_track_slot_now)
-                                  && (read_pending || drain[cmd_range]))) begin
+      end else if (cmd_taken) begin
         armed_q.delete({cmd_range, track_wheel_cmd.slot});
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_armed_q <= '0;
+    end else begin
+      for (int range = 0; range < GROUPS * WINDOW_BLOCKS; range++) begin
+        if (cmd_taken && (cmd_range == RANGE_W'(range))) begin
+          range_armed_q[range] <= track_wheel_cmd.op == WHEEL_ARM;
+        end else if (exp_taken && (exp_range == RANGE_W'(range))) begin
+          range_armed_q[range] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The due ranges hold one bit each, so a range is armed again only after
+  // its cancel or its expiry.
+  a_one_timer_per_range :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      cmd_taken && (track_wheel_cmd.op == WHEEL_ARM) |-> !range_armed_q[cmd_range]);
+
+  // STEPS OWED PER RANGE
+  // An arm into slot s owes the pointer steps up to s, and its expiry may be
+  // shown only once they are made.
+  logic [GROUPS*WINDOW_BLOCKS-1:0][WHEEL_W-1:0] steps_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steps_owed_q <= '0;
+    end else begin
+      for (int range = 0; range < GROUPS * WINDOW_BLOCKS; range++) begin
+        if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM) && (cmd_range == RANGE_W'(range))) begin
+          steps_owed_q[range] <= track_wheel_cmd.slot - wheel_track_slot_now;
+        end else if (advance && (steps_owed_q[range] != '0)) begin
+          steps_owed_q[range] <= steps_owed_q[range] - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_exp_not_early :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      wheel_track_exp_valid |-> steps_owed_q[exp_range] == '0);
+
   // The wheel never shows an expiry that was not armed, or that was
-  // canceled before its slot was read.
+  // canceled.
   a_exp_armed :
   assert property (@(posedge clk) disable iff (!checks_on) exp_taken |-> exp_armed);
 

@@ -33,7 +33,7 @@ module sal_wheel_cover
   cover property (@(posedge clk) disable iff (!rst_n) counted_tick && drain_busy);
 
   c_drain_across_ticks :
-  cover property (@(posedge clk) disable iff (!rst_n) lag > 2);
+  cover property (@(posedge clk) disable iff (!rst_n) counted_tick && (drain != '0) && exp_valid && !exp_ready);
 
   c_advance_starved :
   cover property (@(posedge clk) disable iff (!rst_n) starved);

@@ -40,12 +40,17 @@ module sal_wheel
   logic                         command;
   logic                         command_hit;
   slot_word_t                   command_bit;
+  logic                         cancel;
+  logic                         cancel_shown;
+  slot_word_t                   cancel_mask;
   logic       [    RANGE_W-1:0] exp_index;
   slot_word_t                   exp_first;
   logic                         exp_take;
+  logic                         exp_withdraw;
   logic                         exp_load;
   logic                         exp_valid_q;
   logic       [    RANGE_W-1:0] exp_index_q;
+  slot_t                        exp_slot;
 
   logic                         ram_req;
   logic                         ram_we;
@@ -84,19 +89,21 @@ module sal_wheel
   assign command = track_wheel_cmd_valid && wheel_track_cmd_ready;
   assign command_hit = occupied_q[track_wheel_cmd.slot];
   assign command_bit = slot_word_t'(1) << {track_wheel_cmd.group, track_wheel_cmd.block};
+  assign cancel = command && (track_wheel_cmd.op == WHEEL_CANCEL);
+  assign cancel_mask = cancel ? command_bit : '0;
 
   // SLOT POINTER
-  // The pointer follows the ticks one slot at a time. It waits while a slot
-  // is drained, so a drain longer than a tick delays the later slots and
-  // never skips one. An empty wheel drops its ticks and keeps still, which
-  // changes no delay because every arm is taken relative to the pointer. A
-  // tick that meets the first arm still counts.
+  // The pointer follows the ticks one slot at a time and waits only for the
+  // read of the slot before, so it keeps time however long the tracker
+  // leaves expiries waiting. An empty wheel drops its ticks and keeps still,
+  // which changes no delay because every arm is taken relative to the
+  // pointer. A tick that meets the first arm still counts.
   assign empty = (occupied_q == '0) && !drain_busy && (lag_q == '0);
   assign counted_tick          = tick_us && wheel_init_done
                                  && (!empty || (command && (track_wheel_cmd.op == WHEEL_ARM)));
   assign drain_busy = read_pending_q || (drain_q != '0) || exp_valid_q;
-  assign advance = (lag_q != '0) && !drain_busy && !command;
-  assign advance_blocked = (lag_q != '0) && !drain_busy && command;
+  assign advance = (lag_q != '0) && !read_pending_q && !command;
+  assign advance_blocked = (lag_q != '0) && !read_pending_q && command;
   assign slot_next = slot_now_q + 1'b1;
 
   sal_reg #(
@@ -191,7 +198,13 @@ module sal_wheel
       .q    (read_pending_q)
   );
 
-  // DRAIN
+  // DUE RANGES
+  // The drain word holds every range whose slot has come round and whose
+  // expiry has not been shown, and each slot read is merged into it. A range
+  // has at most one bit in the wheel, so the merge never meets a range that
+  // is still due. A cancel clears the range wherever it is, the output
+  // register included, so no expiry reaches the tracker after its cancel.
+  //
   // Expiries go block by block across the groups, so consecutive expiries
   // belong to different groups and the tracker takes them at full rate. The
   // first pending range is found in two levels, the first busy block row and
@@ -245,16 +258,20 @@ module sal_wheel
     end
   end
 
+  // A cancel cycle loads nothing, which keeps the command off the search.
   assign exp_take = exp_valid_q && track_wheel_exp_ready;
-  assign exp_load = (drain_q != '0) && (!exp_valid_q || exp_take);
-  assign drain_d  = read_pending_q ? ram_rdata : (drain_q & ~exp_first);
+  assign cancel_shown = cancel && (exp_index_q == {track_wheel_cmd.group, track_wheel_cmd.block});
+  assign exp_withdraw = exp_valid_q && !exp_take && cancel_shown;
+  assign exp_load = (drain_q != '0) && !cancel && (!exp_valid_q || exp_take);
+  assign drain_d  = ((drain_q & ~(exp_load ? exp_first : '0)) | (read_pending_q ? ram_rdata : '0))
+                    & ~cancel_mask;
 
   sal_reg #(
       .WIDTH(RANGES)
   ) u_drain (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (read_pending_q || exp_load),
+      .en   (read_pending_q || exp_load || cancel),
       .d    (drain_d),
       .q    (drain_q)
   );
@@ -265,7 +282,7 @@ module sal_wheel
   sal_reg u_exp_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (exp_load || exp_take),
+      .en   (exp_load || exp_take || exp_withdraw),
       .d    (exp_load),
       .q    (exp_valid_q)
   );
@@ -280,9 +297,25 @@ module sal_wheel
       .q    (exp_index_q)
   );
 
+  // ARMED SLOT PER RANGE
+  // The pointer may have moved on since a range fell due, so the expiry
+  // takes the range's slot from its own copy of the arm.
+  sal_ram_2p #(
+      .WORDS(RANGES),
+      .WIDTH(WHEEL_W)
+  ) u_range_slot (
+      .clk    (clk),
+      .wr_en  (command && (track_wheel_cmd.op == WHEEL_ARM)),
+      .wr_addr({track_wheel_cmd.group, track_wheel_cmd.block}),
+      .wr_data(track_wheel_cmd.slot),
+      .rd_en  (exp_load),
+      .rd_addr(exp_index),
+      .rd_data(exp_slot)
+  );
+
   assign wheel_track_exp_valid = exp_valid_q;
   assign wheel_track_exp.group = exp_index_q[RANGE_W-1:BLOCK_IDX_W];
   assign wheel_track_exp.block = exp_index_q[BLOCK_IDX_W-1:0];
-  assign wheel_track_exp.slot  = slot_now_q;
+  assign wheel_track_exp.slot  = exp_slot;
 
 endmodule

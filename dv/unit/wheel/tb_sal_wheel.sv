@@ -26,8 +26,8 @@ module tb_sal_wheel;
   int unsigned exp_ready_percent;
 
   // MODEL
-  // armed[s] holds the ranges armed into slot s, due holds the ranges the
-  // wheel owes for the slot it is draining now.
+  // armed[s] holds the ranges armed into slot s, due holds the ranges whose
+  // slot the pointer has reached and whose expiry has not been taken.
   logic [RANGES-1:0] armed[WHEEL_SLOTS];
   logic [RANGES-1:0] due;
   int unsigned ticks_owed;
@@ -37,6 +37,10 @@ module tb_sal_wheel;
   logic [WHEEL_W-1:0] arm_slot[RANGES];
   int unsigned advances;
   logic [WHEEL_W-1:0] model_now;
+  int unsigned ticks_seen;
+  int unsigned arm_ticks[RANGES];  // ticks seen before the arm's cycle
+  int unsigned arm_steps[RANGES];  // 1 + delay
+  int unsigned withheld_cycles;
 
   sal_wheel u_dut (
       .clk                  (clk),
@@ -96,40 +100,65 @@ module tb_sal_wheel;
     if (monitor_on && wheel_init_done) begin
       if (slot_now != model_now) begin
         check(slot_now == model_now + 1'b1, "pointer steps one slot");
-        check(due == '0, "no slot left before its expiries are out");
         check(ticks_owed > 0, "pointer moves only on a tick");
         ticks_owed--;
         advances++;
         model_now = slot_now;
-        due = armed[slot_now];
-        armed[slot_now] = '0;
         for (int r = 0; r < RANGES; r++) begin
-          due_target[r] = target[slot_now][r];
+          if (armed[slot_now][r]) begin
+            check(!due[r], $sformatf("range %0d due once", r));
+            due[r]        = 1'b1;
+            due_target[r] = target[slot_now][r];
+          end
         end
+        armed[slot_now] = '0;
       end
 
       if (tick_us) begin
         ticks_owed++;
+        ticks_seen++;
       end
 
       if (exp_valid && exp_ready) begin
         logic [6:0] index;
         index = {exp.group, exp.block};
-        check(exp.slot == slot_now, "expiry carries the current slot");
+        check(exp.slot == arm_slot[index], "expiry carries the slot of its arm");
         check(due[index], $sformatf("expiry of range %0d owed in slot %0d", index, exp.slot));
-        check(advances == due_target[index], $sformatf(
+        check(advances >= due_target[index], $sformatf(
               "range %0d fired at slot step %0d, due at %0d", index, advances, due_target[index]));
+        // A tick owed to the pointer when the arm is taken counts for it, so
+        // one tick of slack
+        check(ticks_seen - arm_ticks[index] + 1 >= arm_steps[index], $sformatf(
+              "range %0d fired %0d ticks after its arm, delay %0d",
+              index,
+              ticks_seen - arm_ticks[index],
+              arm_steps[index] - 1
+              ));
         due[index] = 1'b0;
         expiries++;
       end
 
+      // A due range is shown within a few cycles of its slot read, except
+      // while commands hold the search.
+      if (exp_valid || (due == '0)) begin
+        withheld_cycles = 0;
+      end else if (!cmd_valid) begin
+        withheld_cycles++;
+        check(withheld_cycles < 4, "a due range is shown");
+      end
+
       if (cmd_valid) begin
+        logic [6:0] index;
+        index = {cmd.group, cmd.block};
         check(cmd_ready, "command taken in the cycle it is raised");
         if (cmd.op == WHEEL_ARM) begin
           check(cmd.slot != slot_now, "no arm into the current slot");
-          armed[cmd.slot][{cmd.group, cmd.block}] = 1'b1;
+          armed[cmd.slot][index] = 1'b1;
+          arm_ticks[index] = ticks_seen - int'(tick_us);
+          arm_steps[index] = int'(WHEEL_W'(cmd.slot - slot_now));
         end else begin
-          armed[cmd.slot][{cmd.group, cmd.block}] = 1'b0;
+          armed[cmd.slot][index] = 1'b0;
+          due[index] = 1'b0;
         end
       end
     end
@@ -179,11 +208,13 @@ module tb_sal_wheel;
     for (int s = 0; s < WHEEL_SLOTS; s++) begin
       armed[s] = '0;
     end
-    due        = '0;
-    ticks_owed = 0;
-    advances   = 0;
-    model_now  = '0;
-    monitor_on = 1'b1;
+    due             = '0;
+    ticks_owed      = 0;
+    ticks_seen      = 0;
+    withheld_cycles = 0;
+    advances        = 0;
+    model_now       = '0;
+    monitor_on      = 1'b1;
     check(!cmd_ready, "no command taken in the first cycle after reset");
     while (!wheel_init_done) begin
       @(posedge clk);
@@ -258,18 +289,23 @@ module tb_sal_wheel;
     for (int index = 0; index < RANGES; index++) begin
       send(WHEEL_ARM, 7'(index), 3);
     end
-    for (int index = 0; index < 32; index++) begin
-      send(WHEEL_ARM, 7'(index * 4), 6);
+    repeat (100 * tick_period) @(posedge clk);
+    wait_quiet(2 * tick_period);
+    check(pending_count() == 0, "full slot drained");
+
+    // A range has one timer at a time, so the later slot takes other ranges
+    for (int index = 0; index < RANGES; index++) begin
+      send(WHEEL_ARM, 7'(index), (index % 4 == 0) ? 6 : 3);
     end
     repeat (100 * tick_period) @(posedge clk);
     wait_quiet(2 * tick_period);
-    check(pending_count() == 0, "full slot drained and the next slots not skipped");
+    check(pending_count() == 0, "slot drained across ticks and the next slots not skipped");
 
     // RESET IN MID-TRAFFIC
     exp_ready_percent = 70;
     tick_period       = 6;
     for (int index = 0; index < 40; index++) begin
-      send(WHEEL_ARM, 7'($urandom_range(0, RANGES - 1)), 0);
+      send(WHEEL_ARM, 7'(index * 3), 0);
     end
     repeat (3) @(posedge clk);
     #2;
@@ -295,7 +331,7 @@ module tb_sal_wheel;
       tick_period       = 16 + 8 * (round % 3);
       exp_ready_percent = 35 + 5 * (round % 4);
       // every drained range goes into one slot, a few ticks ahead
-      slow_slot = slot_now + WHEEL_W'(12);
+      slow_slot         = slot_now + WHEEL_W'(12);
       for (int index = 0; index < int'(DRAINED); index++) begin
         send(WHEEL_ARM, 7'(index), int'(WHEEL_W'(slow_slot - slot_now - 1'b1)));
       end
@@ -312,9 +348,44 @@ module tb_sal_wheel;
         pause($urandom_range(gap_min, gap_max));
       end
       wait_quiet(4 * tick_period);
-      check(pending_count() == 0, $sformatf("round %0d: every range fired after the catch-up", round));
+      check(pending_count() == 0, $sformatf("round %0d: every range fired after the catch-up", round
+            ));
     end
     check(expiries > LAG_ROUNDS * DRAINED, "expiries seen");
+  endtask
+
+  // The tracker takes no expiry for longer than a whole turn of the wheel,
+  // while arms and cancels go on. Ranges fall due through the stall, and
+  // every one fires once after it, none before its delay.
+  task automatic test_stall();
+    localparam int unsigned STALL_TICKS[3] = '{300, 600, 64};
+    reset_dut();
+    tick_period = 16;
+    for (int stall = 0; stall < 3; stall++) begin
+      exp_ready_percent = 100;
+      for (int index = 0; index < 48; index++) begin
+        send(WHEEL_ARM, 7'(index), $urandom_range(0, 254));
+        pause($urandom_range(0, 3));
+      end
+      exp_ready_percent = 0;
+      for (int step = 0; step < int'(STALL_TICKS[stall] * tick_period / 24); step++) begin
+        logic [6:0] index;
+        index = 7'($urandom_range(0, RANGES - 1));
+        if (range_armed(index)) begin
+          if ($urandom_range(0, 2) == 0) begin
+            send(WHEEL_CANCEL, index, 0);
+          end
+        end else begin
+          send(WHEEL_ARM, index, $urandom_range(0, 254) % (($urandom_range(0, 3) == 0) ? 4 : 255));
+        end
+        pause(22);
+      end
+      exp_ready_percent = 60;
+      repeat (300 * tick_period) @(posedge clk);
+      wait_quiet(2 * tick_period);
+      check(pending_count() == 0, $sformatf("stall %0d: every range fired or was canceled", stall));
+    end
+    check(expiries > 100, "expiries seen");
   endtask
 
   initial begin
@@ -343,8 +414,9 @@ module tb_sal_wheel;
       "timing": test_timing();
       "lag": test_lag(1, 2);
       "lag_busy": test_lag(0, 1);
+      "stall": test_stall();
       default: begin
-        $error("unknown test '%s', run with +TEST=timing, lag or lag_busy", name);
+        $error("unknown test '%s', run with +TEST=timing, lag, lag_busy or stall", name);
         $fatal(1, "TEST FAILED");
       end
     endcase
