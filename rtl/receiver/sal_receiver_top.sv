@@ -461,6 +461,7 @@ module sal_receiver_top
   );
 
   // FRAME TRANSMITTER
+  // A close drops the group's control frames that have not started.
   sal_frame_tx #(
     .BUILD(BUILD_RECEIVER)
   ) u_frame_tx (
@@ -472,7 +473,7 @@ module sal_receiver_top
     .unit_tx_ctl       (aggr_tx_ctl),
     .tx_unit_ctl_ready (tx_aggr_ctl_ready),
     .unit_tx_last_ok   ('1),
-    .unit_tx_grp_stop  ('0),
+    .unit_tx_grp_stop  (regs_grp_close),
     .dma_tx_seg_valid  (1'b0),
     .dma_tx_seg        ('0),
     .tx_dma_seg_ready  (tx_unused_seg_ready),
