@@ -7,6 +7,7 @@ bind sal_aggr sal_aggr_checker u_checker (
     .regs_aggr_gcfg       (regs_aggr_gcfg),
     .regs_aggr_grp_ctl    (regs_aggr_grp_ctl),
     .regs_aggr_grp_open   (regs_aggr_grp_open),
+    .regs_aggr_grp_close  (regs_aggr_grp_close),
     .aggr_init_done       (aggr_init_done),
     .rx_aggr_ctl_valid    (rx_aggr_ctl_valid),
     .rx_aggr_ctl          (rx_aggr_ctl),
@@ -39,5 +40,9 @@ bind sal_aggr sal_aggr_checker u_checker (
     .read_valid           (u_table.r_valid_q),
     .table_nack_valid     (table_nack_valid),
     .table_nack_ready     (table_nack_ready),
-    .table_nack           (table_nack)
+    .table_nack           (table_nack),
+    .limit                (limit_q),
+    .seg_taken            (seg_taken_q),
+    .child_ack_issue      (u_table.s2_take && u_table.s2_is_ack && !u_table.s2_drop),
+    .child_ack_event      (u_table.s2_event_q)
 );

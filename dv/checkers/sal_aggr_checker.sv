@@ -13,6 +13,7 @@ module sal_aggr_checker
     input gcfg_t                       regs_aggr_gcfg,
     input grp_ctl_t   [    GROUPS-1:0] regs_aggr_grp_ctl,
     input logic       [    GROUPS-1:0] regs_aggr_grp_open,
+    input logic       [    GROUPS-1:0] regs_aggr_grp_close,
     input logic                        aggr_init_done,
     input logic                        rx_aggr_ctl_valid,
     input ctl_evt_t                    rx_aggr_ctl,
@@ -31,23 +32,27 @@ module sal_aggr_checker
     input logic       [IRQ_CAUSES-1:0] aggr_regs_irq,
 
     // Internal state, packed as the send state and child table records
-    input logic                                      ack_commit,
-    input tx_ctl_t                                   ack_out,
-    input logic    [  GROUPS-1:0]                    table_busy,
-    input logic    [  GROUPS-1:0][ SEND_STATE_W-1:0] send_state,
-    input logic    [  GROUPS-1:0][TABLE_STATE_W-1:0] table_state,
-    input logic                                      row_write,
-    input group_t                                    row_group,
-    input psn_t    [CHILDREN-1:0]                    row_acks,
-    input logic                                      compute_valid,
-    input logic                                      row_read,
-    input logic                                      row_write_back,
-    input logic                                      read_valid,
-    input group_t                                    compute_group,
-    input psn_t    [CHILDREN-1:0]                    compute_acks,
-    input logic                                      table_nack_valid,
-    input logic                                      table_nack_ready,
-    input nack_t                                     table_nack
+    input logic                                       ack_commit,
+    input tx_ctl_t                                    ack_out,
+    input logic     [  GROUPS-1:0]                    table_busy,
+    input logic     [  GROUPS-1:0][ SEND_STATE_W-1:0] send_state,
+    input logic     [  GROUPS-1:0][TABLE_STATE_W-1:0] table_state,
+    input logic                                       row_write,
+    input group_t                                     row_group,
+    input psn_t     [CHILDREN-1:0]                    row_acks,
+    input logic                                       compute_valid,
+    input logic                                       row_read,
+    input logic                                       row_write_back,
+    input logic                                       read_valid,
+    input group_t                                     compute_group,
+    input psn_t     [CHILDREN-1:0]                    compute_acks,
+    input logic                                       table_nack_valid,
+    input logic                                       table_nack_ready,
+    input nack_t                                      table_nack,
+    input psn_t     [  GROUPS-1:0]                    limit,
+    input seg_seq_t                                   seg_taken,
+    input logic                                       child_ack_issue,
+    input ctl_evt_t                                   child_ack_event
 );
 
   // The gate may open this many microsecond ticks early, for the tick that
@@ -164,12 +169,30 @@ module sal_aggr_checker
   else failed("a_init_stays_done");
 
   // HANDSHAKES
+  // A frame on offer is withdrawn only by the close of its group
   a_tx_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      aggr_tx_ctl_valid && !tx_aggr_ctl_ready |=> aggr_tx_ctl_valid && $stable(
+      aggr_tx_ctl_valid && !tx_aggr_ctl_ready && !regs_aggr_grp_close[aggr_tx_ctl.group]
+      |=> aggr_tx_ctl_valid && $stable(
       aggr_tx_ctl
   ))
   else failed("a_tx_held");
+
+  // GROUP CLOSE
+  // From the cycle after the close's pready no frame of the group is offered
+  // while it stays disabled, and a frame on offer at the close is withdrawn.
+  a_no_frame_of_disabled_group :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid |-> regs_aggr_grp_ctl[aggr_tx_ctl.group].enable)
+  else failed("a_no_frame_of_disabled_group");
+
+  a_frame_withdrawn_at_close :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aggr_tx_ctl_valid && regs_aggr_grp_close[aggr_tx_ctl.group]
+      |=> !aggr_tx_ctl_valid || ($past(
+      aggr_tx_ctl.group
+  ) != aggr_tx_ctl.group))
+  else failed("a_frame_withdrawn_at_close");
 
   a_rx_held :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -334,14 +357,29 @@ module sal_aggr_checker
 
   // A dynamic array takes only blocking writes, so the assertion may see the
   // update of the same edge. A NACK spends several cycles in the filter, so
-  // that never lets a frame through.
+  // that never lets a frame through. A close forgets what the group asked
+  // for, so a NACK queued before it cannot leave after a later enable, and a
+  // NACK of a group that is not enabled asks for nothing.
+  function automatic logic nack_live(input group_t group);
+    return regs_aggr_grp_ctl[group].enable && !regs_aggr_grp_close[group];
+  endfunction
+
   always @(posedge clk) begin
+    foreach (asked_q[key]) begin
+      if (regs_aggr_grp_close[key[GROUP_W+PSN_W-1-:GROUP_W]]) begin
+        asked_q.delete(key);
+      end
+    end
     if (table_nack_valid && table_nack_ready) begin
-      asked_q[{table_nack.group, table_nack.base}] = asked_bits(table_nack.group, table_nack.base) |
-          table_nack.bitmap;
+      if (nack_live(table_nack.group)) begin
+        asked_q[{table_nack.group, table_nack.base}] =
+            asked_bits(table_nack.group, table_nack.base) | table_nack.bitmap;
+      end
     end else if (track_aggr_nack_valid && aggr_track_nack_ready) begin
-      asked_q[{track_aggr_nack.group, track_aggr_nack.base}] =
-          asked_bits(track_aggr_nack.group, track_aggr_nack.base) | track_aggr_nack.bitmap;
+      if (nack_live(track_aggr_nack.group)) begin
+        asked_q[{track_aggr_nack.group, track_aggr_nack.base}] =
+            asked_bits(track_aggr_nack.group, track_aggr_nack.base) | track_aggr_nack.bitmap;
+      end
     end
   end
 
@@ -352,6 +390,22 @@ module sal_aggr_checker
       aggr_tx_ctl.group, aggr_tx_ctl.psn
   )) == '0)
   else failed("a_nack_union");
+
+  // CHILD ACK AFTER DATA
+  // A child ACK beyond h + 1 goes into the table only once the tracker has
+  // counted every segment queued before it.
+  logic     child_ack_beyond;
+  seg_seq_t child_ack_segments_ahead;
+
+  assign child_ack_beyond = (child_ack_event.psn != limit[child_ack_event.group]) && !psn_earlier(
+      child_ack_event.psn, limit[child_ack_event.group]
+  );
+  assign child_ack_segments_ahead = seg_taken - child_ack_event.seg_seq;
+
+  a_child_ack_after_segments :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      child_ack_issue && child_ack_beyond |-> !child_ack_segments_ahead[SEG_SEQ_W-1])
+  else failed("a_child_ack_after_segments");
 
   // RESTART GATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate

@@ -94,15 +94,39 @@ module sal_aggr
   // configuration reach this unit
   logic                   unused_inputs;
 
-  assign unused_inputs = ^{track_aggr_seg_seq, regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
+  assign unused_inputs = ^{regs_aggr_req_addr[11:7], regs_aggr_gcfg.node_mac, regs_aggr_gcfg.node_ip,
                            regs_aggr_gcfg.udp_port, regs_aggr_gcfg.ip_ttl, regs_aggr_gcfg.prescale,
                            regs_aggr_gcfg.supp_interval_us, regs_aggr_gcfg.retry_us,
                            regs_aggr_gcfg.tail_interval_us, regs_aggr_gcfg.pace_rate,
                            regs_aggr_gcfg.park_limit};
 
+  // LIVE GROUPS
+  // A group stops being live in the cycle of its close, so nothing of it is
+  // loaded for upstream from the close's pready on.
+  logic [GROUPS-1:0] group_live;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_live[g] = regs_aggr_grp_ctl[g].enable && !regs_aggr_grp_close[g];
+    end
+  end
+
   // TRACKER LIMIT
   // The next PSN to expect (h + 1) is registered here, so no compare waits on
-  // the increment or on the tracker's logic ahead of its highest PSN.
+  // the increment or on the tracker's logic ahead of its highest PSN. The
+  // count of segments taken is registered with it, so the two stay in step.
+  seg_seq_t seg_taken_q;
+
+  sal_reg #(
+      .WIDTH(SEG_SEQ_W)
+  ) u_seg_taken (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seg_taken_q != track_aggr_seg_seq),
+      .d    (track_aggr_seg_seq),
+      .q    (seg_taken_q)
+  );
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_limit
     psn_t limit_d;
 
@@ -139,6 +163,7 @@ module sal_aggr
       .send_table_reported    (reported),
       .send_table_own_known   (own_known),
       .send_table_limit       (limit_q),
+      .send_table_seg_taken   (seg_taken_q),
       .send_table_scan        (send_scan),
       .send_table_expire      (send_expire),
       .table_send_child_min   (table_child_min),
@@ -248,7 +273,7 @@ module sal_aggr
       quiet_done = state_q[g].quiet >= regs_aggr_gcfg.ack_quiet_us;
       changed = minimum[g] != state_q[g].reported;
       outstanding = own_behind_q[g] || table_child_behind[g];
-      want_ack[g] = regs_aggr_grp_ctl[g].enable && state_q[g].own_known && !table_gate_pending[g] &&
+      want_ack[g] = group_live[g] && state_q[g].own_known && !table_gate_pending[g] &&
                     !table_busy[g] && !settle_q[g] &&
                     ((changed && ((block_base(minimum[g]) != block_base(state_q[g].reported)) ||
           interval_done || (state_q[g].last_seen && quiet_done))) ||
@@ -364,20 +389,26 @@ module sal_aggr
 
   // UPSTREAM QUEUE
   // The next frame is loaded into an output register, so the request stays
-  // stable until the frame transmitter takes it. Forwarded NACKs go ahead of
-  // ACKs, and an ACK commits its value when it is loaded.
+  // stable until the frame transmitter takes it or its group closes.
+  // Forwarded NACKs go ahead of ACKs, and an ACK commits its value when it is
+  // loaded. A NACK of a closed group is dropped when it reaches the head.
   logic    out_valid_q;
   tx_ctl_t out_q;
   tx_ctl_t out_d;
   logic    out_load;
+  logic    out_withdraw;
+  logic    nack_out_live;
+  logic    nack_out_killed;
 
-  assign out_load     = (!out_valid_q || tx_aggr_ctl_ready) && (nack_out_valid || ack_found);
-  assign nack_out_pop = out_load && nack_out_valid;
-  assign ack_sent     = out_load && !nack_out_valid;
+  assign nack_out_live = nack_out_valid && !nack_out_killed && group_live[nack_out.group];
+  assign out_withdraw = out_valid_q && regs_aggr_grp_close[out_q.group];
+  assign out_load      = (!out_valid_q || tx_aggr_ctl_ready || out_withdraw) && (nack_out_live || ack_found);
+  assign nack_out_pop = nack_out_valid && (!nack_out_live || out_load);
+  assign ack_sent = out_load && !nack_out_live;
 
   always_comb begin
     out_d = '0;
-    if (nack_out_valid) begin
+    if (nack_out_live) begin
       out_d.opcode = OP_NACK;
       out_d.group  = nack_out.group;
       out_d.psn    = nack_out.base;
@@ -395,7 +426,7 @@ module sal_aggr
   ) u_out_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (out_load || (out_valid_q && tx_aggr_ctl_ready)),
+      .en   (out_load || (out_valid_q && (tx_aggr_ctl_ready || out_withdraw))),
       .d    (out_load),
       .q    (out_valid_q)
   );
@@ -431,17 +462,22 @@ module sal_aggr
   logic            tag_in_ready;
   logic            unused_held;
   logic            unused_tag;
+  logic            held_req_live;
+  logic            tag_live;
 
-  assign unused_held           = ^held_rsp_held;
-  assign unused_tag            = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
+  assign unused_held = ^held_rsp_held;
+  assign unused_tag = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
 
-  // Every request in flight keeps a place in the upstream NACK queue
-  assign queue_room            = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
-  assign held_req_valid        = queue_room && (table_nack_valid || track_aggr_nack_valid);
-  assign held_req_child        = table_nack_valid;
-  assign held_req              = table_nack_valid ? table_nack : track_aggr_nack;
-  assign table_nack_ready      = queue_room && held_req_ready;
-  assign aggr_track_nack_ready = queue_room && held_req_ready && !table_nack_valid;
+  // Every request in flight keeps a place in the upstream NACK queue. A NACK
+  // of a group that is not live is taken and dropped.
+  assign queue_room = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
+  assign held_req = table_nack_valid ? table_nack : track_aggr_nack;
+  assign held_req_live = group_live[held_req.group];
+  assign held_req_valid        = queue_room && (table_nack_valid || track_aggr_nack_valid) && held_req_live;
+  assign held_req_child = table_nack_valid;
+  assign table_nack_ready = (queue_room && held_req_ready) || (aggr_init_done && !held_req_live);
+  assign aggr_track_nack_ready = ((queue_room && held_req_ready) || (aggr_init_done && !held_req_live))
+                                 && !table_nack_valid;
 
   sal_held #(
       .GROUPS(GROUPS)
@@ -477,7 +513,7 @@ module sal_aggr
       .count    (tag_count)
   );
 
-  assign nack_push             = held_rsp_valid && (held_rsp_fresh != '0);
+  assign nack_push             = held_rsp_valid && tag_live && (held_rsp_fresh != '0);
   assign nack_push_data.group  = tag_out.group;
   assign nack_push_data.base   = tag_out.base;
   assign nack_push_data.bitmap = held_rsp_fresh;
@@ -497,7 +533,87 @@ module sal_aggr
       .count    (nack_queue_count)
   );
 
-  assign aggr_init_done = table_init_done && held_init_done;
+  // CLOSE OF QUEUED NACKS
+  // Flags beside the tag FIFO and the NACK queue, kept in the same order by
+  // their own pointers, mark the entries of a group closed since they were
+  // queued.
+  localparam int unsigned TAG_PTR_W = $clog2(HELD_INFLIGHT);
+  localparam int unsigned QUEUE_PTR_W = $clog2(NACK_QUEUE);
+
+  logic   [  TAG_PTR_W-1:0] tag_write_q;
+  logic   [  TAG_PTR_W-1:0] tag_read_q;
+  group_t [HELD_INFLIGHT-1:0] tag_group_q;
+  logic   [HELD_INFLIGHT-1:0] tag_killed_q;
+  logic   [QUEUE_PTR_W-1:0] queue_write_q;
+  logic   [QUEUE_PTR_W-1:0] queue_read_q;
+  group_t [   NACK_QUEUE-1:0] queue_group_q;
+  logic   [   NACK_QUEUE-1:0] queue_killed_q;
+
+  sal_reg #(
+      .WIDTH(2 * TAG_PTR_W + 2 * QUEUE_PTR_W)
+  ) u_close_pointers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en((held_req_valid && held_req_ready) || held_rsp_valid || nack_push || nack_out_pop),
+      .d({
+        (held_req_valid && held_req_ready) ? tag_write_q + 1'b1 : tag_write_q,
+        held_rsp_valid ? tag_read_q + 1'b1 : tag_read_q,
+        nack_push ? queue_write_q + 1'b1 : queue_write_q,
+        nack_out_pop ? queue_read_q + 1'b1 : queue_read_q
+      }),
+      .q({tag_write_q, tag_read_q, queue_write_q, queue_read_q})
+  );
+
+  for (genvar t = 0; t < HELD_INFLIGHT; t++) begin : g_tag_close
+    logic write;
+
+    assign write = held_req_valid && held_req_ready && (tag_write_q == TAG_PTR_W'(t));
+
+    sal_reg_nr #(
+        .WIDTH(GROUP_W)
+    ) u_group (
+        .clk(clk),
+        .en (write),
+        .d  (held_req.group),
+        .q  (tag_group_q[t])
+    );
+
+    sal_reg u_killed (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write || regs_aggr_grp_close[tag_group_q[t]]),
+        .d    (!write),
+        .q    (tag_killed_q[t])
+    );
+  end
+
+  for (genvar e = 0; e < NACK_QUEUE; e++) begin : g_queue_close
+    logic write;
+
+    assign write = nack_push && (queue_write_q == QUEUE_PTR_W'(e));
+
+    sal_reg_nr #(
+        .WIDTH(GROUP_W)
+    ) u_group (
+        .clk(clk),
+        .en (write),
+        .d  (nack_push_data.group),
+        .q  (queue_group_q[e])
+    );
+
+    sal_reg u_killed (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write || regs_aggr_grp_close[queue_group_q[e]]),
+        .d    (!write),
+        .q    (queue_killed_q[e])
+    );
+  end
+
+  assign tag_live        = !tag_killed_q[tag_read_q] && group_live[tag_out.group];
+  assign nack_out_killed = queue_killed_q[queue_read_q];
+
+  assign aggr_init_done  = table_init_done && held_init_done;
 
   // STATISTICS
   // Pulses and the interrupt cause leave through a register, so the
@@ -506,11 +622,11 @@ module sal_aggr
   logic [IRQ_CAUSES-1:0] irq_d;
 
   always_comb begin
-    stat_d                    = table_stat;
-    stat_d[ST_NACK_SENT]      = nack_out_pop;
+    stat_d = table_stat;
+    stat_d[ST_NACK_SENT]      = out_valid_q && tx_aggr_ctl_ready && !out_withdraw && (out_q.opcode == OP_NACK);
     stat_d[ST_NACK_FORWARDED] = nack_push && tag_out.from_child;
-    stat_d[ST_NACK_ABSORBED]  = held_rsp_valid && (held_rsp_fresh == '0);
-    irq_d                     = table_irq;
+    stat_d[ST_NACK_ABSORBED] = held_rsp_valid && tag_live && (held_rsp_fresh == '0);
+    irq_d = table_irq;
   end
 
   sal_reg #(

@@ -26,11 +26,12 @@ module sal_aggr_table
     output logic [APB_DATA_W-1:0] table_regs_rsp_data,
 
     // GROUP STATE OF THE SENDER
-    input psn_t [GROUPS-1:0] send_table_reported,
-    input logic [GROUPS-1:0] send_table_own_known,
-    input psn_t [GROUPS-1:0] send_table_limit,
-    input logic [GROUPS-1:0] send_table_scan,
-    input logic [GROUPS-1:0] send_table_expire,
+    input psn_t     [GROUPS-1:0] send_table_reported,
+    input logic     [GROUPS-1:0] send_table_own_known,
+    input psn_t     [GROUPS-1:0] send_table_limit,
+    input seg_seq_t              send_table_seg_taken,
+    input logic     [GROUPS-1:0] send_table_scan,
+    input logic     [GROUPS-1:0] send_table_expire,
 
     // RESULTS
     output psn_t  [    GROUPS-1:0] table_send_child_min,
@@ -99,6 +100,10 @@ module sal_aggr_table
   logic     s2_drop;
   logic     s2_to_table;
   logic     s2_heard;
+  psn_t     s2_limit;
+  logic     s2_beyond;
+  seg_seq_t s2_segments_ahead;
+  logic     s2_wait;
 
   sal_aggr_address u_address (
       .clk                    (clk),
@@ -124,7 +129,7 @@ module sal_aggr_table
   // address check
   logic unused_s2_fields;
 
-  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.seg_seq, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
+  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
                               s2_event_q.level, s2_event_q.src_ip};
 
   // An ACK that arrives before the node has a base of its own cannot be
@@ -142,6 +147,17 @@ module sal_aggr_table
 
   // A NACK from the configured address shows the child is there
   assign s2_heard = s2_take && s2_address_ok_q && !s2_is_ack;
+
+  // CHILD ACK AFTER DATA
+  // The tracker raises h only as it takes DATA from its segment queue, which
+  // may lag the frames behind it. A child ACK beyond h + 1 therefore waits
+  // here until the tracker has counted every segment queued before it, and
+  // is judged after that. Events behind it wait in arrival order, and the own
+  // tracker's ACKs and NACKs do not pass this stage, so they are still taken.
+  assign s2_limit = send_table_limit[s2_event_q.group];
+  assign s2_beyond = (s2_event_q.psn != s2_limit) && !psn_earlier(s2_event_q.psn, s2_limit);
+  assign s2_segments_ahead = send_table_seg_taken - s2_event_q.seg_seq;
+  assign s2_wait = s2_is_ack && s2_beyond && s2_segments_ahead[SEG_SEQ_W-1];
 
   // CHILD TABLE PIPELINE
   child_state_t [GROUPS-1:0] state_q;
@@ -172,7 +188,7 @@ module sal_aggr_table
   child_t                    b_child_q;
   psn_t                      b_psn_q;
 
-  assign s2_to_table = s2_valid_q && !s2_drop && s2_is_ack;
+  assign s2_to_table = s2_valid_q && !s2_drop && s2_is_ack && !s2_wait;
   assign group_reset = regs_table_grp_open | regs_table_grp_close;
 
   // The group in stage C writes its state at the end of this cycle, so its

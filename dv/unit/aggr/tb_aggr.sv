@@ -64,12 +64,14 @@ module tb_aggr_bench;
   typedef struct {
     ctl_evt_t evt;
     int       delay;  // cycles after the previous frame was offered
+    int       stamp;  // segments queued to the tracker before the frame
   } rx_item_t;
 
   typedef struct {
     int   group;
     seq_t high;
     bit   last;
+    int   index;  // place in the segment stream
   } data_item_t;
 
   typedef struct {
@@ -187,7 +189,16 @@ module tb_aggr_bench;
 
   // STIMULUS STATE
   rx_item_t rx_queue[$];
+  int rx_stamp;  // stamp of the frame now offered
   int rx_offer_cycle;
+  // The data queue stands for the tracker's segment queue. A DATA counts as
+  // queued when it is pushed and as taken when it reaches the ports, and the
+  // tracker leaves seg_keep of them queued, as it does while placement has no
+  // room.
+  int seg_queued;
+  int seg_taken;
+  int seg_keep;
+  seg_seq_t seg_taken_count;
   bit rx_accepted;
   nack_t own_nack_queue[$];
   bit own_nack_accepted;
@@ -270,7 +281,7 @@ module tb_aggr_bench;
       .track_aggr_data_last (data_last),
       .track_aggr_sync_valid(sync_valid),
       .track_aggr_sync_group(sync_group),
-      .track_aggr_seg_seq   ('0),
+      .track_aggr_seg_seq   (seg_taken_count),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx_ctl),
       .tx_aggr_ctl_ready    (tx_ready),
@@ -586,13 +597,28 @@ module tb_aggr_bench;
   // MODEL: CHILD FRAMES
   // Returns whether the ACK was taken; an ignored ACK does not count as
   // hearing the child.
+  // The highest PSN once the tracker has taken every segment queued before
+  // a frame with the given stamp
+  function automatic seq_t high_after(input int g, input int stamp);
+    seq_t high;
+    high = seq_t'(highest[g]);
+    foreach (data_queue[index]) begin
+      if (data_queue[index].index < stamp && data_queue[index].group == g) begin
+        high = data_queue[index].high;
+      end
+    end
+    return high;
+  endfunction
+
   function automatic bit model_child_ack(input int g, input int c, input seq_t value,
-                                         input bit partial);
+                                         input bit partial, input int stamp);
+    seq_t next_high;
+    next_high = high_after(g, stamp) + 1'b1;
     if (m_join[g] && !m_own_known[g]) begin
       m_stat[ST_ACK_IGNORED]++;
       return 1'b0;
     end
-    if (value != seq_t'(highest[g]) + 1'b1 && !earlier(value, seq_t'(highest[g]) + 1'b1)) begin
+    if (value != next_high && !earlier(value, next_high)) begin
       m_stat[ST_ACK_IGNORED]++;
       return 1'b0;
     end
@@ -641,7 +667,7 @@ module tb_aggr_bench;
     return 1'b1;
   endfunction
 
-  function automatic void model_child_frame(input ctl_evt_t frame);
+  function automatic void model_child_frame(input ctl_evt_t frame, input int stamp);
     int g;
     int c;
     g = int'(frame.group);
@@ -664,7 +690,7 @@ module tb_aggr_bench;
           "stimulus: child %0d of group %0d reported first inside the gate band", c, g));
     if (frame.opcode == OP_ACK) begin
       refresh_queued[g][c] = 1'b0;
-      if (!model_child_ack(g, c, seq_t'(frame.psn), frame.flags.partial)) return;
+      if (!model_child_ack(g, c, seq_t'(frame.psn), frame.flags.partial, stamp)) return;
     end
     m_heard[g][c] = now_tick;
     m_broken[g][c] = 1'b0;
@@ -870,6 +896,11 @@ module tb_aggr_bench;
     own_nack_queue.delete();
     own_ack_queue.delete();
     data_queue.delete();
+    seg_queued = 0;
+    seg_taken = 0;
+    seg_taken_count = '0;
+    seg_keep = 0;
+    rx_stamp = 0;
     sync_queue.delete();
     sw_queue.delete();
     sw_waiting = 1'b0;
@@ -905,10 +936,14 @@ module tb_aggr_bench;
     seen.partial = frame.flags.partial;
     ack_log[g].push_back(seen);
     if (!m_open[g]) begin
-      // An ACK loaded before the close still leaves, as the handshake rules
-      // keep an offered frame until it is taken.
-      check(tx_load_cycle <= m_close_cycle[g] + 1, $sformatf(
-            "ACK %06h for closed group %0d", frame.psn, g));
+      // Only a frame taken in the cycle of the close itself gets through,
+      // and the frame transmitter drops that one.
+      check(cycle == m_close_cycle[g] + 1, $sformatf(
+            "ACK %06h of group %0d taken %0d cycles after its close",
+            frame.psn,
+            g,
+            cycle - m_close_cycle[g] - 1
+            ));
       return;
     end
     check(m_own_known[g], $sformatf("ACK %06h of group %0d before its own base", frame.psn, g));
@@ -978,6 +1013,15 @@ module tb_aggr_bench;
     nack_seen_t seen;
     g = int'(frame.group);
     nacks_seen++;
+    if (!m_open[g]) begin
+      check(cycle == m_close_cycle[g] + 1, $sformatf(
+            "NACK of group %0d base %06h taken %0d cycles after its close",
+            g,
+            frame.psn,
+            cycle - m_close_cycle[g] - 1
+            ));
+      return;
+    end
     seen.cycle  = cycle;
     seen.tick   = now_tick;
     seen.group  = g;
@@ -1223,6 +1267,7 @@ module tb_aggr_bench;
       void'(rx_queue.pop_front());
       rx_valid = 1'b1;
       rx_ctl = item.evt;
+      rx_stamp = item.stamp;
       rx_offer_cycle = cycle;
     end
   endfunction
@@ -1255,8 +1300,10 @@ module tb_aggr_bench;
         frame.psn = psn_t'(w_ack[g][c]);
         frame.flags.partial = w_partial[g][c];
         frame.src_ip = m_ip[g][c];
+        frame.seg_seq = seg_seq_t'(seg_queued);
         item.evt = frame;
         item.delay = 0;
+        item.stamp = seg_queued;
         rx_queue.push_back(item);
         refresh_queued[g][c] = 1'b1;
       end
@@ -1288,12 +1335,14 @@ module tb_aggr_bench;
       own_ack = own_ack_queue.pop_front();
     end
     data_valid = 1'b0;
-    if (data_queue.size() != 0) begin
+    if (data_queue.size() > seg_keep) begin
       data_item = data_queue.pop_front();
       data_valid = 1'b1;
       data_group = group_t'(data_item.group);
       data_last = data_item.last;
       highest[data_item.group] = psn_t'(data_item.high);
+      seg_taken++;
+      seg_taken_count = seg_seq_t'(seg_taken);
     end
     sync_valid = 1'b0;
     if (sync_queue.size() != 0) begin
@@ -1351,7 +1400,7 @@ module tb_aggr_bench;
         disable_next[g] = 1'b1;
       end
     end
-    if (rx_accepted) model_child_frame(rx_ctl);
+    if (rx_accepted) model_child_frame(rx_ctl, rx_stamp);
     if (own_nack_accepted) begin
       if (trace)
         $display(
@@ -1417,7 +1466,9 @@ module tb_aggr_bench;
     item.evt.psn = psn_t'(psn);
     item.evt.bitmap = bits;
     item.evt.src_ip = source;
+    item.evt.seg_seq = seg_seq_t'(seg_queued);
     item.delay = delay;
+    item.stamp = seg_queued;
     rx_queue.push_back(item);
   endfunction
 
@@ -1465,6 +1516,8 @@ module tb_aggr_bench;
     item.group = g;
     item.high  = high;
     item.last  = last;
+    item.index = seg_queued;
+    seg_queued++;
     data_queue.push_back(item);
   endfunction
 
@@ -2569,6 +2622,85 @@ module tb_aggr_bench;
     check_rest("burst");
   endtask
 
+  // Two groups have an ACK and a NACK each waiting behind a stalled MAC when
+  // one of them closes. Nothing of the closed group may leave after the close,
+  // in the output register or in the NACK queue, and the other group's frames
+  // still go.
+  task automatic case_close_pending();
+    seq_t start[2];
+    int group[2];
+    int acks_before;
+    if (trace) $display("trace %0d/%0d: case_close_pending", cycle, now_tick);
+    group[0] = 12;
+    group[1] = 13;
+    start[0] = 24'h020000;
+    start[1] = 24'h030000;
+    for (int index = 0; index < 2; index++) begin
+      open_group(group[index], start[index], 8'b0000_0001, 1'b0);
+      child_ack(group[index], 0, start[index]);
+    end
+    settle();
+    acks_before = ack_log[13].size();
+
+    tx_ready_percent = 0;
+    for (int index = 0; index < 2; index++) begin
+      push_sync(group[index]);
+      push_own_nack(group[index], start[index] + 24'd64, bits_of(3, 5));
+    end
+    while (own_nack_queue.size() != 0 || own_nack_valid || sync_queue.size() != 0) step();
+    run(24);
+    check(tx_valid, "close: a frame waits for the MAC");
+    close_group(12);
+    run(3);
+    tx_ready_percent = 30;
+    run(400);
+    settle();
+    check(ack_log[13].size() == acks_before + 1, $sformatf(
+          "close: the open group answers its SYNC once, %0d ACKs", ack_log[13].size() - acks_before
+          ));
+    check_rest("close");
+    close_group(13);
+    settle();
+  endtask
+
+  // The child's ACK of b + k arrives behind k DATA, up to 15 of which still
+  // wait in the tracker's segment queue. The ACK must be judged against the h
+  // that the DATA bring, so it is taken and not ignored. The segment count
+  // wraps at 32, so 15 is the most that may wait.
+  task automatic case_ack_after_data();
+    seq_t base;
+    int   ignored;
+    int   counts  [8] = '{7, 8, 10, 14, 18, 20, 21, 24};
+    if (trace) $display("trace %0d/%0d: case_ack_after_data", cycle, now_tick);
+    base = 24'h040000;
+    open_group(11, base, 8'b0000_0001, 1'b0);
+    child_ack(11, 0, base);
+    settle();
+    foreach (counts[round]) begin
+      ignored  = seen_stat[ST_ACK_IGNORED];
+      seg_keep = (counts[round] < 15) ? counts[round] : 15;
+      for (int k = 0; k < counts[round]; k++) push_data(11, base + seq_t'(k), 1'b0);
+      while (data_queue.size() > seg_keep) step();
+      run(4);
+      child_ack(11, 0, base + seq_t'(counts[round]));
+      run(40);
+      seg_keep = 0;
+      base += seq_t'(counts[round]);
+      push_own_ack(11, base);
+      settle();
+      check(seen_stat[ST_ACK_IGNORED] == ignored, $sformatf(
+            "ack after data: ACK of b + %0d ignored", counts[round]));
+      check(m_ack[11][0] == base, $sformatf(
+            "ack after data: model took the ACK of b + %0d", counts[round]));
+    end
+    run_ticks(interval() + 2 * TOL_TICKS + 2);
+    check(m_r[11] == base, $sformatf("ack after data: reported %06h, expected %06h", m_r[11], base
+          ));
+    check_rest("ack after data");
+    close_group(11);
+    settle();
+  endtask
+
   task automatic case_reset();
     if (trace) $display("trace %0d/%0d: case_reset", cycle, now_tick);
     active.push_back(10);
@@ -2603,6 +2735,8 @@ module tb_aggr_bench;
     case_source_ip();
     case_software();
     case_burst();
+    case_close_pending();
+    case_ack_after_data();
     case_reset();
   endtask
 
