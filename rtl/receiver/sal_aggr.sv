@@ -469,15 +469,15 @@ module sal_aggr
   assign unused_tag = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
 
   // Every request in flight keeps a place in the upstream NACK queue. A NACK
-  // of a group that is not live is taken and dropped.
+  // of a group that is not live is taken with the same ready and dropped, so
+  // the ready depends on no input of this cycle.
   assign queue_room = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
   assign held_req = table_nack_valid ? table_nack : track_aggr_nack;
   assign held_req_live = group_live[held_req.group];
   assign held_req_valid        = queue_room && (table_nack_valid || track_aggr_nack_valid) && held_req_live;
   assign held_req_child = table_nack_valid;
-  assign table_nack_ready = (queue_room && held_req_ready) || (aggr_init_done && !held_req_live);
-  assign aggr_track_nack_ready = ((queue_room && held_req_ready) || (aggr_init_done && !held_req_live))
-                                 && !table_nack_valid;
+  assign table_nack_ready = queue_room && held_req_ready;
+  assign aggr_track_nack_ready = queue_room && held_req_ready && !table_nack_valid;
 
   sal_held #(
       .GROUPS(GROUPS)
