@@ -16,7 +16,10 @@ module sal_aggr_cover
     input logic              child_drop,
     input logic [ STATS-1:0] stat,
     input logic              nack_out_valid,
-    input logic              nack_out_ready
+    input logic              nack_out_ready,
+    input logic              child_ack_waits,
+    input logic              frame_withdrawn,
+    input logic              queued_nack_dropped
 );
 
   // RESTART GATE
@@ -48,5 +51,16 @@ module sal_aggr_cover
 
   c_nack_forward_held :
   cover property (@(posedge clk) disable iff (!rst_n) nack_out_valid && !nack_out_ready);
+
+  // CHILD ACK AFTER DATA
+  c_child_ack_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) child_ack_waits);
+
+  // GROUP CLOSE
+  c_close_withdraws_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_withdrawn);
+
+  c_close_drops_queued_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) queued_nack_dropped);
 
 endmodule
