@@ -72,34 +72,35 @@ module sal_wheel_checker
   assert property (@(posedge clk) disable iff (!checks_on) advance |=> !occupied[wheel_track_slot_now]);
 
   // EXPIRIES
-  // An expiry on offer stays until it is taken or its range is canceled.
-  logic cmd_cancels_shown;
+  // An expiry on offer stays until it is taken or a command names its range.
+  // An arm or a cancel ends the range's earlier timer and withdraws it.
+  logic cmd_names_shown;
 
-  assign cmd_cancels_shown = track_wheel_cmd_valid && wheel_track_cmd_ready
-      && (track_wheel_cmd.op == WHEEL_CANCEL) && (track_wheel_cmd.group == wheel_track_exp.group)
+  assign cmd_names_shown = track_wheel_cmd_valid && wheel_track_cmd_ready
+      && (track_wheel_cmd.group == wheel_track_exp.group)
       && (track_wheel_cmd.block == wheel_track_exp.block);
 
   a_exp_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      wheel_track_exp_valid && !track_wheel_exp_ready && !cmd_cancels_shown |=> wheel_track_exp_valid
+      wheel_track_exp_valid && !track_wheel_exp_ready && !cmd_names_shown |=> wheel_track_exp_valid
       && $stable(
       wheel_track_exp
   ));
 
   a_exp_withdrawn :
   assert property (@(posedge clk) disable iff (!checks_on)
-      wheel_track_exp_valid && !track_wheel_exp_ready && cmd_cancels_shown |=> !wheel_track_exp_valid);
+      wheel_track_exp_valid && !track_wheel_exp_ready && cmd_names_shown |=> !wheel_track_exp_valid);
 
   // ARMED TIMERS
-  // Every arm taken is kept by range and slot until its expiry is taken or
-  // it is canceled. An expiry taken in the cycle of its cancel still counts.
-  logic                            armed_q       [logic [RANGE_W+WHEEL_W-1:0]];
-  logic [GROUPS*WINDOW_BLOCKS-1:0] range_armed_q;
-  logic [             RANGE_W-1:0] cmd_range;
-  logic [             RANGE_W-1:0] exp_range;
-  logic                            cmd_taken;
-  logic                            exp_taken;
-  logic                            exp_armed;
+  // Every arm taken is kept by range and slot until its expiry is taken, it
+  // is canceled or the range is armed again. An expiry taken in the cycle of
+  // such a command still counts.
+  logic               armed_q   [logic [RANGE_W+WHEEL_W-1:0]];
+  logic [RANGE_W-1:0] cmd_range;
+  logic [RANGE_W-1:0] exp_range;
+  logic               cmd_taken;
+  logic               exp_taken;
+  logic               exp_armed;
 
   assign cmd_range = {track_wheel_cmd.group, track_wheel_cmd.block};
   assign exp_range = {wheel_track_exp.group, wheel_track_exp.block};
@@ -118,32 +119,17 @@ module sal_wheel_checker
         armed_q.delete({exp_range, wheel_track_exp.slot});
       end
       if (cmd_taken && (track_wheel_cmd.op == WHEEL_ARM)) begin
+        foreach (armed_q[key]) begin
+          if (key[RANGE_W+WHEEL_W-1-:RANGE_W] == cmd_range) begin
+            armed_q.delete(key);
+          end
+        end
         armed_q[{cmd_range, track_wheel_cmd.slot}] = 1'b1;
       end else if (cmd_taken) begin
         armed_q.delete({cmd_range, track_wheel_cmd.slot});
       end
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      range_armed_q <= '0;
-    end else begin
-      for (int range = 0; range < GROUPS * WINDOW_BLOCKS; range++) begin
-        if (cmd_taken && (cmd_range == RANGE_W'(range))) begin
-          range_armed_q[range] <= track_wheel_cmd.op == WHEEL_ARM;
-        end else if (exp_taken && (exp_range == RANGE_W'(range))) begin
-          range_armed_q[range] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The due ranges hold one bit each, so a range is armed again only after
-  // its cancel or its expiry.
-  a_one_timer_per_range :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      cmd_taken && (track_wheel_cmd.op == WHEEL_ARM) |-> !range_armed_q[cmd_range]);
 
   // STEPS OWED PER RANGE
   // An arm into slot s owes the pointer steps up to s, and its expiry may be
@@ -168,8 +154,8 @@ module sal_wheel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       wheel_track_exp_valid |-> steps_owed_q[exp_range] == '0);
 
-  // The wheel never shows an expiry that was not armed, or that was
-  // canceled.
+  // The wheel never shows an expiry that was not armed, or whose timer was
+  // canceled or armed again.
   a_exp_armed :
   assert property (@(posedge clk) disable iff (!checks_on) exp_taken |-> exp_armed);
 

@@ -40,9 +40,10 @@ module sal_wheel
   logic                         command;
   logic                         command_hit;
   slot_word_t                   command_bit;
-  logic                         cancel;
-  logic                         cancel_shown;
-  slot_word_t                   cancel_mask;
+  logic       [    RANGE_W-1:0] command_range;
+  slot_word_t                   command_mask;
+  logic                         command_shown;
+  logic                         command_meets_load;
   logic       [    RANGE_W-1:0] exp_index;
   slot_word_t                   exp_first;
   logic                         exp_take;
@@ -50,7 +51,8 @@ module sal_wheel
   logic                         exp_load;
   logic                         exp_valid_q;
   logic       [    RANGE_W-1:0] exp_index_q;
-  slot_t                        exp_slot;
+  slot_t      [     RANGES-1:0] range_slot_q;
+  slot_word_t                   slot_match;
 
   logic                         ram_req;
   logic                         ram_we;
@@ -89,8 +91,8 @@ module sal_wheel
   assign command = track_wheel_cmd_valid && wheel_track_cmd_ready;
   assign command_hit = occupied_q[track_wheel_cmd.slot];
   assign command_bit = slot_word_t'(1) << {track_wheel_cmd.group, track_wheel_cmd.block};
-  assign cancel = command && (track_wheel_cmd.op == WHEEL_CANCEL);
-  assign cancel_mask = cancel ? command_bit : '0;
+  assign command_range = {track_wheel_cmd.group, track_wheel_cmd.block};
+  assign command_mask = command ? command_bit : '0;
 
   // SLOT POINTER
   // The pointer follows the ticks one slot at a time and waits only for the
@@ -198,12 +200,32 @@ module sal_wheel
       .q    (read_pending_q)
   );
 
+  // ARMED SLOT PER RANGE
+  // Every range keeps the slot of its last arm. The tracker forgets a
+  // group's timers without a cancel when the group closes or stops, so an
+  // older bit of a range may still sit in the RAM after a new arm. A slot
+  // read therefore keeps only the ranges armed into that slot, and the
+  // expiry takes its slot from the copy, since the pointer may have moved on
+  // since the range fell due.
+  for (genvar r = 0; r < RANGES; r++) begin : g_range_slot
+    sal_reg_nr #(
+        .WIDTH(WHEEL_W)
+    ) u_slot (
+        .clk(clk),
+        .en (command && (track_wheel_cmd.op == WHEEL_ARM) && (command_range == RANGE_W'(r))),
+        .d  (track_wheel_cmd.slot),
+        .q  (range_slot_q[r])
+    );
+
+    assign slot_match[r] = range_slot_q[r] == slot_now_q;
+  end
+
   // DUE RANGES
   // The drain word holds every range whose slot has come round and whose
-  // expiry has not been shown, and each slot read is merged into it. A range
-  // has at most one bit in the wheel, so the merge never meets a range that
-  // is still due. A cancel clears the range wherever it is, the output
-  // register included, so no expiry reaches the tracker after its cancel.
+  // expiry has not been shown, and each slot read is merged into it. An arm
+  // or a cancel ends the range's earlier timer, so it clears the range from
+  // the drain word and withdraws it from the output register, and no stale
+  // expiry reaches the tracker.
   //
   // Expiries go block by block across the groups, so consecutive expiries
   // belong to different groups and the tracker takes them at full rate. The
@@ -258,20 +280,20 @@ module sal_wheel
     end
   end
 
-  // A cancel cycle loads nothing, which keeps the command off the search.
   assign exp_take = exp_valid_q && track_wheel_exp_ready;
-  assign cancel_shown = cancel && (exp_index_q == {track_wheel_cmd.group, track_wheel_cmd.block});
-  assign exp_withdraw = exp_valid_q && !exp_take && cancel_shown;
-  assign exp_load = (drain_q != '0) && !cancel && (!exp_valid_q || exp_take);
-  assign drain_d  = ((drain_q & ~(exp_load ? exp_first : '0)) | (read_pending_q ? ram_rdata : '0))
-                    & ~cancel_mask;
+  assign command_shown = command && (exp_index_q == command_range);
+  assign command_meets_load = command && (exp_index == command_range);
+  assign exp_withdraw = exp_valid_q && !exp_take && command_shown;
+  assign exp_load = (drain_q != '0) && !command_meets_load && (!exp_valid_q || exp_take);
+  assign drain_d  = ((drain_q & ~(exp_load ? exp_first : '0))
+                     | (read_pending_q ? (ram_rdata & slot_match) : '0)) & ~command_mask;
 
   sal_reg #(
       .WIDTH(RANGES)
   ) u_drain (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (read_pending_q || exp_load || cancel),
+      .en   (read_pending_q || exp_load || command),
       .d    (drain_d),
       .q    (drain_q)
   );
@@ -297,25 +319,9 @@ module sal_wheel
       .q    (exp_index_q)
   );
 
-  // ARMED SLOT PER RANGE
-  // The pointer may have moved on since a range fell due, so the expiry
-  // takes the range's slot from its own copy of the arm.
-  sal_ram_2p #(
-      .WORDS(RANGES),
-      .WIDTH(WHEEL_W)
-  ) u_range_slot (
-      .clk    (clk),
-      .wr_en  (command && (track_wheel_cmd.op == WHEEL_ARM)),
-      .wr_addr({track_wheel_cmd.group, track_wheel_cmd.block}),
-      .wr_data(track_wheel_cmd.slot),
-      .rd_en  (exp_load),
-      .rd_addr(exp_index),
-      .rd_data(exp_slot)
-  );
-
   assign wheel_track_exp_valid = exp_valid_q;
   assign wheel_track_exp.group = exp_index_q[RANGE_W-1:BLOCK_IDX_W];
   assign wheel_track_exp.block = exp_index_q[BLOCK_IDX_W-1:0];
-  assign wheel_track_exp.slot  = exp_slot;
+  assign wheel_track_exp.slot  = range_slot_q[exp_index_q];
 
 endmodule

@@ -152,7 +152,13 @@ module tb_sal_wheel;
         index = {cmd.group, cmd.block};
         check(cmd_ready, "command taken in the cycle it is raised");
         if (cmd.op == WHEEL_ARM) begin
+          // A new arm ends the range's earlier timer, as the tracker arms a
+          // range again without a cancel after a group closes.
           check(cmd.slot != slot_now, "no arm into the current slot");
+          for (int s = 0; s < WHEEL_SLOTS; s++) begin
+            armed[s][index] = 1'b0;
+          end
+          due[index] = 1'b0;
           armed[cmd.slot][index] = 1'b1;
           arm_ticks[index] = ticks_seen - int'(tick_us);
           arm_steps[index] = int'(WHEEL_W'(cmd.slot - slot_now));
@@ -355,8 +361,9 @@ module tb_sal_wheel;
   endtask
 
   // The tracker takes no expiry for longer than a whole turn of the wheel,
-  // while arms and cancels go on. Ranges fall due through the stall, and
-  // every one fires once after it, none before its delay.
+  // while arms, cancels and arms over a live timer go on. Ranges fall due
+  // through the stall, and every one fires once after it, none before its
+  // delay.
   task automatic test_stall();
     localparam int unsigned STALL_TICKS[3] = '{300, 600, 64};
     reset_dut();
@@ -372,9 +379,13 @@ module tb_sal_wheel;
         logic [6:0] index;
         index = 7'($urandom_range(0, RANGES - 1));
         if (range_armed(index)) begin
-          if ($urandom_range(0, 2) == 0) begin
-            send(WHEEL_CANCEL, index, 0);
-          end
+          case ($urandom_range(
+              0, 2
+          ))
+            0: send(WHEEL_CANCEL, index, 0);
+            1: send(WHEEL_ARM, index, $urandom_range(0, 254));
+            default: ;
+          endcase
         end else begin
           send(WHEEL_ARM, index, $urandom_range(0, 254) % (($urandom_range(0, 3) == 0) ? 4 : 255));
         end
