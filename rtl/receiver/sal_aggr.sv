@@ -397,14 +397,16 @@ module sal_aggr
   tx_ctl_t out_d;
   logic    out_load;
   logic    out_withdraw;
+  logic    out_free;
   logic    nack_out_live;
   logic    nack_out_killed;
 
   assign nack_out_live = nack_out_valid && !nack_out_killed && group_live[nack_out.group];
-  assign out_withdraw = out_valid_q && regs_aggr_grp_close[out_q.group];
-  assign out_load      = (!out_valid_q || tx_aggr_ctl_ready || out_withdraw) && (nack_out_live || ack_found);
-  assign nack_out_pop = nack_out_valid && (!nack_out_live || out_load);
-  assign ack_sent = out_load && !nack_out_live;
+  assign out_withdraw  = out_valid_q && regs_aggr_grp_close[out_q.group];
+  assign out_free      = !out_valid_q || tx_aggr_ctl_ready || out_withdraw;
+  assign out_load      = out_free && (nack_out_live || ack_found);
+  assign nack_out_pop  = nack_out_valid && (!nack_out_live || out_load);
+  assign ack_sent      = out_load && !nack_out_live;
 
   always_comb begin
     out_d = '0;
@@ -462,21 +464,23 @@ module sal_aggr
   logic            tag_in_ready;
   logic            unused_held;
   logic            unused_tag;
+  logic            held_req_any;
   logic            held_req_live;
   logic            tag_live;
 
-  assign unused_held = ^held_rsp_held;
-  assign unused_tag = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
+  assign unused_held           = ^held_rsp_held;
+  assign unused_tag            = tag_out_valid ^ nack_push_ready ^ tag_in_ready;
 
   // Every request in flight keeps a place in the upstream NACK queue. A NACK
   // of a group that is not live is taken with the same ready and dropped, so
   // the ready depends on no input of this cycle.
-  assign queue_room = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
-  assign held_req = table_nack_valid ? table_nack : track_aggr_nack;
-  assign held_req_live = group_live[held_req.group];
-  assign held_req_valid        = queue_room && (table_nack_valid || track_aggr_nack_valid) && held_req_live;
-  assign held_req_child = table_nack_valid;
-  assign table_nack_ready = queue_room && held_req_ready;
+  assign queue_room            = (32'(nack_queue_count) + 32'(tag_count)) < NACK_QUEUE;
+  assign held_req              = table_nack_valid ? table_nack : track_aggr_nack;
+  assign held_req_any          = table_nack_valid || track_aggr_nack_valid;
+  assign held_req_live         = group_live[held_req.group];
+  assign held_req_valid        = queue_room && held_req_any && held_req_live;
+  assign held_req_child        = table_nack_valid;
+  assign table_nack_ready      = queue_room && held_req_ready;
   assign aggr_track_nack_ready = queue_room && held_req_ready && !table_nack_valid;
 
   sal_held #(
