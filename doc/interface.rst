@@ -297,7 +297,7 @@ Source
   takes the next free transmit slot ahead of share order, charged to its
   share.
 - Shares: over any interval in which a set of groups stays eligible, their
-  slots are in proportion to their SHARE values (0 counts as 1) within one slot
+  slots are in proportion to their SHARE values (0 counts as 1) within two slots
   per group. Ties go to the group with the fewest reads in flight, then to the
   lowest group number.
 - A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
@@ -571,13 +571,13 @@ address that no register decodes in the build, an address with
 child address with ``pstrb`` other than 0xF completes with ``pslverr`` and
 has no effect. RING_LOG2 is clamped to 9 to 24 and SEG_LEN to 4,096 on
 write. A write takes effect
-for frames that start after its ``pready``.
+for frames that the transmitter accepts after its ``pready``.
 
 A register whose Build column names one build, and a field marked "source
 only" or "receiver only", belong to that build alone. The other build holds
 no storage for them. There they read 0, also after reset, and a write to
-them has no effect and completes without ``pslverr``, as for a statistics
-counter that the build never moves. Only an address that the build does not
+them has no effect and completes without ``pslverr``. A write to any
+statistics counter completes with ``pslverr``. Only an address that the build does not
 decode at all, such as a child address in the source, answers with
 ``pslverr``.
 
@@ -738,8 +738,8 @@ decode at all, such as a child address in the source, answers with
 
 Per-group registers sit at 0x400 + group x 0x40. Fields other than
 GROUP_ENABLE should only be changed while the group is disabled, except
-DOORBELL and SHARE. A change to an enabled group applies to frames started
-after it and has no other defined effect.
+DOORBELL and SHARE. A change to an enabled group applies to frames that the
+transmitter accepts after it and has no other defined effect.
 
 .. list-table:: Group registers
    :header-rows: 1
@@ -1047,7 +1047,8 @@ and a frame whose beats still wait behind another frame is withdrawn. A
 receiver starts no payload or completion-record write of the group once the
 enable bit is cleared. Writes already on the AXI bus complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
-flight. Enabling the group again starts it from START_PSN (or in join mode)
+flight and its queued jobs have left the host DMA, which can take as long as
+the reads of other groups queued ahead of them. Enabling the group again starts it from START_PSN (or in join mode)
 with every counter of its state cleared.
 
 An AXI error response stops only the affected group. It sets GROUP_ERROR,
