@@ -215,6 +215,8 @@ PSN and window
 
 - PSNs are 24 bits. Every comparison is made as an offset from a window base,
   modulo 2^24. "a before b" means (b - a) mod 2^24 is between 1 and 2^23 - 1.
+  PSNs exactly 2^23 apart are in neither order, and an ACK exactly 2^23 from
+  the cumulative ACK is ignored and counted (ACK_OLD).
 - A block is 64 PSNs with a base that is a multiple of 64. The block index of
   PSN *p* is (p / 64) mod 8, and per-block state carries the block's base.
 - The source sends DATA *p* only while p - floor64(cumulative ACK) < 512.
@@ -246,8 +248,9 @@ Source
     held off, into the repair-pending set.
 
 - Holdoff: a PSN that was put up for repair is held for between one and two
-  HOLDOFF times. A held PSN is confirmed again but not repaired again
-  (REPAIR_HELD counts NACKs with held bits). Enabling or disabling the group
+  HOLDOFF times, counted from when the source takes the NACK. That can trail
+  the NACK's arrival while the CONFIRM queue is full. A held PSN is confirmed
+  again but not repaired again (REPAIR_HELD counts NACKs with held bits). Enabling or disabling the group
   clears its holdoff.
 - CONFIRMs wait in a queue of four. A new CONFIRM for a (group, block) that
   is queued with the same RELEASED flag is merged into it by OR of the
@@ -300,6 +303,8 @@ Source
   slots are in proportion to their SHARE values (0 counts as 1) within two slots
   per group. Ties go to the group with the fewest reads in flight, then to the
   lowest group number.
+- A received ACK or NACK is checked against GROUP_ENABLE as it stands two
+  cycles after the frame's last beat (DROP_GROUP).
 - A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
   parking) and yields its slots meanwhile.
 
@@ -319,6 +324,12 @@ Receiver
      *b* and *h* move up past them, and received PSNs there whose placement
      is still in flight keep it but no longer hold *b* back. OUT_OF_WINDOW
      is counted once for the segment, and *p* goes on to the next check.
+     The sweep writes its LOST records at the rate host memory takes them,
+     at most one every two cycles. Until it ends, the segment or SYNC behind
+     it waits and its gap is not open yet. A range of a block the sweep has
+     not reached can still fire and NACK PSNs that the segment released.
+     Segments and control frames of every group queue behind the sweep and
+     can be dropped (DROP_NO_BUFFER).
   #. *p* at or beyond *L*: refused, left missing and counted (RING_FULL).
   #. Otherwise *p* is accepted and placed, and *h* moves up to *p*.
 
@@ -346,6 +357,8 @@ Receiver
 - Software may read a completion record, and move the consumer PSN past it,
   before the block has the record's B response. A consumer PSN ahead of *b*
   or of a received PSN therefore never limits either rule.
+- Every event is checked against *L* as it stands when the tracker takes the
+  event, which can include a consumer PSN written after the frame arrived.
 - SYNC *s*: a joining group without a base takes *s* as its base. Otherwise
   the SYNC first goes through check 2 above as a segment at *s* - 1, so it
   may complete released PSNs as LOST, but it is never accepted and never
@@ -354,7 +367,9 @@ Receiver
   a gap as above. PSNs beyond that bound are left for later SYNCs. Every node
   that gets a SYNC repeats its ACK upstream.
 - Join mode: a group enabled with its JOIN bit set takes the first DATA PSN
-  or SYNC PSN as its base. A REPAIR never sets the base. Frames before the
+  or SYNC PSN as its base. A REPAIR never sets the base. The first DATA sets
+  the base even when the ring limit refuses it, so software reads STATUS_A
+  and then writes the consumer PSN. Frames before the
   base is set are counted as duplicates. Earlier PSNs never count as lost.
   This is how a node that was reset rejoins at the current PSN.
 - Without join mode the base and the next expected PSN are START_PSN.
@@ -379,7 +394,8 @@ Aggregator
     mode and has no base yet;
   - the child's stored ACK is known and *a* is before it;
   - *a* is the child's first report since the enable and lies more than 512
-    PSNs before *r*.
+    PSNs before *r*;
+  - *a* reaches the aggregator after the group's disable.
 
   An ignored ACK does not count as hearing the child and changes nothing
   else.
@@ -401,6 +417,7 @@ Aggregator
   - a DATA with LAST was seen and no DATA of the group arrived for ACK_QUIET
     since.
 
+  When the gate opens by time, an ACK goes at once if *m* differs from *r*.
   Also, while *m* is before *h* + 1, an ACK goes every ACK_INTERVAL as a
   keepalive even when unchanged, and a SYNC makes the node send *m* once
   even when unchanged.
