@@ -465,7 +465,9 @@ Both builds have this port list. Unused outputs are driven low.
    * - ``rst_n``
      - in
      - 1
-     - asynchronous active-low reset, released synchronously inside
+     - asynchronous active-low reset, released synchronously inside. It is
+       also the reset (ARESETn) of the AXI4 and AXI4-Stream interfaces, so
+       the host-memory interconnect and the MAC are reset with it
    * - ``sal_mac_tdata``, ``sal_mac_tkeep``, ``sal_mac_tvalid``, ``sal_mac_tlast``
      - out
      - 128, 16, 1, 1
@@ -545,7 +547,8 @@ Host memory
      - RECORD_BASE
      - rewritten whenever the released PSN advances
 
-Records are 16 bytes, written as one beat with all strobes, little-endian.
+Payload writes strobe exactly the segment's bytes. Records are 16 bytes,
+written as one beat with all strobes, little-endian.
 
 .. list-table::
    :header-rows: 1
@@ -587,7 +590,8 @@ address that no register decodes in the build, an address with
 ``paddr[1:0]`` not zero, a write to a read-only register, or a write to a
 child address with ``pstrb`` other than 0xF completes with ``pslverr`` and
 has no effect. RING_LOG2 is clamped to 9 to 24 and SEG_LEN to 4,096 on
-write. A write takes effect
+write, after the strobed bytes are merged and the bits outside the field are
+dropped. A write takes effect
 for frames that the transmitter accepts after its ``pready``.
 
 A register whose Build column names one build, and a field marked "source
@@ -833,7 +837,9 @@ transmitter accepts after it and has no other defined effect.
      - DOORBELL
      - RW
      - both
-     - [23:0] producer PSN (source) or consumer PSN (receiver)
+     - [23:0] producer PSN (source) or consumer PSN (receiver). Kept across
+       a disable and enable, so software writes it before it enables the
+       group
    * - 0x34
      - STATUS_A
      - RO
@@ -848,14 +854,16 @@ transmitter accepts after it and has no other defined effect.
      - STATUS_C
      - RO
      - both
-     - [23:0] released PSN (source) or last reported ACK (receiver)
+     - [23:0] released PSN (source) or last reported ACK (receiver, 0 until
+       the first ACK after an enable)
 
 Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
 32-bit IPv4 address each, reset 0 by the initialisation. An access to a child
 address holds ``pready`` low for at most four cycles.
 
 The status registers read 0 after reset and follow the group while it is
-enabled. A disabled group's status registers hold no defined value, so
+enabled. An enable shows in the group's status registers and in GROUP_ERROR
+within 8 cycles of its ``pready``. A disabled group's status registers hold no defined value, so
 software reads them only while the group is enabled. A read of the
 write-only STATS_CLEAR returns no defined value.
 
@@ -1062,7 +1070,10 @@ as LOST. A frame already started on the MAC completes. A
 frame has started once its first beat is offered with ``sal_mac_tvalid``,
 and a frame whose beats still wait behind another frame is withdrawn. A
 receiver starts no payload or completion-record write of the group once the
-enable bit is cleared. Writes already on the AXI bus complete.
+enable bit is cleared. No read or write of the group starts later than the
+cycle after the ``pready`` of the write that clears its enable bit, or than
+the cycle after a read error takes effect. Writes already on the AXI bus
+complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
 flight and its queued jobs have left the host DMA, which can take as long as
 the reads of other groups queued ahead of them. Enabling the group again starts it from START_PSN (or in join mode)
@@ -1070,6 +1081,8 @@ with every counter of its state cleared.
 
 An AXI error response stops only the affected group. It sets GROUP_ERROR,
 raises the error interrupt, and drops that group's work as a disable would.
+A stopped group still takes ACKs and writes its release records until it is
+disabled.
 Software clears the condition by disabling and enabling the group.
 
 Errors and their outcome
@@ -1102,6 +1115,10 @@ Errors and their outcome
      - ACK_ERROR, error interrupt, ignored
    * - older ACK (source)
      - ACK_OLD, ignored
+   * - NACK reaching the source while its CONFIRM queue is full (MAC
+       stalled, or NACKs for many blocks at the wire rate)
+     - dropped, DROP_NO_BUFFER. The receiver's range retries after
+       RETRY_DELAY
    * - child ACK behind its stored ACK or beyond *h* + 1
      - ACK_IGNORED
    * - child frame from the wrong address
@@ -1174,6 +1191,17 @@ Budgets and default timing
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
+   * - segments received
+     - with host memory that answers at once, segments of 64 payload bytes
+       or more are taken back to back at the line rate. Shorter ones are
+       partly dropped (DROP_NO_BUFFER)
+   * - MAC stalled
+     - while the MAC holds ``tready`` low, control frames that need an
+       upstream frame queue and can be dropped (DROP_NO_BUFFER)
+   * - out-of-window sweep
+     - one LOST record per PSN, at most one every two cycles, at the rate
+       host memory takes them. Segments and control frames of every group
+       queue behind it (Receiver rules, check 2)
    * - timer expiries
      - up to 128 in one slot at one every two cycles, so a drain may span
        three ticks
