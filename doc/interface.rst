@@ -324,12 +324,12 @@ Receiver
      *b* and *h* move up past them, and received PSNs there whose placement
      is still in flight keep it but no longer hold *b* back. OUT_OF_WINDOW
      is counted once for the segment, and *p* goes on to the next check.
-     The sweep writes its LOST records at the rate host memory takes them,
-     at most one every two cycles. Until it ends, the segment or SYNC behind
-     it waits and its gap is not open yet. A range of a block the sweep has
-     not reached can still fire and NACK PSNs that the segment released.
-     Segments and control frames of every group queue behind the sweep and
-     can be dropped (DROP_NO_BUFFER).
+     The sweep writes one LOST record per PSN at the rate host memory takes
+     them. Until it ends, the segment or SYNC behind it waits and its gap is
+     not open yet. A range of a block the sweep has not reached can still
+     fire and NACK PSNs that the segment released. Segments and control
+     frames of every group queue behind the sweep and can be dropped
+     (DROP_NO_BUFFER).
   #. *p* at or beyond *L*: refused, left missing and counted (RING_FULL).
   #. Otherwise *p* is accepted and placed, and *h* moves up to *p*.
 
@@ -1199,9 +1199,7 @@ Budgets and default timing
      - while the MAC holds ``tready`` low, control frames that need an
        upstream frame queue and can be dropped (DROP_NO_BUFFER)
    * - out-of-window sweep
-     - one LOST record per PSN, at most one every two cycles, at the rate
-       host memory takes them. Segments and control frames of every group
-       queue behind it (Receiver rules, check 2)
+     - at most one LOST record every two cycles
    * - timer expiries
      - up to 128 in one slot at one every two cycles, so a drain may span
        three ticks
