@@ -250,8 +250,8 @@ Source
 - Holdoff: a PSN that was put up for repair is held for between one and two
   HOLDOFF times, counted from when the source takes the NACK. That can trail
   the NACK's arrival while the CONFIRM queue is full. A held PSN is confirmed
-  again but not repaired again (REPAIR_HELD counts NACKs with held bits). Enabling or disabling the group
-  clears its holdoff.
+  again but not repaired again (REPAIR_HELD counts NACKs with held bits).
+  Enabling or disabling the group clears its holdoff.
 - CONFIRMs wait in a queue of four. A new CONFIRM for a (group, block) that
   is queued with the same RELEASED flag is merged into it by OR of the
   bitmaps. CONFIRMs with different flags never merge.
@@ -300,9 +300,9 @@ Source
   takes the next free transmit slot ahead of share order, charged to its
   share.
 - Shares: over any interval in which a set of groups stays eligible, their
-  slots are in proportion to their SHARE values (0 counts as 1) within two slots
-  per group. Ties go to the group with the fewest reads in flight, then to the
-  lowest group number.
+  slots are in proportion to their SHARE values (0 counts as 1) within two
+  slots per group. Ties go to the group with the fewest reads in flight, then
+  to the lowest group number.
 - A received ACK or NACK is checked against GROUP_ENABLE as it stands two
   cycles after the frame's last beat (DROP_GROUP).
 - A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
@@ -595,12 +595,11 @@ dropped. A write takes effect
 for frames that the transmitter accepts after its ``pready``.
 
 A register whose Build column names one build, and a field marked "source
-only" or "receiver only", belong to that build alone. The other build holds
-no storage for them. There they read 0, also after reset, and a write to
-them has no effect and completes without ``pslverr``. A write to any
-statistics counter completes with ``pslverr``. Only an address that the build does not
-decode at all, such as a child address in the source, answers with
-``pslverr``.
+only" or "receiver only", belong to that build alone. The other build holds no
+storage for them. There they read 0, also after reset, and a write to them has
+no effect and completes without ``pslverr``. A write to any statistics counter
+completes with ``pslverr``. Only an address that the build does not decode at
+all, such as a child address in the source, answers with ``pslverr``.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -863,9 +862,9 @@ address holds ``pready`` low for at most four cycles.
 
 The status registers read 0 after reset and follow the group while it is
 enabled. An enable shows in the group's status registers and in GROUP_ERROR
-within 8 cycles of its ``pready``. A disabled group's status registers hold no defined value, so
-software reads them only while the group is enabled. A read of the
-write-only STATS_CLEAR returns no defined value.
+within 8 cycles of its ``pready``. A disabled group's status registers hold no
+defined value, so software reads them only while the group is enabled. A read
+of the write-only STATS_CLEAR returns no defined value.
 
 Statistics counters are read-only, 32 bits, wrap at 2^32, and are cleared by
 STATS_CLEAR and by reset. Counter *n* is at 0x800 + 4 *n*. A counter that a
@@ -1076,8 +1075,9 @@ the cycle after a read error takes effect. Writes already on the AXI bus
 complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
 flight and its queued jobs have left the host DMA, which can take as long as
-the reads of other groups queued ahead of them. Enabling the group again starts it from START_PSN (or in join mode)
-with every counter of its state cleared.
+the reads of other groups queued ahead of them. Enabling the group again
+starts it from START_PSN (or in join mode) with every counter of its state
+cleared.
 
 An AXI error response stops only the affected group. It sets GROUP_ERROR,
 raises the error interrupt, and drops that group's work as a disable would.
