@@ -182,6 +182,13 @@ module sal_dma_checker
     a_no_segments :
     assert property (@(posedge clk) !dma_sched_job_ready && !dma_sched_done_valid && !dma_tx_seg_valid
         && !dma_buf_wr_en && !dma_repair_release_ready && !dma_mem_arvalid && !dma_mem_rready);
+
+    // AXI_ERROR counts each write answered in error, two cycles after its
+    // response. The response code is read by upward reference to the unit.
+    a_axi_error_per_write :
+    assert property (@(posedge clk) disable iff (!checks_on) dma_regs_stat[ST_AXI_ERROR] == $past(
+        b_take && sal_host_dma.mem_dma_bresp[1], 2
+    ));
   end
 
   a_known_control :

@@ -157,8 +157,93 @@ module sal_dma_place_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       record_push |-> !entry_old_q[ENTRY_W'(record)] && !closed_q[entry_group_q[ENTRY_W'(record)]]);
 
-  // An old job retires without an error, so it never stops the reopened group.
+  // ERROR STOP
+  // These signals are read by upward reference to the bound unit, because
+  // the bind names only the ports above.
+  logic                 b_error_taken;
+  logic                 b_error_q;
+  logic                 stop_live;
+  group_t               stop_group;
+  logic   [ GROUPS-1:0] stopped_q;
+  logic   [ENTRIES-1:0] entry_failed_q;
+  group_t               pay_group;
+  group_t               record_group;
+
+  assign b_error_taken = sal_dma_place.mem_dma_bvalid && sal_dma_place.dma_mem_bready
+      && sal_dma_place.mem_dma_bresp[1];
+  assign stop_group = entry_group_q[track_entry];
+  assign stop_live = b_error_q && (b_payload || b_record) && !entry_old_q[track_entry]
+      && !stopped_q[stop_group] && !group_event[stop_group];
+  assign pay_group = entry_group_q[ENTRY_W'(pay)];
+  assign record_group = entry_group_q[ENTRY_W'(record)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_error_q      <= 1'b0;
+      stopped_q      <= '0;
+      entry_failed_q <= '0;
+    end else begin
+      b_error_q <= b_error_taken;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (grp_open[g]) begin
+          stopped_q[g] <= 1'b0;
+        end else if (stop_live && (stop_group == group_t'(g))) begin
+          stopped_q[g] <= 1'b1;
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (setup_valid && (ENTRY_W'(tail) == ENTRY_W'(entry))) begin
+          entry_failed_q[entry] <= 1'b0;
+        end else if (group_event[entry_group_q[entry]]) begin
+          entry_failed_q[entry] <= 1'b0;
+        end else if (stop_live && b_payload && (track_entry == ENTRY_W'(entry))) begin
+          entry_failed_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // From the cycle after the error response is taken, no write of the group
+  // is queued until the group is opened again.
+  a_no_payload_after_stop :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pay_push |-> !stopped_q[pay_group] && !(stop_live && (stop_group == pay_group)));
+
+  a_no_record_after_stop :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      record_push |-> !stopped_q[record_group] && !(stop_live && (stop_group == record_group)));
+
+  a_no_record_of_failed_job :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      record_push |-> !entry_failed_q[ENTRY_W'(record)]);
+
+  a_stop_reported :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      stop_live |=> sal_dma_place.place_error_valid
+      && sal_dma_place.place_error_group == $past(
+      stop_group
+  ));
+
+  a_stop_only_on_error :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      sal_dma_place.place_error_valid |-> $past(
+      stop_live
+  ));
+
+  // Every write answered in error is counted once, two cycles after its response.
+  a_error_counted :
+  assert property (@(posedge clk) disable iff (!checks_on) sal_dma_place.place_error_count == $past(
+      b_error_taken, 2
+  ));
+
+  // An old job retires without an error, so it never stops the reopened
+  // group. A failed job of the current run retires with one.
   a_old_job_quiet :
-  assert property (@(posedge clk) disable iff (!checks_on) drop_retire |=> done_valid && !done_error);
+  assert property (@(posedge clk) disable iff (!checks_on)
+      drop_retire && !entry_failed_q[track_entry] |=> done_valid && !done_error);
+
+  a_failed_job_reported :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      drop_retire && entry_failed_q[track_entry] |=> done_valid && done_error);
 
 endmodule

@@ -16,6 +16,7 @@ module sal_dma_place
     output logic        dma_track_done_valid,
     output place_done_t dma_track_done,
     output logic        place_error_valid,
+    output group_t      place_error_group,
     output logic        place_error_count,
 
     // RECEIVE BUFFER
@@ -129,20 +130,28 @@ module sal_dma_place
   assign job_accept = track_dma_place_valid && dma_track_place_ready;
 
   // GROUP CLOSURE
-  // Work of a group that is closed or reopened after its job was taken is
-  // stale: payload not yet issued and the record are skipped, and the entry
-  // retires with a completion of its old epoch. The tracker tags jobs with an
-  // epoch that steps only when it handles the close, so jobs taken while the
-  // group is closed are stale as well, and so is the one job the tracker
-  // still offers when the group is opened again.
-  logic [GROUPS-1:0] group_event;
-  logic [GROUPS-1:0] closed_q;
-  logic [GROUPS-1:0] drop_next_q;
-  logic              intake_stale;
-  logic              setup_stale_q;
-  logic              setup_stale;
+  // Work of a group that is closed, reopened or stopped by an error after its
+  // job was taken is stale: payload not yet issued and the record are
+  // skipped, and the entry retires with a completion of its old epoch. The
+  // tracker tags jobs with an epoch that steps only when it handles the close
+  // or stop, so jobs taken while the group is closed or stopped are stale as
+  // well, and so is the one job the tracker still offers when the group is
+  // opened again.
+  logic   [GROUPS-1:0] group_event;
+  logic   [GROUPS-1:0] group_drop;
+  logic   [GROUPS-1:0] stop_event;
+  logic   [GROUPS-1:0] closed_q;
+  logic   [GROUPS-1:0] stopped_q;
+  logic   [GROUPS-1:0] drop_next_q;
+  logic                intake_stale;
+  logic                setup_stale_q;
+  logic                setup_stale;
+  logic                b_error;
+  logic                stop_now;
+  group_t              stop_group;
 
   assign group_event = regs_dma_grp_open | regs_dma_grp_close;
+  assign group_drop  = group_event | stop_event;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_closure
     logic offered;
@@ -159,6 +168,14 @@ module sal_dma_place
         .q    (closed_q[g])
     );
 
+    sal_reg u_stopped (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (regs_dma_grp_open[g] || stop_event[g]),
+        .d    (!regs_dma_grp_open[g]),
+        .q    (stopped_q[g])
+    );
+
     sal_reg u_drop_next (
         .clk  (clk),
         .rst_n(rst_n),
@@ -168,8 +185,8 @@ module sal_dma_place
     );
   end
 
-  assign intake_stale = closed_q[track_dma_place.group] || drop_next_q[track_dma_place.group]
-      || group_event[track_dma_place.group];
+  assign intake_stale = closed_q[track_dma_place.group] || stopped_q[track_dma_place.group]
+      || drop_next_q[track_dma_place.group] || group_drop[track_dma_place.group];
 
   sal_reg u_setup_valid (
       .clk  (clk),
@@ -203,7 +220,7 @@ module sal_dma_place
       .q({setup_job_q, setup_stale_q, setup_ring_base_q, setup_record_base_q, setup_index_q})
   );
 
-  assign setup_stale = setup_stale_q || group_event[setup_job_q.group];
+  assign setup_stale = setup_stale_q || group_drop[setup_job_q.group];
 
   // Lengths and address sums are latched one cycle after the job is taken.
   assign setup_payload = setup_job_q.status == CPL_OK;
@@ -280,7 +297,8 @@ module sal_dma_place
   assign record_entry = entry_t'(record_q);
   assign record_job = entry_job_q[record_entry];
   assign record_ready = record_pending && !entry_stale_q[record_entry]
-      && (entry_acked_q[record_entry] == entry_bursts_q[record_entry]);
+      && (entry_acked_q[record_entry] == entry_bursts_q[record_entry])
+      && !(b_error && (record_job.group == stop_group));
 
   // A stale entry leaves a marker in the response queue instead of its record,
   // so it retires in order behind its payload writes.
@@ -301,7 +319,10 @@ module sal_dma_place
 
   // WRITE ADDRESS
   // Records go ahead of payload, because each one holds back its entry and
-  // every later entry from retiring.
+  // every later entry from retiring. In the cycle an error stops a group its
+  // entries are not yet stale, so any error response holds back the writes of
+  // its group for that cycle. The hold leaves out the stale check of the stop
+  // to keep it off the issue path.
   logic                 aw_in_ready;
   logic                 desc_ready;
   logic                 track_in_ready;
@@ -316,7 +337,7 @@ module sal_dma_place
   assign record_push = record_ready && aw_room;
   assign drop_push = record_drop && track_in_ready;
   assign pay_push = pay_pending && (pay_bursts != '0) && !entry_stale_q[pay_entry] && aw_room
-      && !record_ready && !record_drop;
+      && !record_ready && !record_drop && !(b_error && (pay_job.group == stop_group));
   assign cut_push = pay_cut && desc_ready && !record_ready && !record_drop;
   assign pay_advance = pay_skip || cut_push || (pay_push && pay_final);
   assign aw_push = record_push || pay_push;
@@ -465,32 +486,63 @@ module sal_dma_place
   assign b_payload = b_valid_q && !track_record;
   assign b_record  = b_valid_q && track_record;
 
-  // RETIREMENT
+  // ERROR STOP
+  // A write answered in error stops its group one cycle after the response
+  // is taken: every entry of the group turns stale as on a close, and the
+  // failed entry retires without a record. An error of a stale entry is
+  // counted but stops nothing, because the group has been closed or reopened
+  // since.
   /* verilator lint_off UNUSEDSIGNAL */
   place_job_t head_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       retire;
-  logic       done_error;
-  logic       done_stop;
-  logic       done_valid_q;
-  logic       done_stop_q;
-  logic       done_count_q;
+  logic       error_valid_q;
+  logic       error_count_q;
 
-  // An error of a stale entry is counted but stops nothing, because the
-  // group has been closed or reopened since.
-  assign head_job   = entry_job_q[track_entry];
-  assign retire     = b_record || drop_retire;
-  assign done_error = entry_error_q[track_entry] || (b_record && b_error_q);
-  assign done_stop  = b_record && done_error && !entry_stale_q[track_entry];
+  assign head_job = entry_job_q[track_entry];
+  assign b_error = b_valid_q && b_error_q;
+  assign stop_group = head_job.group;
+  assign stop_now = b_error && !entry_stale_q[track_entry] && !group_event[stop_group];
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_stop
+    assign stop_event[g] = stop_now && (stop_group == group_t'(g));
+  end
 
   sal_reg #(
-      .WIDTH(3)
-  ) u_done_valid (
+      .WIDTH(2)
+  ) u_error_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (b_valid_q || error_valid_q || error_count_q),
+      .d    ({stop_now, b_error}),
+      .q    ({error_valid_q, error_count_q})
+  );
+
+  sal_reg_nr #(
+      .WIDTH(GROUP_W)
+  ) u_error_group (
+      .clk(clk),
+      .en (stop_now),
+      .d  (stop_group),
+      .q  (place_error_group)
+  );
+
+  assign place_error_valid = error_valid_q;
+  assign place_error_count = error_count_q;
+
+  // RETIREMENT
+  logic retire;
+  logic done_error;
+  logic done_valid_q;
+
+  assign retire     = b_record || drop_retire;
+  assign done_error = entry_error_q[track_entry] || (b_record && stop_now);
+
+  sal_reg u_done_valid (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (retire || done_valid_q),
-      .d    ({retire, retire && done_stop, retire && done_error}),
-      .q    ({done_valid_q, done_stop_q, done_count_q})
+      .d    (retire),
+      .q    (done_valid_q)
   );
 
   sal_reg_nr #(
@@ -498,13 +550,11 @@ module sal_dma_place
   ) u_done (
       .clk(clk),
       .en (retire),
-      .d  ({head_job.group, head_job.psn, head_job.epoch, done_stop}),
+      .d  ({head_job.group, head_job.psn, head_job.epoch, done_error}),
       .q  (dma_track_done)
   );
 
   assign dma_track_done_valid = done_valid_q;
-  assign place_error_valid = done_stop_q;
-  assign place_error_count = done_count_q;
 
   // POINTERS
   sal_reg #(
@@ -551,11 +601,15 @@ module sal_dma_place
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic entry_alloc;
     logic entry_ack;
+    logic entry_event;
     logic entry_closed;
+    logic entry_fail;
 
     assign entry_alloc = setup_valid_q && (entry_t'(tail_q) == entry_t'(entry));
     assign entry_ack = b_payload && (track_entry == entry_t'(entry));
-    assign entry_closed = group_event[entry_job_q[entry].group];
+    assign entry_event = group_event[entry_job_q[entry].group];
+    assign entry_closed = group_drop[entry_job_q[entry].group];
+    assign entry_fail = stop_now && (track_entry == entry_t'(entry));
     assign entry_page[entry] = page_t'(index_join(
         record_high_t'(entry_page_high_q[entry]), entry_page_sum_q[entry]
     ));
@@ -598,11 +652,13 @@ module sal_dma_place
         .q    (entry_acked_q[entry])
     );
 
+    // A failed entry that is closed or reopened before it retires completes
+    // without an error, as any other entry of the old run.
     sal_reg u_error (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (entry_alloc || (entry_ack && b_error_q)),
-        .d    (!entry_alloc),
+        .en   (entry_alloc || entry_event || entry_fail),
+        .d    (entry_fail && !entry_alloc),
         .q    (entry_error_q[entry])
     );
 

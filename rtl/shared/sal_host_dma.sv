@@ -33,10 +33,10 @@ module sal_host_dma
     input  buf_slot_t                  tx_dma_free_slot,
 
     // RELEASE RECORDS
-    input  logic       repair_dma_release_valid,
-    input  group_psn_t repair_dma_release,
-    output logic       dma_repair_release_ready,
-    output logic [GROUPS-1:0] dma_sched_release_busy,
+    input  logic                    repair_dma_release_valid,
+    input  group_psn_t              repair_dma_release,
+    output logic                    dma_repair_release_ready,
+    output logic       [GROUPS-1:0] dma_sched_release_busy,
 
     // PLACEMENT
     input  logic                         track_dma_place_valid,
@@ -220,8 +220,9 @@ module sal_host_dma
   end else begin : g_receiver
 
     // PLACEMENT
-    logic place_error_valid;
-    logic place_error_count;
+    logic   place_error_valid;
+    group_t place_error_group;
+    logic   place_error_count;
 
     sal_dma_place u_place (
         .clk                  (clk),
@@ -236,6 +237,7 @@ module sal_host_dma
         .dma_track_done_valid (dma_track_done_valid),
         .dma_track_done       (dma_track_done),
         .place_error_valid    (place_error_valid),
+        .place_error_group    (place_error_group),
         .place_error_count    (place_error_count),
         .dma_buf_rd_en        (dma_buf_rd_en),
         .dma_buf_rd_addr      (dma_buf_rd_addr),
@@ -258,7 +260,7 @@ module sal_host_dma
     );
 
     assign unit_error_valid = place_error_valid;
-    assign unit_error_group = dma_track_done.group;
+    assign unit_error_group = place_error_group;
     assign axi_error_count = place_error_count;
     assign completion = dma_track_done_valid;
 
