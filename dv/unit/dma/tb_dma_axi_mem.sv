@@ -64,6 +64,9 @@ module tb_dma_axi_mem
   int unsigned r_error_pct = 0;
   logic [GROUPS-1:0] r_error_ids = '1;
   int unsigned b_error_pct = 0;
+  // Every write burst that starts in [b_fail_low, b_fail_high) is answered SLVERR
+  logic [ADDR_W-1:0] b_fail_low = '0;
+  logic [ADDR_W-1:0] b_fail_high = '0;
 
   // One read burst at this address fails, and later bursts of its ID wait
   // r_fail_hold cycles behind it
@@ -276,7 +279,7 @@ module tb_dma_axi_mem
         burst.beats = 9'(int'(awlen) + 1);
         burst.beat = '0;
         burst.ready_cycle = '0;
-        burst.error = draw(b_error_pct);
+        burst.error = draw(b_error_pct) || (awaddr >= b_fail_low && awaddr < b_fail_high);
         write_queue.push_back(burst);
         writes_open++;
       end

@@ -57,6 +57,10 @@ module tb_sal_dma_receiver;
     bit                           record_error;
     bit                           accepted;
     bit                           stale;  // taken after its group was closed
+    bit                           old;  // taken or left over from before a close or open
+    bit                           failed;  // its payload write failed and stopped the group
+    bit                           record_stop;  // its record write failed and stopped the group
+    int                           stop_writes;  // write addresses taken when its group stopped
     bit                           no_record;  // closed before its record was issued
     bit                           no_payload;  // closed before its remaining bursts were issued
     longint unsigned              closed_at;
@@ -103,7 +107,7 @@ module tb_sal_dma_receiver;
   logic                         seg_valid;
   tx_seg_t                      seg;
   logic                         release_ready;
-  logic [GROUPS-1:0] release_busy;
+  logic        [    GROUPS-1:0] release_busy;
   logic                         place_valid;
   place_job_t                   place;
   logic                         place_ready;
@@ -277,6 +281,15 @@ module tb_sal_dma_receiver;
   logic            [GROUPS-1:0] close_next = '0;
   logic            [GROUPS-1:0] open_next = '0;
   int unsigned                  dropped_jobs = 0;
+  bit                           group_stopped        [   GROUPS];
+  longint unsigned              stopped_at           [   GROUPS];
+  bit                           recovering           [   GROUPS];
+  longint unsigned              stop_expected        [        $];
+  group_t                       stop_group_expected  [        $];
+  longint unsigned              count_expected       [        $];
+  int unsigned                  aw_taken = 0;
+  int unsigned                  stops = 0;
+  int unsigned                  axi_errors = 0;
   place_job                     presented;
   place_job                     slot_owner           [BUF_SLOTS];
   logic            [DATA_W-1:0] rx_buffer            [BUF_WORDS];
@@ -298,6 +311,7 @@ module tb_sal_dma_receiver;
   int unsigned                  fixed_len = 0;
   int unsigned                  groups_used = GROUPS;
   bit                           use_fixed_len = 1'b0;
+  bit                           auto_recover = 1'b0;
 
   function automatic void check(bit condition, string message);
     if (condition) begin
@@ -376,6 +390,7 @@ module tb_sal_dma_receiver;
       return null;
     end
     made = new();
+    made.stop_writes = -1;
     made.group = group;
     made.psn = next_psn[group];
     made.ok = !chance(lost_pct);
@@ -458,6 +473,12 @@ module tb_sal_dma_receiver;
         presented.stale = 1'b1;
       end
       if (presented.stale) begin
+        presented.old = 1'b1;
+      end
+      if (group_stopped[presented.group]) begin
+        presented.stale = 1'b1;
+      end
+      if (presented.stale) begin
         presented.no_record  = 1'b1;
         presented.no_payload = 1'b1;
       end else begin
@@ -529,12 +550,13 @@ module tb_sal_dma_receiver;
       if (awaddr >= RECORD_REGION) begin
         place_job owner;
         while (record_order.size() != 0 && record_order[0].no_record
-               && !(awaddr == record_order[0].record_addr && cycle <= record_order[0].closed_at + CLOSE_GRACE)) begin
-          check(awaddr != record_order[0].record_addr, $sformatf(
-                "job %0d record written %0d cycles after its group was closed",
-                record_order[0].id,
-                cycle - record_order[0].closed_at
-                ));
+               && !(awaddr == record_order[0].record_addr && late_allowed(
+            record_order[0]
+        ) && !record_order[0].failed)) begin
+          check(awaddr != record_order[0].record_addr || !record_order[0].failed, $sformatf(
+                "job %0d record written after its payload write failed", record_order[0].id));
+          check(awaddr != record_order[0].record_addr || record_order[0].failed, late_message(
+                record_order[0], "record"));
           void'(record_order.pop_front());
         end
         owner = record_order.size() != 0 ? record_order[0] : null;
@@ -567,12 +589,10 @@ module tb_sal_dma_receiver;
         place_job owner;
         while (payload_order.size() != 0 && payload_order[0].no_payload && !(awaddr == next_burst(
             payload_order[0]
-        ) && cycle <= payload_order[0].closed_at + CLOSE_GRACE)) begin
-          check(awaddr != next_burst(payload_order[0]), $sformatf(
-                "job %0d payload written %0d cycles after its group was closed",
-                payload_order[0].id,
-                cycle - payload_order[0].closed_at
-                ));
+        ) && late_allowed(
+            payload_order[0]
+        ))) begin
+          check(awaddr != next_burst(payload_order[0]), late_message(payload_order[0], "payload"));
           void'(payload_order.pop_front());
         end
         owner = payload_order.size() != 0 ? payload_order[0] : null;
@@ -605,6 +625,10 @@ module tb_sal_dma_receiver;
           end
         end
       end
+    end
+
+    if (awvalid && awready) begin
+      aw_taken++;
     end
 
     if (wvalid && wready) begin
@@ -649,6 +673,13 @@ module tb_sal_dma_receiver;
       check(bid == '0, $sformatf("response ID %0d", bid));
       if (response_order.size() != 0) begin
         entry = response_order.pop_front();
+        if (bresp[1]) begin
+          count_expected.push_back(cycle + 2);
+        end
+        if (bresp[1] && !entry.job.old && !group_stopped[entry.job.group]
+            && !close_next[entry.job.group] && !open_next[entry.job.group]) begin
+          mark_stopped(entry.job);
+        end
         if (entry.record) begin
           done_t expected;
           entry.job.record_error = bresp[1];
@@ -704,10 +735,12 @@ module tb_sal_dma_receiver;
       owner = retire_order.pop_front();
       check(
           track_done.group == owner.group && track_done.psn == owner.psn && track_done.epoch == owner.epoch
-            && !track_done.error && !error_valid,
-          $sformatf(
-          "completion %p error %0d for job %0d of a closed group", track_done, error_valid, owner.id
+            && track_done.error == (owner.failed && !owner.old),
+          $sformatf("completion %p for job %0d of a closed or stopped group", track_done, owner.id
           ));
+      if (owner.failed) begin
+        error_jobs++;
+      end
       check(owner.accepted && owner.acked == owner.bursts_seen, $sformatf(
             "job %0d of a closed group retired with %0d of %0d payload responses",
             owner.id,
@@ -732,7 +765,7 @@ module tb_sal_dma_receiver;
       if (done_expected.size() != 0) begin
         bit failed_job;
         expected   = done_expected.pop_front();
-        failed_job = expected.job.error || expected.job.record_error;
+        failed_job = expected.job.record_stop;
         check(expected.at + 2 == cycle, $sformatf(
               "job %0d completion %0d cycles after its record response",
               expected.job.id,
@@ -742,9 +775,6 @@ module tb_sal_dma_receiver;
             track_done.group == expected.job.group && track_done.psn == expected.job.psn
               && track_done.epoch == expected.job.epoch && track_done.error == failed_job,
             $sformatf("completion %p for job %0d", track_done, expected.job.id));
-        check(error_valid == failed_job && (!failed_job || error_group == expected.job.group),
-              $sformatf("error %0d group %0d for job %0d", error_valid, error_group, expected.job.id
-              ));
         check_memory(expected.job);
         if (failed_job) begin
           error_jobs++;
@@ -757,14 +787,32 @@ module tb_sal_dma_receiver;
           end
         end
       end
+    end
+    if (stop_expected.size() != 0 && stop_expected[0] == cycle) begin
+      void'(stop_expected.pop_front());
+      check(error_valid && error_group == stop_group_expected[0], $sformatf(
+            "error %0d group %0d two cycles after a write of group %0d failed",
+            error_valid,
+            error_group,
+            stop_group_expected[0]
+            ));
+      void'(stop_group_expected.pop_front());
     end else begin
-      check(!error_valid, "error without a completion");
+      check(!error_valid, $sformatf("error of group %0d with no write failed", error_group));
+    end
+    if (count_expected.size() != 0 && count_expected[0] == cycle) begin
+      void'(count_expected.pop_front());
+      check(stat[ST_AXI_ERROR], "AXI_ERROR not counted two cycles after a write failed");
+    end else begin
+      check(!stat[ST_AXI_ERROR], "AXI_ERROR counted with no write failed");
+    end
+    if (stat[ST_AXI_ERROR]) begin
+      axi_errors++;
     end
     check(
         irq[IRQ_COMPLETION] == track_done_valid && irq[IRQ_ERROR] == error_valid && !irq[IRQ_CHILD_DROP],
         $sformatf("interrupts %b", irq));
-    check(stat[ST_AXI_ERROR] == error_valid && (stat & ~(STATS'(1) << ST_AXI_ERROR)) == '0,
-          $sformatf("statistics %h", stat));
+    check((stat & ~(STATS'(1) << ST_AXI_ERROR)) == '0, $sformatf("statistics %h", stat));
     check(
         !job_ready && !done_valid && !seg_valid && !buf_wr_en && !release_ready && !arvalid && !rready
           && repair_busy == '0 && inflight == '0,
@@ -779,6 +827,11 @@ module tb_sal_dma_receiver;
   // Jobs of a closed group whose record or first burst is not out yet are
   // discarded, as a disable drops queued work.
   function automatic void mark_closed(group_t group);
+    foreach (open_jobs[index]) begin
+      if (open_jobs[index].group == group && open_jobs[index].accepted) begin
+        open_jobs[index].old = 1'b1;
+      end
+    end
     foreach (record_order[index]) begin
       if (record_order[index].group == group) begin
         record_order[index].no_record = 1'b1;
@@ -793,15 +846,83 @@ module tb_sal_dma_receiver;
     end
   endfunction
 
+  // A write answered in error stops its group as a close would, from the
+  // cycle after the response. Up to two write addresses queued before then
+  // can still be taken.
+  function automatic bit late_allowed(place_job made);
+    return (made.closed_at != 0 && cycle <= made.closed_at + CLOSE_GRACE)
+        || (made.stop_writes >= 0 && aw_taken < made.stop_writes + 2);
+  endfunction
+
+  function automatic string late_message(place_job made, string kind);
+    if (made.stop_writes >= 0) begin
+      return $sformatf(
+          "job %0d %s written as write address %0d after its group stopped",
+          made.id,
+          kind,
+          aw_taken - made.stop_writes + 1
+      );
+    end
+    return $sformatf(
+        "job %0d %s written %0d cycles after its group was closed",
+        made.id,
+        kind,
+        cycle - made.closed_at
+    );
+  endfunction
+
+  function automatic void mark_stopped(place_job cause);
+    group_t group;
+    group = cause.group;
+    if (cause.acked == cause.bursts_seen) begin
+      cause.record_stop = 1'b1;
+    end else begin
+      cause.failed = 1'b1;
+      cause.no_record = 1'b1;
+    end
+    group_stopped[group] = 1'b1;
+    stopped_at[group] = cycle;
+    stop_expected.push_back(cycle + 2);
+    stop_group_expected.push_back(group);
+    stops++;
+    foreach (record_order[index]) begin
+      if (record_order[index].group == group) begin
+        record_order[index].no_record = 1'b1;
+        if (record_order[index].stop_writes < 0) begin
+          record_order[index].stop_writes = aw_taken;
+        end
+      end
+    end
+    foreach (payload_order[index]) begin
+      if (payload_order[index].group == group) begin
+        payload_order[index].no_payload = 1'b1;
+        if (payload_order[index].stop_writes < 0) begin
+          payload_order[index].stop_writes = aw_taken;
+        end
+      end
+    end
+  endfunction
+
   function automatic void drive_groups();
     for (int group = 0; group < GROUPS; group++) begin
+      // Software clears a stop by disabling and enabling the group
+      if (auto_recover && group_stopped[group] && !recovering[group]
+          && cycle >= stopped_at[group] + 30) begin
+        close_next[group] = 1'b1;
+        recovering[group] = 1'b1;
+        stopped_at[group] = cycle;
+      end else if (recovering[group] && !grp_close[group] && cycle >= stopped_at[group] + 20) begin
+        open_next[group]  = 1'b1;
+        recovering[group] = 1'b0;
+      end
       if (close_next[group]) begin
         group_closed[group] = 1'b1;
         mark_closed(group_t'(group));
       end
       if (open_next[group]) begin
-        group_closed[group] = 1'b0;
-        reopened_at[group]  = cycle;
+        group_closed[group]  = 1'b0;
+        group_stopped[group] = 1'b0;
+        reopened_at[group]   = cycle;
         if (presented != null && presented.group == group_t'(group)) begin
           presented.stale = 1'b1;
         end
@@ -862,6 +983,13 @@ module tb_sal_dma_receiver;
     close_next = '0;
     open_next  = '0;
     presented  = null;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_stopped[group] = 1'b0;
+      recovering[group] = 1'b0;
+    end
+    stop_expected.delete();
+    stop_group_expected.delete();
+    count_expected.delete();
     write_beat = 0;
     for (int slot = 0; slot < BUF_SLOTS; slot++) begin
       slot_owner[slot] = null;
@@ -909,6 +1037,18 @@ module tb_sal_dma_receiver;
              lost_jobs, error_jobs);
   endtask
 
+  // Close and open a stopped group, as software clears an error stop
+  task automatic recover_group(group_t group);
+    if (group_stopped[group] || recovering[group]) begin
+      @(negedge clk);
+      close_next[group] = 1'b1;
+      repeat (10) @(negedge clk);
+      open_next[group] = 1'b1;
+      repeat (10) @(negedge clk);
+      recovering[group] = 1'b0;
+    end
+  endtask
+
   task automatic run_jobs(int unsigned count);
     int unsigned target;
     target = jobs_made + count;
@@ -954,6 +1094,9 @@ module tb_sal_dma_receiver;
     int unsigned     start_beats;
     real             beat_rate;
     string           test_name;
+    int unsigned     start_errors;
+    int unsigned     start_stops;
+    int unsigned     start_count;
 
     test_name = "";
     void'($value$plusargs("TEST=%s", test_name));
@@ -980,6 +1123,55 @@ module tb_sal_dma_receiver;
     run_jobs(4);
     drain("LOST alone");
 
+    // The second burst of a 700-byte DATA answered in error: no record for
+    // its PSN, and the group's later jobs are dropped
+    lost_pct = 0;
+    use_fixed_len = 1'b1;
+    fixed_len = 700;
+    groups_used = 1;
+    u_mem.aw_ready_pct = 100;
+    u_mem.b_fail_low = {
+      regs_cfg[0].ring_base + (ADDR_W - SLOT_SHIFT)'(ring_index(0, next_psn[0])), 12'h100
+    };
+    u_mem.b_fail_high = u_mem.b_fail_low + ADDR_W'(BURST_BYTES);
+    start_errors = error_jobs;
+    start_stops = stops;
+    run_jobs(4);
+    drain("failed burst");
+    $display("failed burst: %0d failed jobs, %0d stops", error_jobs - start_errors,
+             stops - start_stops);
+    check(error_jobs - start_errors == 1 && stops - start_stops == 1, $sformatf(
+          "failed burst: %0d failed jobs and %0d stops, expected one each",
+          error_jobs - start_errors,
+          stops - start_stops
+          ));
+    recover_group(0);
+
+    // Every burst of a 2,000-byte DATA answered in error, all issued before
+    // the first response, each counted once
+    fixed_len = 2000;
+    u_mem.latency_min = 300;
+    u_mem.latency_max = 310;
+    u_mem.b_fail_low = {
+      regs_cfg[0].ring_base + (ADDR_W - SLOT_SHIFT)'(ring_index(0, next_psn[0])), 12'h000
+    };
+    u_mem.b_fail_high = u_mem.b_fail_low + ADDR_W'(SEG_BYTES_MAX);
+    start_count = axi_errors;
+    run_jobs(1);
+    drain("all bursts failed");
+    $display("all bursts failed: AXI_ERROR counted %0d times", axi_errors - start_count);
+    check(axi_errors - start_count == 8, $sformatf(
+          "all bursts failed: AXI_ERROR counted %0d for 8 failed bursts", axi_errors - start_count
+          ));
+    recover_group(0);
+    u_mem.b_fail_low = '0;
+    u_mem.b_fail_high = '0;
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+    u_mem.aw_ready_pct = 70;
+    groups_used = GROUPS;
+    use_fixed_len = 1'b0;
+
     // Random traffic
     lost_pct = 20;
     run_jobs(500);
@@ -1001,8 +1193,13 @@ module tb_sal_dma_receiver;
     u_mem.w_ready_pct = 70;
     u_mem.b_gap_pct = 20;
     u_mem.b_error_pct = 10;
+    auto_recover = 1'b1;
     run_jobs(300);
     drain("error responses");
+    auto_recover = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      recover_group(group_t'(group));
+    end
     u_mem.b_error_pct = 0;
 
     // Streaming full segments against long write latency
