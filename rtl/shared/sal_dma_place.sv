@@ -147,6 +147,7 @@ module sal_dma_place
   logic                setup_stale_q;
   logic                setup_stale;
   logic                b_error;
+  logic                stop_live;
   logic                stop_now;
   group_t              stop_group;
 
@@ -298,7 +299,7 @@ module sal_dma_place
   assign record_job = entry_job_q[record_entry];
   assign record_ready = record_pending && !entry_stale_q[record_entry]
       && (entry_acked_q[record_entry] == entry_bursts_q[record_entry])
-      && !(b_error && (record_job.group == stop_group));
+      && !b_error;
 
   // A stale entry leaves a marker in the response queue instead of its record,
   // so it retires in order behind its payload writes.
@@ -320,9 +321,9 @@ module sal_dma_place
   // WRITE ADDRESS
   // Records go ahead of payload, because each one holds back its entry and
   // every later entry from retiring. In the cycle an error stops a group its
-  // entries are not yet stale, so any error response holds back the writes of
-  // its group for that cycle. The hold leaves out the stale check of the stop
-  // to keep it off the issue path.
+  // entries are not yet stale, so no write is queued in the cycle after any
+  // error response. This costs one cycle per error and keeps the stop off the
+  // issue path.
   logic                 aw_in_ready;
   logic                 desc_ready;
   logic                 track_in_ready;
@@ -337,7 +338,7 @@ module sal_dma_place
   assign record_push = record_ready && aw_room;
   assign drop_push = record_drop && track_in_ready;
   assign pay_push = pay_pending && (pay_bursts != '0) && !entry_stale_q[pay_entry] && aw_room
-      && !record_ready && !record_drop && !(b_error && (pay_job.group == stop_group));
+      && !record_ready && !record_drop && !b_error;
   assign cut_push = pay_cut && desc_ready && !record_ready && !record_drop;
   assign pay_advance = pay_skip || cut_push || (pay_push && pay_final);
   assign aw_push = record_push || pay_push;
@@ -501,10 +502,14 @@ module sal_dma_place
   assign head_job = entry_job_q[track_entry];
   assign b_error = b_valid_q && b_error_q;
   assign stop_group = head_job.group;
-  assign stop_now = b_error && !entry_stale_q[track_entry] && !group_event[stop_group];
+  assign stop_live = b_error && !entry_stale_q[track_entry];
+  assign stop_now = stop_live && !group_event[stop_group];
 
+  // A close or open in the same cycle makes the group's entries stale anyway,
+  // so the stale marking leaves out that check to keep the register path
+  // into the job intake short.
   for (genvar g = 0; g < GROUPS; g++) begin : g_stop
-    assign stop_event[g] = stop_now && (stop_group == group_t'(g));
+    assign stop_event[g] = stop_live && (stop_group == group_t'(g));
   end
 
   sal_reg #(
