@@ -16,6 +16,17 @@ set_input_delay -min 0 -clock clk $data_inputs
 set_output_delay -max $port_budget -clock clk $data_outputs
 set_output_delay -min 0 -clock clk $data_outputs
 
+# PORT DRIVE AND LOAD
+# Every partner is taken to drive our inputs from a medium buffer and to load
+# each output with four such buffer inputs, the wire to it included. The load
+# is the A pin capacitance of sg13g2_buf_4 at the slow corner, 3.46 fF, in the
+# library's unit of pF.
+set port_driver_cell sg13g2_buf_4
+set port_load [expr {4 * 0.00346}]
+
+set_driving_cell -lib_cell $port_driver_cell -pin X $data_inputs
+set_load $port_load $data_outputs
+
 # RESET
 # rst_n is asynchronous and only reaches the reset synchronizer, whose
 # assertion needs no timing, so paths from it are false.
