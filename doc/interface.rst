@@ -12,7 +12,7 @@ have the same ports and run on one 96 MHz clock.
 
 This document is what a testbench needs. Everything seen at the ports, in
 host memory and in the registers is defined here. Internal structure is in
-``doc/design.rst``.
+the design notes.
 
 Wire format
 -----------
@@ -257,7 +257,7 @@ Source
   bitmaps. CONFIRMs with different flags never merge.
 - An ACK of value *a* with *a* in (c, n] advances the cumulative ACK. An ACK
   beyond *n* is an error (ACK_ERROR, error interrupt) and is ignored. An older
-  or equal ACK is ignored (ACK_OLD). As the cumulative ACK passes a block, the
+  or equal ACK, or one exactly 2^23 from *c*, is ignored (ACK_OLD). As the cumulative ACK passes a block, the
   block's repair and holdoff state is cleared. Repairs pending below the
   cumulative ACK are never sent.
 - PARTIAL: the source takes the PARTIAL flag from every root ACK whose value
@@ -265,8 +265,9 @@ Source
   it. Enabling the group clears it.
 - The released PSN is the lesser of the cumulative ACK and the PSN of every
   REPAIR that is being fetched or waits in the transmit buffer. Software may
-  reuse ring slots before the released PSN only. When it advances, the
-  release record is written and the completion interrupt is raised.
+  reuse ring slots before the released PSN only. When it advances while the
+  group is enabled, the release record is written and the completion
+  interrupt is raised.
 - LAST: a DATA carries LAST when nothing more is queued for the group (its
   PSN + 1 equals the producer PSN when its fetch is scheduled) and the group
   sent no LAST DATA and no SYNC within the last ACK_INTERVAL.
@@ -276,8 +277,9 @@ Source
   the group's last DATA. Unless that DATA carried LAST, it fires no sooner
   than ACK_INTERVAL after the group's last LAST DATA or SYNC, and waits for
   that time if it runs out earlier.
-- On expiry the source multicasts a SYNC carrying *n*, counts TAIL_PROBE, and
-  doubles the interval: up to 8 x TAIL_INTERVAL while *c* differs from *n*,
+- On expiry the source multicasts a SYNC carrying *n* of the current run, as
+  it stands when the SYNC is queued, counts TAIL_PROBE, and doubles the
+  interval: up to 8 x TAIL_INTERVAL while *c* differs from *n*,
   and up to 256 x TAIL_INTERVAL while *c* equals *n* and only PARTIAL keeps the
   timer running. A permanently dropped input therefore costs one probe every
   12.8 ms at the default. The interval returns to TAIL_INTERVAL when *c*
@@ -306,7 +308,12 @@ Source
 - A received ACK or NACK is checked against GROUP_ENABLE as it stands two
   cycles after the frame's last beat (DROP_GROUP).
 - A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
-  parking) and yields its slots meanwhile.
+  parking) and yields its slots meanwhile. A group waiting on host memory
+  holds at most 12 reads, and the slots of other groups issue their reads
+  past its slots.
+- A group's DATA and REPAIR frames leave in the order the scheduler fetched
+  them, whatever order their host reads complete in. Frames of different
+  groups may overtake one another.
 
 Receiver
 ~~~~~~~~
@@ -339,6 +346,11 @@ Receiver
 - A PSN beyond *h* + 1 opens a gap. Every block that gains missing PSNs arms
   its pending range with a delay drawn uniformly from [0, SUPP_INTERVAL x
   level) microseconds. The timer fires after 1 + delay microsecond ticks.
+  Timers keep time however long the tracker takes no expiry, for example
+  while the MAC holds ``tready`` low and the NACK path is full. A range whose
+  timer comes due meanwhile fires once when expiries are taken again, never
+  before 1 + delay ticks. A cancel or a new arm of the range before that ends
+  it.
 - A range is IDLE, ARMED or WAIT. When it fires, it builds a NACK from the
   block's PSNs that are missing now (at or above *b*, at or below *h*, and
   not received). If none are missing it goes IDLE and sends nothing. Otherwise the NACK goes to the
@@ -399,6 +411,14 @@ Aggregator
 
   An ignored ACK does not count as hearing the child and changes nothing
   else.
+- A child ACK that is not at or before *h* + 1 when it arrives is judged only
+  after the tracker has taken every segment the node queued before it. Until
+  then it waits, the child ACKs and NACKs behind it wait in arrival order,
+  and the node's own ACKs and NACKs are still taken. At most four segments
+  can be queued ahead of it (one per receive-buffer slot), so the wait is
+  nil while placement keeps up and otherwise lasts until host memory has
+  taken those segments' writes. Child frames that arrive while the control
+  queue is full are dropped (DROP_NO_BUFFER).
 - A child's first report since the enable may be up to 512 PSNs before *r*
   and counts as it is, so the first ACK after a restart may be before
   START_PSN. Every other value that counts is at or after *r*.
@@ -427,7 +447,8 @@ Aggregator
 - NACK filter: every NACK, from a child or from the own tracker, is forwarded
   upstream carrying only the PSNs not forwarded within the HOLDOFF (each PSN
   stays held for one to two holdoff times). A NACK with nothing left is
-  absorbed (NACK_ABSORBED). NACK_SENT counts NACK frames sent upstream.
+  absorbed (NACK_ABSORBED). NACK_SENT counts NACK frames taken by the frame
+  transmitter, so a NACK withdrawn by its group's disable is not counted.
 - Liveness: a child is heard when an ACK of it is taken, or a NACK of it
   passes the address check. At every ACK interval, for each group with PSNs
   outstanding, an alive child that has reported, was not heard in the
@@ -522,7 +543,10 @@ AXI bursts are INCR with 16-byte beats (``awsize`` and ``arsize`` 4) and never
 cross a 4 KiB boundary. Reads use ARID = group, so each group's data returns
 in order and groups overtake one another. Writes use AWID 0, so B responses
 return in order. The W beats of a burst follow its AW in issue order. At most
-16 reads and 16 writes are in flight.
+16 reads and 16 writes are in flight. A group that already has a read in
+flight issues another only while more than four reads are free, so one group
+has at most 12 reads (3 KiB) in flight, and a group with none can always
+start one.
 
 Host memory
 -----------
@@ -541,7 +565,9 @@ Host memory
    * - completion record
      - receiver
      - RECORD_BASE + (p mod 2^RING_LOG2) x 16
-     - one record per PSN, written after every B response of its payload
+     - one record per PSN, written after every B response of its payload. A
+       PSN whose payload or record write is answered in error gets no OK
+       record
    * - release record
      - source
      - RECORD_BASE
@@ -576,7 +602,8 @@ written as one beat with all strobes, little-endian.
      - 0
 
 Software finds new completion records by their PSN field. Every PSN gets
-exactly one record. Records of one group are written in the order the
+exactly one record, except that a group disabled or stopped by an AXI error
+leaves the PSNs whose records were not yet queued without one. Records of one group are written in the order the
 placements finish, which need not be PSN order.
 
 Registers
@@ -951,7 +978,8 @@ build never moves reads 0.
    * - 27
      - 0x86C
      - DROP_NO_BUFFER
-     - no receive-buffer slot, or a full control queue
+     - no receive-buffer slot, a full control queue, or a NACK that meets a
+       full CONFIRM queue at the source
    * - 28
      - 0x870
      - DUPLICATE
@@ -971,7 +999,7 @@ build never moves reads 0.
    * - 32
      - 0x880
      - NACK_SENT
-     - NACK frames requested upstream
+     - NACK frames taken by the frame transmitter
    * - 33
      - 0x884
      - NACK_FORWARDED
@@ -1019,11 +1047,13 @@ build never moves reads 0.
    * - 44
      - 0x8B0
      - ACK_OLD
-     - ACKs at or before the cumulative ACK (source)
+     - ACKs at or before the cumulative ACK, or exactly 2^23 from it
+       (source)
    * - 45
      - 0x8B4
      - TAIL_PROBE
-     - SYNC frames sent on tail-timer expiry (source)
+     - SYNCs queued on tail-timer expiry (source). A SYNC withdrawn at a
+       disable or stop is counted but not sent
    * - 46
      - 0x8B8
      - AXI_ERROR
@@ -1067,7 +1097,12 @@ frame of the old run that arrives later is taken as a segment of the new
 run, and one far beyond the window completes the PSNs up to the ring limit
 as LOST. A frame already started on the MAC completes. A
 frame has started once its first beat is offered with ``sal_mac_tvalid``,
-and a frame whose beats still wait behind another frame is withdrawn. A
+and a frame whose beats still wait behind another frame is withdrawn. No
+frame of the group starts after the cycle of the disable write's ``pready``.
+A CONFIRM or SYNC of the group that is queued or waits for the MAC at the
+source, or an ACK or NACK of the group that waits anywhere in a receiver, is
+withdrawn at the disable and never sent, also when the group is enabled
+again before the MAC would have taken it. A
 receiver starts no payload or completion-record write of the group once the
 enable bit is cleared. No read or write of the group starts later than the
 cycle after the ``pready`` of the write that clears its enable bit, or than
@@ -1075,14 +1110,21 @@ the cycle after a read error takes effect. Writes already on the AXI bus
 complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
 flight and its queued jobs have left the host DMA, which can take as long as
-the reads of other groups queued ahead of them. Enabling the group again
+the reads of other groups queued ahead of them. At the source the writes
+include the group's release record. A record that the DMA took no later than
+the cycle of the disable's ``pready`` is written, and GROUP_DISABLE_DONE
+stays clear until two cycles after its B response. A record not yet taken is
+withdrawn at the disable and never written, and a disabled group writes no
+release record, so no record of the old run is written once
+GROUP_DISABLE_DONE is set. Enabling the group again
 starts it from START_PSN (or in join mode) with every counter of its state
 cleared.
 
 An AXI error response stops only the affected group. It sets GROUP_ERROR,
 raises the error interrupt, and drops that group's work as a disable would.
 A stopped group still takes ACKs and writes its release records until it is
-disabled.
+disabled. Its queued or waiting CONFIRMs and SYNCs are withdrawn, and it
+sends no CONFIRM or SYNC until it is disabled and enabled again.
 Software clears the condition by disabling and enabling the group.
 
 Errors and their outcome
@@ -1124,11 +1166,19 @@ Errors and their outcome
    * - child frame from the wrong address
      - CHILD_BAD_IP, dropped
    * - AXI error response
-     - AXI_ERROR, GROUP_ERROR, error interrupt, that group stops. For a read,
-       all of this takes effect two cycles after the first beat answered in
-       error is taken, however long the job's other bursts take, and a frame
-       of the group whose first beat has not been offered by then is never
-       sent
+     - AXI_ERROR (once per burst or write answered in error), GROUP_ERROR,
+       error interrupt, that group stops. For a read, all of this takes
+       effect two cycles after the first beat answered in error is taken,
+       however long the job's other bursts take, and a frame of the group
+       whose first beat has not been offered by then is never sent. For a
+       write, the stop takes effect one cycle after the B response answered
+       in error is taken. From then on no payload or completion-record write
+       of the group is queued, so only write addresses queued before it can
+       still start (at most two, waiting for ``awready``). The PSN whose
+       write failed gets no completion record, nor does any PSN of the group
+       whose record was not queued by then. The error interrupt follows two
+       cycles after the response, and GROUP_ERROR sets once the tracker has
+       stopped the group
    * - APB access to an unmapped address or a write to a read-only register
      - ``pslverr``, no effect
 
@@ -1156,10 +1206,16 @@ Requests that meet
    * - DOORBELL write and a scheduler pick
      - new data is eligible from the cycle after ``pready``
    * - APB write to an enabled group's configuration with frames in flight
-     - frames already started keep the old values; later frames take the new
-       ones
+     - frames that the transmitter accepted before the write's ``pready``
+       keep the old values; later frames take the new ones
    * - group disable with jobs queued or reads in flight
      - jobs discarded, reads drained, nothing of the old epoch sent
+   * - disable or AXI error stop with a CONFIRM or SYNC of the group waiting
+       for the MAC
+     - withdrawn, never sent
+   * - disable with a release record of the group not yet taken by the DMA
+     - withdrawn, never written. One already taken is written, and
+       GROUP_DISABLE_DONE waits for its B response
    * - placement done and a RELEASED CONFIRM for the same PSN
      - a received PSN is never made LOST; the PSN completes once
    * - APB read of a statistics counter in the cycle it counts
@@ -1187,7 +1243,8 @@ Budgets and default timing
    * - line payload rate
      - 97.9 % of 10 Gb/s for full segments
    * - host reads
-     - 16 x 256 B in flight covers 2 µs at 1.25 GB/s
+     - 16 x 256 B in flight covers 2 µs at 1.25 GB/s. One group holds at
+       most 12 (3 KiB, 2.4 µs), and four stay free for other groups
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
@@ -1202,7 +1259,7 @@ Budgets and default timing
      - at most one LOST record every two cycles
    * - timer expiries
      - up to 128 in one slot at one every two cycles, so a drain may span
-       three ticks
+       three ticks. Later slots are read on time during a drain
    * - window
      - 512 PSNs, 1.71 ms at line rate, at least 449 PSNs after alignment
    * - idle
