@@ -43,6 +43,7 @@ bind sal_aggr sal_aggr_checker u_checker (
     .table_nack           (table_nack),
     .limit                (limit_q),
     .seg_taken            (seg_taken_q),
+    .seg_queued           (seg_queued_q),
     .child_ack_issue      (u_table.s2_take && u_table.s2_is_ack && !u_table.s2_drop),
     .child_ack_event      (u_table.s2_event_q)
 );

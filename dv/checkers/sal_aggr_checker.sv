@@ -51,6 +51,7 @@ module sal_aggr_checker
     input nack_t                                      table_nack,
     input psn_t     [  GROUPS-1:0]                    limit,
     input seg_seq_t                                   seg_taken,
+    input seg_seq_t                                   seg_queued,
     input logic                                       child_ack_issue,
     input ctl_evt_t                                   child_ack_event
 );
@@ -395,16 +396,19 @@ module sal_aggr_checker
   // A child ACK beyond h + 1 goes into the table only once the tracker has
   // counted every segment queued before it.
   logic     child_ack_beyond;
-  seg_seq_t child_ack_segments_ahead;
+  seg_seq_t child_ack_segments_owed;
+  seg_seq_t child_ack_segments_open;
 
   assign child_ack_beyond = (child_ack_event.psn != limit[child_ack_event.group]) && !psn_earlier(
       child_ack_event.psn, limit[child_ack_event.group]
   );
-  assign child_ack_segments_ahead = seg_taken - child_ack_event.seg_seq;
+  assign child_ack_segments_owed = child_ack_event.seg_seq - seg_taken;
+  assign child_ack_segments_open = seg_queued - seg_taken;
 
   a_child_ack_after_segments :
   assert property (@(posedge clk) disable iff (!checks_on)
-      child_ack_issue && child_ack_beyond |-> !child_ack_segments_ahead[SEG_SEQ_W-1])
+      child_ack_issue && child_ack_beyond |->
+      (child_ack_segments_owed == '0) || (child_ack_segments_owed > child_ack_segments_open))
   else failed("a_child_ack_after_segments");
 
   // RESTART GATE

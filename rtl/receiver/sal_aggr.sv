@@ -31,6 +31,7 @@ module sal_aggr
     input  logic                    track_aggr_sync_valid,
     input  group_t                  track_aggr_sync_group,
     input  seg_seq_t                track_aggr_seg_seq,
+    input  seg_seq_t                rx_aggr_seg_seq,
 
     // UPSTREAM FRAMES
     output logic    aggr_tx_ctl_valid,
@@ -114,8 +115,20 @@ module sal_aggr
   // TRACKER LIMIT
   // The next PSN to expect (h + 1) is registered here, so no compare waits on
   // the increment or on the tracker's logic ahead of its highest PSN. The
-  // count of segments taken is registered with it, so the two stay in step.
+  // count of segments taken is registered with it, so the two stay in step,
+  // and so is the frame receiver's count of segments queued.
   seg_seq_t seg_taken_q;
+  seg_seq_t seg_queued_q;
+
+  sal_reg #(
+      .WIDTH(SEG_SEQ_W)
+  ) u_seg_queued (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seg_queued_q != rx_aggr_seg_seq),
+      .d    (rx_aggr_seg_seq),
+      .q    (seg_queued_q)
+  );
 
   sal_reg #(
       .WIDTH(SEG_SEQ_W)
@@ -164,6 +177,7 @@ module sal_aggr
       .send_table_own_known   (own_known),
       .send_table_limit       (limit_q),
       .send_table_seg_taken   (seg_taken_q),
+      .send_table_seg_queued  (seg_queued_q),
       .send_table_scan        (send_scan),
       .send_table_expire      (send_expire),
       .table_send_child_min   (table_child_min),

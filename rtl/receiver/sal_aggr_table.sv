@@ -30,6 +30,7 @@ module sal_aggr_table
     input logic     [GROUPS-1:0] send_table_own_known,
     input psn_t     [GROUPS-1:0] send_table_limit,
     input seg_seq_t              send_table_seg_taken,
+    input seg_seq_t              send_table_seg_queued,
     input logic     [GROUPS-1:0] send_table_scan,
     input logic     [GROUPS-1:0] send_table_expire,
 
@@ -102,7 +103,8 @@ module sal_aggr_table
   logic     s2_heard;
   psn_t     s2_limit;
   logic     s2_beyond;
-  seg_seq_t s2_segments_ahead;
+  seg_seq_t s2_segments_owed;
+  seg_seq_t s2_segments_open;
   logic     s2_wait;
 
   sal_aggr_address u_address (
@@ -156,8 +158,15 @@ module sal_aggr_table
   // tracker's ACKs and NACKs do not pass this stage, so they are still taken.
   assign s2_limit = send_table_limit[s2_event_q.group];
   assign s2_beyond = (s2_event_q.psn != s2_limit) && !psn_earlier(s2_event_q.psn, s2_limit);
-  assign s2_segments_ahead = send_table_seg_taken - s2_event_q.seg_seq;
-  assign s2_wait = s2_is_ack && s2_beyond && s2_segments_ahead[SEG_SEQ_W-1];
+  // The ACK still owes segments while its stamp lies after the count taken
+  // and at or before the count queued. Fewer than 2^SEG_SEQ_W segments are
+  // ever queued and not taken, so a stamp that has fallen a whole wrap of the
+  // count behind, while the ACK sat in the frame receiver, waits at most until
+  // the segments queued now are taken.
+  assign s2_segments_owed = s2_event_q.seg_seq - send_table_seg_taken;
+  assign s2_segments_open = send_table_seg_queued - send_table_seg_taken;
+  assign s2_wait = s2_is_ack && s2_beyond && (s2_segments_owed != '0)
+      && (s2_segments_owed <= s2_segments_open);
 
   // CHILD TABLE PIPELINE
   child_state_t [GROUPS-1:0] state_q;

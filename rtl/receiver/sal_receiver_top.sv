@@ -148,6 +148,7 @@ module sal_receiver_top
   logic                  track_aggr_sync_valid;
   group_t                track_aggr_sync_group;
   seg_seq_t              track_aggr_seg_seq;
+  seg_seq_t              rx_aggr_seg_seq;
   psn_t     [GROUPS-1:0] track_regs_base;
   psn_t     [GROUPS-1:0] aggr_regs_reported;
   logic     [GROUPS-1:0] track_regs_disable_done;
@@ -256,6 +257,7 @@ module sal_receiver_top
     .rx_track_seg_valid  (rx_track_seg_valid),
     .rx_track_seg        (rx_track_seg),
     .track_rx_seg_ready  (track_rx_seg_ready),
+    .rx_aggr_seg_seq     (rx_aggr_seg_seq),
     .rx_buf_wr_en        (rx_buf_wr_en),
     .rx_buf_wr_addr      (rx_buf_wr_addr),
     .rx_buf_wr_data      (rx_buf_wr_data),
@@ -372,6 +374,7 @@ module sal_receiver_top
     .track_aggr_sync_valid (track_aggr_sync_valid),
     .track_aggr_sync_group (track_aggr_sync_group),
     .track_aggr_seg_seq    (track_aggr_seg_seq),
+    .rx_aggr_seg_seq       (rx_aggr_seg_seq),
     .aggr_tx_ctl_valid     (aggr_tx_ctl_valid),
     .aggr_tx_ctl           (aggr_tx_ctl),
     .tx_aggr_ctl_ready     (tx_aggr_ctl_ready),

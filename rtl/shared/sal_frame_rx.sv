@@ -25,6 +25,7 @@ module sal_frame_rx
     output logic                       rx_track_seg_valid,
     output rx_seg_t                    rx_track_seg,
     input  logic                       track_rx_seg_ready,
+    output seg_seq_t                   rx_aggr_seg_seq,
     output logic                       rx_buf_wr_en,
     output logic      [BUF_ADDR_W-1:0] rx_buf_wr_addr,
     output logic      [    DATA_W-1:0] rx_buf_wr_data,
@@ -498,6 +499,7 @@ module sal_frame_rx
   assign seg_d.len = check_len;
   assign seg_d.slot = tail_s3_q.slot;
   assign seg_d.epoch = check_epoch;
+  assign rx_aggr_seg_seq = seg_pushed_q;
 
   if (RECEIVER) begin : g_receiver_queues
     logic [CTL_COUNT_W-1:0] down_count;

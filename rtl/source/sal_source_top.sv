@@ -162,6 +162,7 @@ module sal_source_top
   // source takes no segments, CONFIRMs or SYNCs, and places nothing.
   logic                  rx_unused_seg_valid;
   rx_seg_t               rx_unused_seg;
+  seg_seq_t              rx_unused_seg_seq;
   logic                  rx_unused_down_valid;
   ctl_evt_t              rx_unused_down;
   logic                  rx_unused_buf_wr_en;
@@ -248,6 +249,7 @@ module sal_source_top
     .rx_track_seg_valid  (rx_unused_seg_valid),
     .rx_track_seg        (rx_unused_seg),
     .track_rx_seg_ready  (1'b0),
+    .rx_aggr_seg_seq     (rx_unused_seg_seq),
     .rx_buf_wr_en        (rx_unused_buf_wr_en),
     .rx_buf_wr_addr      (rx_unused_buf_wr_addr),
     .rx_buf_wr_data      (rx_unused_buf_wr_data),

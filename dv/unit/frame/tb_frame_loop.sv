@@ -58,6 +58,7 @@ module tb_frame_loop (
   logic                         rcv_down_ready;
   logic                         rcv_seg_valid;
   rx_seg_t                      rcv_seg;
+  seg_seq_t                     rcv_seg_queued;
   logic                         rcv_seg_ready;
   logic                         rcv_wr_en;
   logic        [BUF_ADDR_W-1:0] rcv_wr_addr;
@@ -88,6 +89,7 @@ module tb_frame_loop (
   ctl_evt_t                     src_down_evt;
   logic                         src_seg_valid;
   rx_seg_t                      src_seg;
+  seg_seq_t                     src_seg_queued;
   logic                         src_wr_en;
   logic        [BUF_ADDR_W-1:0] src_wr_addr;
   logic        [    DATA_W-1:0] src_wr_data;
@@ -165,6 +167,7 @@ module tb_frame_loop (
       .rx_track_seg_valid (rcv_seg_valid),
       .rx_track_seg       (rcv_seg),
       .track_rx_seg_ready (rcv_seg_ready),
+      .rx_aggr_seg_seq    (rcv_seg_queued),
       .rx_buf_wr_en       (rcv_wr_en),
       .rx_buf_wr_addr     (rcv_wr_addr),
       .rx_buf_wr_data     (rcv_wr_data),
@@ -227,6 +230,7 @@ module tb_frame_loop (
       .rx_track_seg_valid (src_seg_valid),
       .rx_track_seg       (src_seg),
       .track_rx_seg_ready (1'b1),
+      .rx_aggr_seg_seq    (src_seg_queued),
       .rx_buf_wr_en       (src_wr_en),
       .rx_buf_wr_addr     (src_wr_addr),
       .rx_buf_wr_data     (src_wr_data),

@@ -91,6 +91,7 @@ module tb_frame_rx #(
   logic                          down_ready;
   logic                          seg_valid;
   rx_seg_t                       seg;
+  seg_seq_t                      seg_queued;
   epoch_t       [    GROUPS-1:0] track_epoch;
   logic                          seg_ready;
   logic                          buf_wr_en;
@@ -125,6 +126,7 @@ module tb_frame_rx #(
   int                            return_delay_max;
   int                            seg_inflight;
   int                            seg_held;
+  int                            segments_passed;  // stamped on the control events behind them
   int                            up_inflight;
   int                            up_held;
   int                            down_inflight;
@@ -161,6 +163,7 @@ module tb_frame_rx #(
       .rx_track_seg_valid (seg_valid),
       .rx_track_seg       (seg),
       .track_rx_seg_ready (seg_ready),
+      .rx_aggr_seg_seq    (seg_queued),
       .rx_buf_wr_en       (buf_wr_en),
       .rx_buf_wr_addr     (buf_wr_addr),
       .rx_buf_wr_data     (buf_wr_data),
@@ -503,8 +506,13 @@ module tb_frame_rx #(
     end
     if (frame.reason == REASON_PASS) begin
       frame.stat = int'(ST_RX_DATA) + frame.opcode - 1;
+      frame.evt.epoch = track_epoch[frame.evt.group];
+      frame.evt.seg_seq = RECEIVER ? seg_seq_t'(segments_passed) : '0;
       case (frame.kind)
-        KIND_SEGMENT: expected_segs.push_back(frame);
+        KIND_SEGMENT: begin
+          expected_segs.push_back(frame);
+          segments_passed++;
+        end
         KIND_UP: expected_up.push_back(frame);
         default: expected_down.push_back(frame);
       endcase
@@ -525,6 +533,7 @@ module tb_frame_rx #(
     returns = {};
     seg_inflight = 0;
     seg_held = 0;
+    segments_passed = 0;
     up_inflight = 0;
     up_held = 0;
     down_inflight = 0;
