@@ -35,8 +35,8 @@ context whose jobs wait on host memory parks and gives up its slots, so one
 slow group never blocks the others.
 
 The host DMA reads each segment in 256-byte bursts with ARID equal to the
-group, at most 16 in flight, into one of four 4 KiB slots of the transmit
-buffer. Reads of one group return in order, reads of different groups
+group, at most 16 in flight and 12 per group, into one of four 4 KiB slots
+of the transmit buffer. Reads of one group return in order, reads of different groups
 interleave. A segment is offered to the frame transmitter only once all of
 its data is in the buffer, because the MAC must see ``tvalid`` held for the
 whole frame. A job whose group was disabled or stopped in the meantime holds
@@ -248,7 +248,12 @@ Frame engine:
 - A frame whose group is closed or stopped by an AXI error between its pick
   and its first beat is dropped, and a segment's slot goes back to the host
   DMA. The generator does not start it in the cycle the group closes, so no
-  frame of a disabled group starts after the register write.
+  frame of a disabled group starts after the register write. The stop is a
+  one-cycle pulse, so the transmitter also cancels a pick made in the pulse
+  cycle, and every source of requests (the host DMA's segment queue, the
+  repair engine's output register and the aggregator's) withdraws a request
+  of the group by the next cycle. The receiver's transmitter gets the close
+  pulse as its stop.
 - The generator starts a frame while the previous one may still wait on the
   MAC, to keep line rate. Each beat carries a frame parity bit, and the
   frame in the generator counts as shown once a beat with its parity is
@@ -385,9 +390,22 @@ Repair engine:
   passes are counted in four bits for the same reason.
 - The CONFIRM queue builds its next state for both head decisions and for a
   push or none, and the late head and push decisions only select one. A
-  push never comes from a group in its reset cycle, so the merge compare
-  leaves the reset out. The push item is chosen by stage 3 alone, because
-  stages 3 and 4 never hold events together.
+  push never comes from a group in its open or close cycle. A push in the
+  cycle of its group's AXI error stop, or while the group is closed or
+  stopped, is dropped. Each group has a blocked flag, set at a close or
+  error stop and cleared at an open, that masks its SYNC requests and
+  pushes. The push item is chosen by stage 3 alone, because stages 3 and 4
+  never hold events together.
+- Queued CONFIRMs of a group are marked dead at its open, close or error
+  stop, one flag per entry, so a later open cannot revive them. The output
+  register is withdrawn at such an event unless the transmitter takes it in
+  that cycle, and the transmitter then cancels the frame itself. A SYNC
+  chosen in an event cycle of its group is not loaded, because it would
+  carry the next PSN of the old run.
+- The release record register is withdrawn at an open or close of its group
+  unless the DMA takes it in that cycle, and a disabled group raises no
+  record request, because its released PSN can still advance as the fetches
+  of its old run drain.
 - A SYNC yields to a CONFIRM at the head only if the head was alive at the
   start of the cycle. A head dropped by an open or close in that cycle can
   therefore put the SYNC behind the next CONFIRM, which keeps the late pulse
@@ -456,9 +474,19 @@ Host DMA:
   marker at the head of the response queue is always settled before the
   next response is matched. One response per 16-beat burst leaves ample
   margin.
-- A write error counts AXI_ERROR, but stops the group only for a job that is
-  not stale, so a drained write of a closed group never stops the reopened
-  one.
+- Every write answered in error counts AXI_ERROR once, two cycles after its
+  response. A write answered in error for a job that is not stale stops the
+  group one cycle after its response is taken. Every entry of the group
+  turns stale as on a close, and jobs taken until the group is opened again
+  are stale too. The failed job writes no record. It retires through its
+  marker with the error flag in its completion, which the tracker takes as
+  a stop if the stop pulse has not been handled yet. A write error of a
+  stale job stops nothing, so a drained write of a closed group never stops
+  the reopened one.
+- The stale flags land one cycle after the response, so no AW is queued in
+  the cycle after any error response. This hold has no group compare, and
+  the stale marking does not check for a close in the same cycle, because
+  both checks put placement paths past 96 MHz in the netlist as written.
 - The W beats of a burst are queued in the cycle its AW enters the output
   register, so W never leads AW.
 - A segment whose group was closed while it waited for the frame
@@ -491,10 +519,27 @@ Host DMA:
   With the compare left combinational, that path missed 96 MHz by 0.34 ns
   in the netlist as written.
 - The read count per group runs up to two bursts ahead of the AR handshake.
+- A group that holds a read tag takes another only while more than four are
+  free. The tag unit counts the tags in use, so the check is one compare. A
+  lone group keeps 12 reads out, and with four slots no more than 15 tags
+  are ever in use.
+- Reads issue by slot age, not from a queue. Each slot keeps a mask of the
+  slots taken before it, written when its job is taken. The oldest slot that
+  is canceled or has tag room issues, so a slot waiting for room does not
+  hold back younger slots of other groups. Within a group, bursts still
+  issue in job order.
+- Retirement keeps job order within a group. A complete slot waits while an
+  older slot of its group that is not stale is still fetching. Slots of
+  other groups pass it, and so do slots of an old epoch, which are freed
+  without a segment.
+- The release writer counts, per group in three bits, the records from
+  acceptance until their entry leaves the response queue, one cycle after
+  the B handshake. The scheduler holds GROUP_DISABLE_DONE clear while the
+  count is not zero.
 - The source read path is split in two modules. ``sal_dma_read_tags`` holds
   the tag table, the beat stage, the buffer write and the read counts of
-  each group. ``sal_dma_read`` keeps the slots and their setup, the issue
-  order, the error report, retirement and the segment queue.
+  each group. ``sal_dma_read`` keeps the slots and their setup, the slot
+  ages, the error report, retirement and the segment queue.
 - The read and placement units take the group's bases and the masked ring
   index with the job, so the configuration select and the adds fall in
   different cycles. The setup cycle adds each 12-bit half of the index to
@@ -600,13 +645,16 @@ Receive tracker and timer wheel:
   and the second adds them and applies the cap. Products of halves keep the
   first cycle's carry chain short.
 - A re-arm first cancels the old wheel bit, so the wheel holds at most one bit
-  per range. The wheel's current slot waits while a drain is in progress, so
-  no slot is skipped. The drain finds its next range in two levels, the first
-  block row with a pending range and the first group in each row, clears it
-  with the one-hot mask and puts it in an output register. The tracker's
-  issue stage therefore sees the expiry from flops, and an expiry reaches it
-  one cycle later than the read of its slot allows. The pointer also waits
-  while the output register holds an expiry.
+  per range. The pointer follows the ticks and waits only for the read of
+  the previous slot. Each read is merged into a word of due ranges, filtered
+  by a per-range copy of the last arm's slot, so a bit left in a slot by an
+  earlier arm never fires the range early. The drain finds its next due
+  range in two levels, the first block row with a due range and the first
+  group in each row, clears it with the one-hot mask and puts it in an
+  output register with its slot. An arm or a cancel clears its range from
+  the due word and from the output. The tracker's issue stage therefore
+  sees the expiry from flops, and a range that comes due while the tracker
+  takes no expiry fires once, late, when it takes them again.
 - An empty wheel drops its ticks and keeps its pointer still, so an idle
   receiver moves only the time base. Every arm is taken relative to the
   pointer, so no delay changes, and a tick that meets the first arm still
@@ -680,6 +728,18 @@ Aggregator:
   counter.
 - Forwarded NACKs leave ahead of ACKs. Each request in the NACK filter keeps a
   place in the upstream queue, so no response is ever lost.
+- A close withdraws the group's frame from the output register, and flags
+  kept beside the tag FIFO and the NACK queue drop the group's entries when
+  they come out. NACKs of a group that is not enabled are taken and dropped
+  before the filter.
+- The address stage holds a child ACK beyond the registered *h* + 1 while a
+  segment queued before it has not been counted by the tracker. The frame
+  receiver stamps each control event with its count of segments queued, and
+  the ACK waits while its stamp lies between the tracker's count of
+  segments taken and the frame receiver's count of segments queued. Fewer
+  than 16 segments are ever queued but not taken, so a 5-bit count orders
+  them, and an ACK whose stamp is older than every queued segment never
+  waits.
 
 Held-PSN table:
 
