@@ -712,6 +712,49 @@ module tb_frame_tx #(
       ready_mode = 0;
     end
 
+    // STOP AT THE FIRST BEAT
+    // A lone control frame is stopped in the cycle before its first beat is
+    // offered, which withdraws it, or in the cycle that beat is first
+    // offered, which is too late because the frame has started.
+    ready_mode = 0;
+    ctl_gap_max = 0;
+    gcfg.pace_rate = 16'hffff;
+    for (int round = 0; round < 8; round++) begin
+      tx_ctl_t request;
+      int sent_before;
+      int limit;
+      bit withdraw;
+      bit stopped;
+      withdraw = (round % 2) == 0;
+      request = random_ctl(random_ctl_opcode());
+      sent_before = frames_checked;
+      stopped = 1'b0;
+      ctl_requests.push_back(request);
+      limit = 0;
+      while (!stopped && (limit < 100)) begin
+        @(negedge clk);
+        limit++;
+        if (withdraw ? (!tvalid && u_dut.ret_valid_q) : (tvalid && !u_dut.gen_shown_q)) begin
+          grp_stop[request.group] = 1'b1;
+          stopped = 1'b1;
+          if (withdraw && (expected.size() == 1)) expected.delete(0);
+        end
+      end
+      check(stopped, "no cycle found to stop the frame in");
+      @(negedge clk);
+      check(withdraw ? !tvalid : tvalid,
+            withdraw ? "first beat offered after the stop"
+            : "tvalid dropped after the first beat was offered");
+      grp_stop = '0;
+      wait_idle();
+      check(frames_checked - sent_before == (withdraw ? 0 : 1), $sformatf(
+            "%0d frames sent after a stop %s the first beat, expected %0d",
+            frames_checked - sent_before,
+            withdraw ? "before" : "at",
+            withdraw ? 0 : 1
+            ));
+    end
+
     // Minimum frames back to back
     ready_mode = 0;
     ctl_gap_max = 0;
