@@ -46,6 +46,7 @@
 `include "sal_test_stop_backpressure.svh"
 `include "sal_test_write_error.svh"
 `include "sal_test_sweep_order.svh"
+`include "sal_test_ack_after_burst.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -92,6 +93,7 @@ task automatic run_test(input string name);
     "stop_backpressure": fork test_stop_backpressure(); join_none
     "write_error": fork test_write_error(); join_none
     "sweep_order": fork test_sweep_order(); join_none
+    "ack_after_burst": fork test_ack_after_burst(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
