@@ -21,6 +21,7 @@ task automatic test_ack_after_burst();
   int unsigned ignored;
   int unsigned hits;
   int unsigned drops;
+  int unsigned dropped;
   logic [31:0] highest;
   longint unsigned released;
   psn_t first;
@@ -38,8 +39,12 @@ task automatic test_ack_after_burst();
   receiver_group(1, 0, first, 1'b0);
   source_ring_log2[0] = 10;
   source_group(0, first, 0, 1);
-  for (int i = 0; i < 512; i++) model.ring_write(0, psn_add(first, i), salt_for(0, psn_add(first, i)));
-  model.set_producer(0, psn_add(first, 512));
+  for (int i = 0; i < 1024; i++) model.ring_write(0, psn_add(first, i), salt_for(0, psn_add(first, i)));
+  model.set_producer(0, psn_add(first, 1024));
+
+  // Bursts past four segments can find no receive-buffer slot. The segments
+  // dropped there stay missing and complete as LOST once the window moves on.
+  model.lost_allowed[1][0] = 1'b1;
 
   // The child reports the start, so its stored ACK is known.
   network.inject(1, child_frame(1, ACK_AFTER_BURST_CHILD, 0, OPC_ACK, first, '0), 0);
@@ -56,6 +61,7 @@ task automatic test_ack_after_burst();
   next = first;
   ignored = 0;
   hits = 0;
+  dropped = 0;
   foreach (bursts[b]) for (int unsigned gap = 1; gap <= ACK_AFTER_BURST_GAPS; gap++) begin
     stats_read(1, counts_before);
     ends_before = ack_after_burst_ends;
@@ -71,6 +77,7 @@ task automatic test_ack_after_burst();
     stats_read(1, counts_after);
     reg_read(1, group_reg(0, G_STATUS_B), highest);
     drops = counts_after[ST_DROP_NO_BUFFER] - counts_before[ST_DROP_NO_BUFFER];
+    dropped += drops;
     $display("ack_after_burst: burst of %0d, ACK %0d cycles behind, %0d dropped for want of a buffer, highest 0x%06x",
              bursts[b], gap, drops, psn_t'(highest));
     checks++;
@@ -91,6 +98,8 @@ task automatic test_ack_after_burst();
   end
   $display("ack_after_burst: %0d of %0d child ACKs behind a burst whose last DATA was taken were ignored", ignored,
            hits);
+  check(model.lost_delivered[1] <= dropped, $sformatf("%0d delivered segments completed LOST, %0d were dropped",
+                                                    model.lost_delivered[1], dropped));
   check(hits >= bursts.size(), $sformatf("only %0d bursts ended with their last DATA taken", hits));
   finish();
 endtask
