@@ -48,6 +48,7 @@
 `include "sal_test_sweep_order.svh"
 `include "sal_test_ack_after_burst.svh"
 `include "sal_test_disable_queued_ack.svh"
+`include "sal_test_reopen_sync.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -96,6 +97,7 @@ task automatic run_test(input string name);
     "sweep_order": fork test_sweep_order(); join_none
     "ack_after_burst": fork test_ack_after_burst(); join_none
     "disable_queued_ack": fork test_disable_queued_ack(); join_none
+    "reopen_sync": fork test_reopen_sync(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
