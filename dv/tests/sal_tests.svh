@@ -49,6 +49,7 @@
 `include "sal_test_ack_after_burst.svh"
 `include "sal_test_disable_queued_ack.svh"
 `include "sal_test_reopen_sync.svh"
+`include "sal_test_mac_stall.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -98,6 +99,7 @@ task automatic run_test(input string name);
     "ack_after_burst": fork test_ack_after_burst(); join_none
     "disable_queued_ack": fork test_disable_queued_ack(); join_none
     "reopen_sync": fork test_reopen_sync(); join_none
+    "mac_stall": fork test_mac_stall(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
