@@ -24,7 +24,7 @@ task automatic test_mac_stall();
   psn_t first;
   psn_t block;
   longint unsigned ended;
-  longint unsigned bound;
+  int unsigned bound;
 
   setup(1, 64'd400_000, 64'd3613);
   start();
@@ -59,7 +59,7 @@ task automatic test_mac_stall();
     wait_cycles(stalls[s] * MAC_STALL_TICK_CYCLES);
     mac_ready_percent[1] = 100;
     ended = cycle;
-    bound = 64'(MAC_STALL_RETRY + 2 * MAC_STALL_HOLDOFF + MAC_STALL_SLACK) * MAC_STALL_TICK_CYCLES;
+    bound = (MAC_STALL_RETRY + 2 * MAC_STALL_HOLDOFF + MAC_STALL_SLACK) * MAC_STALL_TICK_CYCLES;
     wait_cycles(bound);
     for (int unsigned b = 0; b < MAC_STALL_BLOCKS; b++) begin
       block = first + psn_t'(b * BLOCK_PSNS);

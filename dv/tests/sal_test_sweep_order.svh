@@ -6,7 +6,7 @@ localparam int unsigned SWEEP_ORDER_GROUP_SHORT = 5;  // 4,096 ring entries
 localparam int unsigned SWEEP_ORDER_GROUP_BURST = 4;
 localparam psn_t SWEEP_ORDER_START_LONG = 24'hFE49B4;
 localparam psn_t SWEEP_ORDER_START_SHORT = 24'h8BB551;
-localparam int unsigned SWEEP_ORDER_QUIET_CYCLES = 300_000;
+localparam longint unsigned SWEEP_ORDER_QUIET_CYCLES = 300_000;
 
 // A group of node 1 whose source only the testbench plays
 task automatic sweep_order_open(input int unsigned group, input psn_t first, input int unsigned ring_log2);

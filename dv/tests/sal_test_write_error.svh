@@ -68,7 +68,9 @@ task automatic write_error_group_open(input int unsigned group, input psn_t firs
 endtask
 
 function automatic addr_t write_error_slot(input int unsigned group, input psn_t psn);
-  return ring_base(group) + addr_t'(psn & psn_t'((1 << receiver_ring_log2) - 1)) * 4096;
+  int unsigned slot;
+  slot = 32'(psn) & ((32'd1 << receiver_ring_log2) - 1);
+  return ring_base(group) + addr_t'(slot) * 4096;
 endfunction
 
 task automatic write_error_record(input int unsigned group, input psn_t psn);
