@@ -4,6 +4,8 @@
 localparam int unsigned SWEEP_ORDER_GROUP_LONG = 6;   // 2^24 ring entries
 localparam int unsigned SWEEP_ORDER_GROUP_SHORT = 5;  // 4,096 ring entries
 localparam int unsigned SWEEP_ORDER_GROUP_BURST = 4;
+localparam int unsigned SWEEP_ORDER_GROUP_CONFIRM = 3;
+localparam bitmap_t SWEEP_ORDER_RELEASED = (64'h1 << 3) | (64'h1 << 17);
 localparam psn_t SWEEP_ORDER_START_LONG = 24'hFE49B4;
 localparam psn_t SWEEP_ORDER_START_SHORT = 24'h8BB551;
 localparam longint unsigned SWEEP_ORDER_QUIET_CYCLES = 300_000;
@@ -148,5 +150,31 @@ task automatic test_sweep_order();
   sweep_order_placed(SWEEP_ORDER_GROUP_BURST, q + 24'd128);
   sweep_order_counts(counts_before, 2, psn_offset(first, sweep_end), "DATA, REPAIR and SYNC back to back");
   sweep_order_base(SWEEP_ORDER_GROUP_BURST, sweep_end, "DATA, REPAIR and SYNC back to back");
+
+  // A RELEASED CONFIRM RIGHT BEHIND A SEGMENT
+  // DATA first + 520 sweeps to first + 64, DATA first + 640 waits behind it and
+  // then moves the window base to first + 192. The CONFIRM that follows them lists
+  // two PSNs of the block at first + 576, which lies inside the moved window only.
+  // Both PSNs complete as LOST.
+  first = block_base(psn_t'(random.next32()));
+  sweep_order_open(SWEEP_ORDER_GROUP_CONFIRM, first, 12);
+  stats_read(1, counts_before);
+  q = first + psn_t'(640);
+  sweep_order_send(SWEEP_ORDER_GROUP_CONFIRM, OPC_DATA, first + psn_t'(520), 0);
+  sweep_order_send(SWEEP_ORDER_GROUP_CONFIRM, OPC_DATA, q, 0);
+  network.inject(1, source_frame(SWEEP_ORDER_GROUP_CONFIRM, OPC_CONFIRM, first + psn_t'(576), SWEEP_ORDER_RELEASED, 1),
+                 0);
+  sweep_order_settle(SWEEP_ORDER_GROUP_CONFIRM, first + psn_t'(192), SWEEP_ORDER_QUIET_CYCLES);
+  for (int i = 0; i < BLOCK_PSNS; i++) begin
+    longint unsigned key;
+    if (!SWEEP_ORDER_RELEASED[i]) continue;
+    key = model.key_node(1, SWEEP_ORDER_GROUP_CONFIRM, first + psn_t'(576 + i));
+    checks++;
+    if (!model.record_status.exists(key) || model.record_status[key] != 8'd2) begin
+      fail($sformatf("RELEASED CONFIRM behind a segment: PSN 0x%06x is still missing, expected a LOST record",
+                     first + psn_t'(576 + i)));
+    end
+  end
+  sweep_order_counts(counts_before, 2, 192 + 2, "RELEASED CONFIRM behind a segment");
   finish();
 endtask
