@@ -94,6 +94,11 @@ module sal_tb_mem
     return cycle + longint'(random.range(mem.latency_min, mem.latency_max));
   endfunction
 
+  function automatic longint unsigned read_latency(input int unsigned id);
+    if (!mem.id_latency_low.exists(id)) return latency();
+    return cycle + longint'(random.range(mem.id_latency_low[id], mem.id_latency_high[id]));
+  endfunction
+
   bit reset_edge_seen = 1'b0;
 
   always @(posedge clk) reset_edge_seen <= 1'b1;
@@ -206,7 +211,7 @@ module sal_tb_mem
         burst.beats = int'(arlen) + 1;
         burst.id = int'(arid);
         burst.resp = mem.response_for(araddr, burst.beats * 16, 1'b0);
-        burst.ready_cycle = latency();
+        burst.ready_cycle = read_latency(int'(arid));
         if (burst.ready_cycle < id_ready[arid]) burst.ready_cycle = id_ready[arid];
         id_ready[arid] = burst.ready_cycle;
         mem.reads.push_back(burst);

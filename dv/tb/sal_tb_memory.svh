@@ -134,4 +134,16 @@ class sal_tb_memory;
     writes.delete();
     reads.delete();
   endfunction
+
+  // READ LATENCY OF ONE ARID
+  // Bursts of an ARID set here take their latency from its own range, and the
+  // other ARIDs keep the common one.
+  int unsigned id_latency_low[int unsigned];
+  int unsigned id_latency_high[int unsigned];
+
+  function void set_id_latency(input int unsigned id, input int unsigned latency_low,
+                               input int unsigned latency_high);
+    id_latency_low[id] = latency_low;
+    id_latency_high[id] = latency_high;
+  endfunction
 endclass

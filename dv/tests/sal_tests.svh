@@ -50,6 +50,12 @@
 `include "sal_test_disable_queued_ack.svh"
 `include "sal_test_reopen_sync.svh"
 `include "sal_test_mac_stall.svh"
+`include "sal_test_stale_control.svh"
+`include "sal_test_disable_release.svh"
+`include "sal_test_slow_group.svh"
+`include "sal_test_read_depth.svh"
+`include "sal_test_data_order.svh"
+`include "sal_test_doorbell_last.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -100,6 +106,12 @@ task automatic run_test(input string name);
     "disable_queued_ack": fork test_disable_queued_ack(); join_none
     "reopen_sync": fork test_reopen_sync(); join_none
     "mac_stall": fork test_mac_stall(); join_none
+    "stale_control": fork test_stale_control(); join_none
+    "disable_release": fork test_disable_release(); join_none
+    "slow_group": fork test_slow_group(); join_none
+    "read_depth": fork test_read_depth(); join_none
+    "data_order": fork test_data_order(); join_none
+    "doorbell_last": fork test_doorbell_last(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");

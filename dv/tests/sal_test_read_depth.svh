@@ -1,0 +1,53 @@
+// One group of 256-byte segments with every host read answered after 192
+// cycles. Sixteen reads of 256 bytes in flight cover that latency, so DATA
+// must leave at the line rate once the fetch has filled.
+localparam int unsigned READ_DEPTH_LENGTH = 256;
+localparam int unsigned READ_DEPTH_LATENCY = 192;
+localparam int unsigned READ_DEPTH_SEGMENTS = 2400;
+localparam int unsigned READ_DEPTH_WARMUP = 400;
+localparam int unsigned READ_DEPTH_MEASURED = 1500;
+localparam int unsigned READ_DEPTH_PERCENT = 95;  // of the line rate, for MAC credit rounding
+localparam int unsigned READ_DEPTH_READS = 16;
+
+task automatic test_read_depth();
+  psn_t first;
+  longint unsigned begin_cycle;
+  longint unsigned span;
+  longint unsigned line_span;
+  int unsigned peak;
+
+  setup(1, 64'd400_000, 64'd808);
+  start();
+  memory[0].set_backpressure(100, READ_DEPTH_LATENCY, READ_DEPTH_LATENCY);
+  reg_write(0, REG_PARK_LIMIT, 32'h0);
+  reg_write(0, REG_PACE_RATE, 32'hFFFF);
+  producer_batch = 128;
+
+  first = psn_t'(random.next32());
+  open_group(0, first, READ_DEPTH_LENGTH, 1);
+  stream(0, READ_DEPTH_SEGMENTS);
+
+  // RATE ONCE THE FETCH HAS FILLED
+  wait_sent(0, first + psn_t'(READ_DEPTH_WARMUP));
+  memory[0].peak_reads = 0;
+  begin_cycle = cycle;
+  wait_sent(0, first + psn_t'(READ_DEPTH_WARMUP + READ_DEPTH_MEASURED));
+  span = cycle - begin_cycle;
+  peak = memory[0].peak_reads;
+
+  // A DATA takes its bytes plus the Ethernet, IP, UDP and transport headers
+  // and the wire overhead on the 10 Gb/s line.
+  line_span = 64'(READ_DEPTH_MEASURED) * 64'(READ_DEPTH_LENGTH + HDR_BYTES + WIRE_OVERHEAD_BYTES) *
+              LINE_COST_PER_BYTE / LINE_CREDIT_PER_CYCLE;
+  $display("read_depth: %0d DATA in %0d cycles, %0d at the line rate, peak %0d reads in flight",
+           READ_DEPTH_MEASURED, span, line_span, peak);
+  check(peak == READ_DEPTH_READS,
+        $sformatf("at most %0d reads in flight with work queued, expected %0d", peak, READ_DEPTH_READS));
+  check(span * READ_DEPTH_PERCENT <= line_span * 100,
+        $sformatf("%0d DATA of %0d bytes took %0d cycles, the line carries them in %0d (%0d %% of the line rate)",
+                  READ_DEPTH_MEASURED, READ_DEPTH_LENGTH, span, line_span, line_span * 100 / span));
+
+  wait_done(0, 64'd200_000);
+  model.final_check(0, 0);
+  finish();
+endtask

@@ -1,0 +1,124 @@
+// A CONFIRM with RELEASED and a tail probe of group 4 wait behind a frame of
+// group 9 that the source's MAC holds back. Group 4 is then disabled and
+// enabled again at the same START_PSN before the MAC lets go, and later a read
+// error stops the group in the same position. Neither control frame of the old
+// run may leave, so the reference model fails any CONFIRM or SYNC that does.
+localparam int unsigned STALE_CONTROL_GROUP = 4;
+localparam int unsigned STALE_CONTROL_BLOCKER = 9;
+localparam int unsigned STALE_CONTROL_LENGTH = 64;
+localparam int unsigned STALE_CONTROL_SENT = 40;
+localparam int unsigned STALE_CONTROL_HELD = 20;
+localparam int unsigned STALE_CONTROL_NACKED = 5;
+localparam int unsigned STALE_CONTROL_QUEUED = 40;
+
+int unsigned stale_control_sent;
+
+// Source frames of the group from a point of the log on, by opcode
+function automatic int unsigned stale_control_count(input int unsigned mark, input int opcode);
+  int unsigned count;
+  count = 0;
+  for (int i = int'(mark); i < network.sent_log.size(); i++) begin
+    if (network.sent_log[i].src_node == 0 && int'(network.sent_log[i].opcode()) == opcode &&
+        network.sent_log[i].group() == STALE_CONTROL_GROUP) begin
+      count++;
+      $display("stale_control: cycle %0d source sends %s", network.sent_log[i].ready_cycle,
+               network.sent_log[i].describe());
+    end
+  end
+  return count;
+endfunction
+
+// The run of group 4 up to the point where the MAC stops: 40 DATA sent, an
+// ACK of S + 20 held by the leaf's consumer, a frame of group 9 waiting on
+// the MAC and a NACK of the released PSN S + 5 taken.
+task automatic stale_control_setup(input psn_t first, input int unsigned queued,
+                                   input longint unsigned probe_wait);
+  byte unsigned empty[$];
+  bitmap_t asked;
+  plan_tree();
+  consumer_hold[1][STALE_CONTROL_GROUP] = 1'b1;
+  receiver_group(1, STALE_CONTROL_GROUP, first, 1'b0);
+  reg_write(1, group_reg(STALE_CONTROL_GROUP, G_DOORBELL), 32'(first + psn_t'(STALE_CONTROL_HELD)));
+  model.set_consumer(1, STALE_CONTROL_GROUP, first + psn_t'(STALE_CONTROL_HELD));
+  source_group(STALE_CONTROL_GROUP, first, STALE_CONTROL_LENGTH, 1);
+  stream(STALE_CONTROL_GROUP, STALE_CONTROL_SENT);
+  wait_sent(STALE_CONTROL_GROUP, first + psn_t'(STALE_CONTROL_SENT));
+  $display("stale_control: cycle %0d group %0d sent up to 0x%06x", cycle, STALE_CONTROL_GROUP,
+           model.data_next[STALE_CONTROL_GROUP]);
+  while (model.cum_ack[STALE_CONTROL_GROUP] != first + psn_t'(STALE_CONTROL_HELD)) @(posedge clk);
+
+  // The MAC holds tready low under a DATA of group 9. For a long hold group 9
+  // keeps segments queued, so that its own tail timer stays off.
+  mac_ready_percent[0] = 0;
+  stream(STALE_CONTROL_BLOCKER, queued);
+  while (!sal_mac_tvalid[0]) @(posedge clk);
+  $display("stale_control: cycle %0d the MAC holds a frame", cycle);
+
+  asked = bitmap_t'(1) << STALE_CONTROL_NACKED;
+  network.inject(0, sal_tb_frame::build(node_mac(1), node_mac(0), node_ip(1), node_ip(0), UDP_PORT_DEFAULT,
+                                        8'd64, OPC_NACK, 0, STALE_CONTROL_GROUP, child_of[1], level_of[1], first,
+                                        asked, empty), 0);
+  wait_cycles(300);
+  stat_expect(0, ST_RELEASED_ERROR, stale_control_sent + 1);
+  stale_control_sent++;
+
+  // Long enough for the tail timer to ask for a SYNC as well
+  wait_cycles(probe_wait);
+endtask
+
+task automatic test_stale_control();
+  psn_t first;
+  psn_t blocker_first;
+  int unsigned mark;
+  int unsigned count;
+
+  setup(1, 64'd600_000, 64'd303);
+  start();
+  network.log_on = 1'b1;
+  receiver_ring_log2 = 9;
+  stale_control_sent = 0;
+  blocker_first = psn_t'(random.next32());
+  open_group(STALE_CONTROL_BLOCKER, blocker_first, 256, 1);
+
+  // DISABLE WHILE THE MAC HOLDS
+  first = block_base(psn_t'(random.next32()));
+  stale_control_setup(first, STALE_CONTROL_QUEUED, 64'(model.tail_interval_us) * CYCLES_PER_US);
+  close_source_group(STALE_CONTROL_GROUP);
+  close_receiver_group(1, STALE_CONTROL_GROUP);
+  consumer_hold[1][STALE_CONTROL_GROUP] = 1'b0;
+  plan_tree();
+  receiver_group(1, STALE_CONTROL_GROUP, first, 1'b0);
+  source_group(STALE_CONTROL_GROUP, first, STALE_CONTROL_LENGTH, 1);
+  mark = network.sent_log.size();
+  mac_ready_percent[0] = 100;
+  wait_cycles(2000);
+  count = stale_control_count(mark, OPC_CONFIRM) + stale_control_count(mark, OPC_SYNC);
+  check(count == 0, $sformatf("%0d CONFIRM or SYNC of group %0d left after its disable", count, STALE_CONTROL_GROUP));
+  stream(STALE_CONTROL_GROUP, 100);
+  $display("stale_control: cycle %0d new run of group %0d streams", cycle, STALE_CONTROL_GROUP);
+  wait_done(STALE_CONTROL_GROUP, 64'd200_000);
+  model.final_check(STALE_CONTROL_GROUP, 0);
+  close_source_group(STALE_CONTROL_GROUP);
+  close_receiver_group(1, STALE_CONTROL_GROUP);
+
+  // READ ERROR WHILE THE MAC HOLDS
+  // The next segment of the group is answered in error once the CONFIRM
+  // waits. Group 9 queues a single segment, which leaves buffer room for the read.
+  first = block_base(psn_t'(random.next32()));
+  stale_control_setup(first, 1, 64'd0);
+  memory[0].add_error(ring_base(STALE_CONTROL_GROUP), ring_base(STALE_CONTROL_GROUP + 1), 1'b0, 1);
+  mark = network.sent_log.size();
+  stream(STALE_CONTROL_GROUP, 1);
+  while (memory[0].reads_failed == 0) @(posedge clk);
+  $display("stale_control: cycle %0d read error", cycle);
+  wait_cycles(100);
+  mac_ready_percent[0] = 100;
+  wait_cycles(2000);
+  count = stale_control_count(mark, OPC_CONFIRM) + stale_control_count(mark, OPC_SYNC);
+  check(count == 0, $sformatf("%0d CONFIRM or SYNC of group %0d left after its read error", count,
+                              STALE_CONTROL_GROUP));
+
+  wait_done(STALE_CONTROL_BLOCKER, 64'd200_000);
+  model.final_check(STALE_CONTROL_BLOCKER, 0);
+  finish();
+endtask
