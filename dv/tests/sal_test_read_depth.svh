@@ -37,8 +37,8 @@ task automatic test_read_depth();
 
   // A DATA takes its bytes plus the Ethernet, IP, UDP and transport headers
   // and the wire overhead on the 10 Gb/s line.
-  line_span = 64'(READ_DEPTH_MEASURED) * 64'(READ_DEPTH_LENGTH + HDR_BYTES + WIRE_OVERHEAD_BYTES) *
-              LINE_COST_PER_BYTE / LINE_CREDIT_PER_CYCLE;
+  line_span = 64'(READ_DEPTH_MEASURED) * (64'(READ_DEPTH_LENGTH) + 64'(HDR_BYTES) + 64'(WIRE_OVERHEAD_BYTES)) *
+              64'(LINE_COST_PER_BYTE) / 64'(LINE_CREDIT_PER_CYCLE);
   $display("read_depth: %0d DATA in %0d cycles, %0d at the line rate, peak %0d reads in flight",
            READ_DEPTH_MEASURED, span, line_span, peak);
   check(peak == READ_DEPTH_READS,

@@ -35,8 +35,9 @@ task automatic test_slow_group();
   sent_before = model.off(SLOW_GROUP_FAST, model.data_next[SLOW_GROUP_FAST]);
   wait_cycles(SLOW_GROUP_SPAN);
   sent = model.off(SLOW_GROUP_FAST, model.data_next[SLOW_GROUP_FAST]) - sent_before;
-  line_count = 64'(SLOW_GROUP_SPAN) * LINE_CREDIT_PER_CYCLE /
-               (64'(SLOW_GROUP_FAST_LENGTH + HDR_BYTES + WIRE_OVERHEAD_BYTES) * LINE_COST_PER_BYTE);
+  line_count = 64'(SLOW_GROUP_SPAN) * 64'(LINE_CREDIT_PER_CYCLE) /
+               (64'(SLOW_GROUP_FAST_LENGTH) + 64'(HDR_BYTES) + 64'(WIRE_OVERHEAD_BYTES)) /
+               64'(LINE_COST_PER_BYTE);
   $display("slow_group: group %0d sent %0d DATA in %0d cycles, the line carries %0d; group %0d sent %0d, peak %0d reads",
            SLOW_GROUP_FAST, sent, SLOW_GROUP_SPAN, line_count, SLOW_GROUP_SLOW,
            model.off(SLOW_GROUP_SLOW, model.data_next[SLOW_GROUP_SLOW]), memory[0].peak_reads);

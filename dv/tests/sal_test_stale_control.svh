@@ -32,7 +32,7 @@ endfunction
 // ACK of S + 20 held by the leaf's consumer, a frame of group 9 waiting on
 // the MAC and a NACK of the released PSN S + 5 taken.
 task automatic stale_control_setup(input psn_t first, input int unsigned queued,
-                                   input longint unsigned probe_wait);
+                                   input int unsigned probe_wait);
   byte unsigned empty[$];
   bitmap_t asked;
   plan_tree();
@@ -82,7 +82,7 @@ task automatic test_stale_control();
 
   // DISABLE WHILE THE MAC HOLDS
   first = block_base(psn_t'(random.next32()));
-  stale_control_setup(first, STALE_CONTROL_QUEUED, 64'(model.tail_interval_us) * CYCLES_PER_US);
+  stale_control_setup(first, STALE_CONTROL_QUEUED, model.tail_interval_us * CYCLES_PER_US);
   close_source_group(STALE_CONTROL_GROUP);
   close_receiver_group(1, STALE_CONTROL_GROUP);
   consumer_hold[1][STALE_CONTROL_GROUP] = 1'b0;
@@ -105,7 +105,7 @@ task automatic test_stale_control();
   // The next segment of the group is answered in error once the CONFIRM
   // waits. Group 9 queues a single segment, which leaves buffer room for the read.
   first = block_base(psn_t'(random.next32()));
-  stale_control_setup(first, 1, 64'd0);
+  stale_control_setup(first, 1, 0);
   memory[0].add_error(ring_base(STALE_CONTROL_GROUP), ring_base(STALE_CONTROL_GROUP + 1), 1'b0, 1);
   mark = network.sent_log.size();
   stream(STALE_CONTROL_GROUP, 1);
