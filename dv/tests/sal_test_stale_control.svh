@@ -66,6 +66,95 @@ task automatic stale_control_setup(input psn_t first, input int unsigned queued,
   wait_cycles(probe_wait);
 endtask
 
+// Group 4 sends 40 DATA with its ACK held at S + 20, so that its tail timer
+// runs, and the cycle its last DATA started is returned.
+task automatic stale_control_probe_run(input psn_t first, output longint unsigned last_data);
+  plan_tree();
+  consumer_hold[1][STALE_CONTROL_GROUP] = 1'b1;
+  receiver_group(1, STALE_CONTROL_GROUP, first, 1'b0);
+  reg_write(1, group_reg(STALE_CONTROL_GROUP, G_DOORBELL), 32'(first + psn_t'(STALE_CONTROL_HELD)));
+  model.set_consumer(1, STALE_CONTROL_GROUP, first + psn_t'(STALE_CONTROL_HELD));
+  source_group(STALE_CONTROL_GROUP, first, STALE_CONTROL_LENGTH, 1);
+  stream(STALE_CONTROL_GROUP, STALE_CONTROL_SENT);
+  wait_sent(STALE_CONTROL_GROUP, first + psn_t'(STALE_CONTROL_SENT));
+  last_data = model.data_cycle[STALE_CONTROL_GROUP];
+endtask
+
+task automatic stale_control_probe_close();
+  close_source_group(STALE_CONTROL_GROUP);
+  close_receiver_group(1, STALE_CONTROL_GROUP);
+  consumer_hold[1][STALE_CONTROL_GROUP] = 1'b0;
+endtask
+
+// End cycle of the first SYNC of the group in the log from the mark on, or 0
+function automatic longint unsigned stale_control_sync_end(input int unsigned mark);
+  for (int i = int'(mark); i < network.sent_log.size(); i++) begin
+    if (network.sent_log[i].src_node == 0 && network.sent_log[i].opcode() == OPC_SYNC &&
+        network.sent_log[i].group() == STALE_CONTROL_GROUP) begin
+      return network.sent_log[i].ready_cycle;
+    end
+  end
+  return 0;
+endfunction
+
+// TAIL PROBE AT THE DISABLE
+// The tail timer counts 1 us ticks from the group's last DATA. With a fixed
+// read latency a first run finds when its SYNC leaves, and the tick phase
+// from that. Each later run disables the group a little before the predicted
+// SYNC and enables it again at the same START_PSN. The reference model fails
+// a SYNC that starts after the disable or carries the old run's PSN.
+localparam int unsigned STALE_CONTROL_PROBE_TRIALS = 16;
+
+task automatic stale_control_probe();
+  psn_t first;
+  longint unsigned last_data;
+  longint unsigned sync_end;
+  longint unsigned delta;
+  longint unsigned predicted;
+  longint unsigned phase;
+  int unsigned mark;
+
+  memory[0].set_backpressure(100, 8, 8);
+  first = block_base(psn_t'(random.next32()));
+  mark = network.sent_log.size();
+  stale_control_probe_run(first, last_data);
+  while (stale_control_sync_end(mark) == 0 && cycle < last_data + 64'd20_000) @(posedge clk);
+  sync_end = stale_control_sync_end(mark);
+  if (sync_end == 0) begin
+    fail($sformatf("group %0d sent no tail probe with its ACK held", STALE_CONTROL_GROUP));
+    return;
+  end
+  delta = sync_end - last_data;
+  phase = sync_end % CYCLES_PER_US;
+  $display("stale_control: tail probe ends %0d cycles after the last DATA, at phase %0d of the tick", delta, phase);
+  stale_control_probe_close();
+
+  for (int trial = 0; trial < int'(STALE_CONTROL_PROBE_TRIALS); trial++) begin
+    longint unsigned disable_at;
+    first = block_base(psn_t'(random.next32()));
+    stale_control_probe_run(first, last_data);
+    predicted = last_data + delta;
+    predicted = predicted - predicted % CYCLES_PER_US + phase;
+    if (predicted + CYCLES_PER_US / 2 < last_data + delta) predicted += CYCLES_PER_US;
+    else if (predicted > last_data + delta + CYCLES_PER_US / 2) predicted -= CYCLES_PER_US;
+
+    // The enable write completes two cycles after it starts
+    disable_at = predicted - 64'(2 + trial);
+    while (cycle + 2 < disable_at) @(posedge clk);
+    enable_shadow[0][STALE_CONTROL_GROUP] = 1'b0;
+    reg_write(0, REG_GROUP_ENABLE, 32'(enable_shadow[0]));
+    model.source_disable(STALE_CONTROL_GROUP, apb_done_cycle[0]);
+    $display("stale_control: probe trial %0d disables at cycle %0d, SYNC predicted to end at %0d", trial,
+             apb_done_cycle[0], predicted);
+    wait_disabled(0, STALE_CONTROL_GROUP);
+
+    // Enabled again at the same START_PSN, with nothing queued
+    source_group(STALE_CONTROL_GROUP, first, STALE_CONTROL_LENGTH, 1);
+    wait_cycles(600);
+    stale_control_probe_close();
+  end
+endtask
+
 task automatic test_stale_control();
   psn_t first;
   psn_t blocker_first;
@@ -117,6 +206,11 @@ task automatic test_stale_control();
   count = stale_control_count(mark, OPC_CONFIRM) + stale_control_count(mark, OPC_SYNC);
   check(count == 0, $sformatf("%0d CONFIRM or SYNC of group %0d left after its read error", count,
                               STALE_CONTROL_GROUP));
+
+  close_source_group(STALE_CONTROL_GROUP);
+  close_receiver_group(1, STALE_CONTROL_GROUP);
+  consumer_hold[1][STALE_CONTROL_GROUP] = 1'b0;
+  stale_control_probe();
 
   wait_done(STALE_CONTROL_BLOCKER, 64'd200_000);
   model.final_check(STALE_CONTROL_BLOCKER, 0);
