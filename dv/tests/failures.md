@@ -192,3 +192,72 @@ header was checked before their group closed carry the group's epoch and
 are freed, which the tracker's `stale_segment` case checks. A first version
 of the sweep-once rule also skipped the sweep of a segment that had waited
 behind another group's sweep, which `tracker_sweep_queued` found.
+
+## F12. A CONFIRM or SYNC of a group's old run leaves after its disable or read error (`top_stale_control`)
+
+- Stimulus: group 4 has sent S to S + 39 with a cumulative ACK of S + 20, and
+  the source's MAC holds tready low under a DATA of group 9. A NACK for block
+  S with bit 5 arrives, so a CONFIRM with RELEASED waits. Group 4 is disabled,
+  GROUP_DISABLE_DONE reads set, the group is enabled again at S and the MAC
+  lets go. A second run stops the group with a read error instead, and a
+  third disables it a few cycles before its tail probe is due.
+- Expected: the CONFIRM or SYNC is withdrawn at the disable or the stop
+  (specification, "Reset, initialisation and group disable" and "Errors and
+  their outcome").
+- Seen: at cycle 7,452 the old run's CONFIRM with RELEASED for PSN S + 5
+  leaves in the new run. At cycle 14,889 a CONFIRM leaves 131 cycles after
+  the read error beat at cycle 14,758. At cycle 39,484 a SYNC ends whose
+  first beat was offered after the disable write completed at cycle 39,480.
+
+## F13. GROUP_DISABLE_DONE sets with a release record of the group still to be written (`top_disable_release`)
+
+- Stimulus: group 3 sends eight DATA of 64 bytes, and group 5 keeps the
+  source's write channel busy with its own release records. Group 3 is
+  disabled 0 to 11 cycles after the ACK of all eight reaches the source,
+  GROUP_DISABLE_DONE is polled back to back, and the group is enabled again
+  at the same START_PSN as soon as it reads set.
+- Expected: no release record of the group is open or written once
+  GROUP_DISABLE_DONE reads set (specification, "Reset, initialisation and
+  group disable"). The specification does not yet say whether the record is
+  withdrawn at the disable or the bit waits for its write.
+- Seen: with a delay of 6 the bit reads set at cycle 21,738 and the old run's
+  record is written at cycle 21,749. Delays 7 to 11 fail the same way.
+
+## F14. One group waiting on slow reads stalls every other group (`top_slow_group`)
+
+- Stimulus: PARK_LIMIT 2. Group 4 has 4,096-byte segments whose reads are
+  answered after 30,000 cycles (ARID 4 only), and group 11 streams 256-byte
+  segments with reads answered after 4 to 40 cycles.
+- Expected: group 11 keeps sending while group 4 is parked. The test asks for
+  half the line rate, 548 DATA in 29,000 cycles.
+- Seen: group 4 holds all 16 reads, and group 11 sends no DATA between cycles
+  1,793 and 30,793.
+
+## F15. Segments of 256 bytes get four reads in flight, so DATA falls short of the line rate (`top_read_depth`, open)
+
+- Stimulus: one group, PARK_LIMIT 0, PACE_RATE 0xFFFF, 256-byte segments
+  posted well ahead and acknowledged at once, every read answered after 192
+  cycles.
+- Expected: 16 reads in flight and DATA at the line rate (specification,
+  "Budgets and default timing"). The test asks for 95 % of it.
+- Seen: at most 4 reads in flight, and 1,500 DATA take 91,665 cycles where
+  the line carries them in 39,628 (43 % of the line rate). This stays open in
+  this release, since the transmit buffer keeps four slots.
+
+## F16. Two DATA of a group leave out of PSN order (`top_data_order`)
+
+- Stimulus: group 3 with SEG_LEN 16 and group 0 with SEG_LEN 0, 3,000
+  segments each, PARK_LIMIT 2, reads answered after 2 to 100 cycles.
+- Expected: every DATA of a group in PSN order from START_PSN.
+- Seen: at cycle 25,487 DATA 0x574511 of group 3 leaves before 0x574510, and
+  four more swaps follow in the run. Seeds 2 and 3 show the same fault.
+
+## F17. `a_data_last` fails on a legal pair of DOORBELL writes (`top_doorbell_last`)
+
+- Stimulus: an idle group with SEG_LEN 16 and no LAST sent, DOORBELL p + 1
+  and then DOORBELL p + 2 with pready four cycles later.
+- Expected: LAST is decided from the producer PSN in the decide cycle
+  (specification, "Source"), and the frames are right.
+- Seen: `sal_sched_checker` `a_data_last` fails at cycle 8,806 for group 2.
+  The reference model finds both frames right, so the assertion compares
+  with the DOORBELL of the following cycle and is wrong.
