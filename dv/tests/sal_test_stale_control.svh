@@ -112,8 +112,10 @@ task automatic stale_control_probe();
   longint unsigned delta;
   longint unsigned predicted;
   longint unsigned phase;
+  longint unsigned tick;
   int unsigned mark;
 
+  tick = 64'(CYCLES_PER_US);
   memory[0].set_backpressure(100, 8, 8);
   first = block_base(psn_t'(random.next32()));
   mark = network.sent_log.size();
@@ -125,7 +127,7 @@ task automatic stale_control_probe();
     return;
   end
   delta = sync_end - last_data;
-  phase = sync_end % CYCLES_PER_US;
+  phase = sync_end % tick;
   $display("stale_control: tail probe ends %0d cycles after the last DATA, at phase %0d of the tick", delta, phase);
   stale_control_probe_close();
 
@@ -134,9 +136,9 @@ task automatic stale_control_probe();
     first = block_base(psn_t'(random.next32()));
     stale_control_probe_run(first, last_data);
     predicted = last_data + delta;
-    predicted = predicted - predicted % CYCLES_PER_US + phase;
-    if (predicted + CYCLES_PER_US / 2 < last_data + delta) predicted += CYCLES_PER_US;
-    else if (predicted > last_data + delta + CYCLES_PER_US / 2) predicted -= CYCLES_PER_US;
+    predicted = predicted - predicted % tick + phase;
+    if (predicted + tick / 2 < last_data + delta) predicted += tick;
+    else if (predicted > last_data + delta + tick / 2) predicted -= tick;
 
     // The enable write completes two cycles after it starts
     disable_at = predicted - 64'(2 + trial);
