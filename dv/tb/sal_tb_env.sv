@@ -434,6 +434,10 @@ module sal_tb_env
     while (apb_busy[node]) @(posedge clk);
     apb_busy[node] = 1'b1;
     apb.access(node, write, addr, data, strobe, read_data, error, apb_waits[node]);
+    // The count of the edge that ends the access is read once every process of
+    // that edge has run, so it is never below the count that another process,
+    // such as the MAC monitor, reads at the same edge.
+    #1ps;
     apb_done_cycle[node] = cycle;
     init_pending[node] = 1'b0;
     apb_busy[node] = 1'b0;

@@ -793,7 +793,8 @@ class sal_tb_model;
       return;
     end
     if (!member[node][group]) begin
-      if (start_cycle > disable_cycle[node][group]) begin
+      // A frame has started once its first beat is offered
+      if (frame.offer_cycle > disable_cycle[node][group]) begin
         fail($sformatf("node %0d sends for disabled group %0d: %s", node, group, frame.describe()));
       end
       return;
