@@ -10,7 +10,14 @@ module sal_tracker_checker
     input rx_seg_t                     rx_track_seg,
     input logic                        track_rx_seg_ready,
     input logic                        rx_track_ctl_valid,
+    input ctl_evt_t                    rx_track_ctl,
     input logic                        track_rx_ctl_ready,
+    input seg_seq_t                    track_aggr_seg_seq,
+    input seg_seq_t                    seg_taken,
+    input logic                        seg_issue,
+    input logic                        ctl_issue,
+    input logic                        dma_track_done_valid,
+    input logic                        done_queue_ready,
     input logic                        wheel_track_exp_valid,
     input logic                        track_wheel_exp_ready,
     input logic                        track_dma_place_valid,
@@ -31,6 +38,10 @@ module sal_tracker_checker
     input group_update_t               pipe_groups_update,
     input logic                        pipe_seg_retire,
     input logic                        pipe_seg_wait,
+    input logic                        pipe_ctl_retire,
+    input logic                        pipe_ctl_wait,
+    input logic                        pipe_place_lost_push,
+    input logic                        track_aggr_sync_valid,
     input logic                        pipe_place_push,
     input logic                        pipe_place_free_valid,
     input mode_e         [ GROUPS-1:0] groups_mode,
@@ -162,6 +173,53 @@ module sal_tracker_checker
       pipe_seg_retire && rx_track_seg_valid && (rx_track_seg.epoch != groups_epoch[rx_track_seg.group])
       |-> track_rx_seg_ready && pipe_place_free_valid && !pipe_place_push && !pipe_ram_write && !pipe_seg_wait
       && !pipe_groups_update.mode_en && !pipe_groups_update.base_en && !pipe_groups_update.high_en);
+
+  a_stale_control_ignored :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_ctl_retire && rx_track_ctl_valid && (rx_track_ctl.epoch != groups_epoch[rx_track_ctl.group])
+      |-> track_rx_ctl_ready && !pipe_ram_write && !pipe_ctl_wait && !pipe_place_lost_push && !pipe_nack_push
+      && !track_aggr_sync_valid && !pipe_groups_update.mode_en && !pipe_groups_update.base_en
+      && !pipe_groups_update.high_en);
+
+  // ARRIVAL ORDER
+  // A control event stamped with more segments than were taken has those
+  // segments still queued, never more than half the stamp's range.
+  seg_seq_t ctl_segs_ahead;
+
+  assign ctl_segs_ahead = rx_track_ctl.seg_seq - seg_taken;
+
+  a_ctl_segments_queued :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rx_track_ctl_valid && (ctl_segs_ahead != '0) |-> rx_track_seg_valid && !ctl_segs_ahead[SEG_SEQ_W-1]);
+
+  // Checked at issue as well as when taken, because a head that starts a
+  // sweep acts before it leaves its queue.
+  a_ctl_after_older_segments :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ctl_issue || track_rx_ctl_ready |-> ctl_segs_ahead == '0);
+
+  a_seg_after_older_ctl :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      seg_issue || track_rx_seg_ready |-> !(rx_track_ctl_valid && (ctl_segs_ahead == '0)));
+
+  // SEGMENTS TAKEN
+  // The count moves with every segment that leaves the queue, in the cycle
+  // the segment's effect on the highest PSN shows, and reaches the
+  // aggregator one cycle later.
+  a_seg_taken_counts :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      1'b1 |=> seg_taken == $past(seg_taken + seg_seq_t'(rx_track_seg_valid && track_rx_seg_ready)));
+
+  a_seg_seq_after_high :
+  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |=> track_aggr_seg_seq == $past(seg_taken));
+
+  a_seg_high_when_taken :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_seg_retire && pipe_groups_update.high_en |-> track_rx_seg_ready);
+
+  // DONE QUEUE
+  a_done_never_refused :
+  assert property (@(posedge clk) disable iff (!checks_on) dma_track_done_valid |-> done_queue_ready);
 
   a_sweep_group_active :
   assert property (@(posedge clk) disable iff (!checks_on)

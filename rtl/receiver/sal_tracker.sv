@@ -96,6 +96,8 @@ module sal_tracker
   logic issue_valid;
   event_t issue_event;
   logic issue_ram_read;
+  logic issue_done_pop;
+  seg_seq_t seg_taken_q;
   range_index_t issue_ram_addr;
   logic [PIPE_STAGES-1:0] pipe_stage_valid;
   event_e [PIPE_STAGES-1:0] pipe_stage_kind;
@@ -186,6 +188,7 @@ module sal_tracker
       .rx_track_seg         (rx_track_seg),
       .rx_track_ctl_valid   (rx_track_ctl_valid),
       .rx_track_ctl         (rx_track_ctl),
+      .seg_taken            (seg_taken_q),
       .wheel_track_exp_valid(wheel_track_exp_valid),
       .wheel_track_exp      (wheel_track_exp),
       .track_wheel_exp_ready(track_wheel_exp_ready),
@@ -214,6 +217,7 @@ module sal_tracker
       .pipe_ctl_wait        (pipe_ctl_wait),
       .issue_valid          (issue_valid),
       .issue_event          (issue_event),
+      .issue_done_pop       (issue_done_pop),
       .issue_ram_read       (issue_ram_read),
       .issue_ram_addr       (issue_ram_addr)
   );
@@ -329,6 +333,7 @@ module sal_tracker
       .dma_track_place_ready(dma_track_place_ready),
       .dma_track_done_valid (dma_track_done_valid),
       .dma_track_done       (dma_track_done),
+      .issue_done_pop       (issue_done_pop),
       .track_rx_free_valid  (track_rx_free_valid),
       .track_rx_free_slot   (track_rx_free_slot)
   );
@@ -387,7 +392,19 @@ module sal_tracker
       .clk  (clk),
       .rst_n(rst_n),
       .en   (rx_track_seg_valid && track_rx_seg_ready),
-      .d    (track_aggr_seg_seq + 1'b1),
+      .d    (seg_taken_q + 1'b1),
+      .q    (seg_taken_q)
+  );
+
+  // The aggregator compares with its own registered copy of h + 1, so the
+  // count it sees moves one cycle after the highest PSN.
+  sal_reg #(
+      .WIDTH(SEG_SEQ_W)
+  ) u_seg_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seg_taken_q != track_aggr_seg_seq),
+      .d    (seg_taken_q),
       .q    (track_aggr_seg_seq)
   );
 

@@ -162,8 +162,10 @@ module sal_tracker_decide
       end
 
       EV_CTL: begin
+        // A frame checked before the group was last closed or stopped is
+        // taken with no effect, as a stale segment is.
         decided.retire = 1'b1;
-        if (classified.ev.opcode == OP_CONFIRM) begin
+        if (classified.epoch_ok && (classified.ev.opcode == OP_CONFIRM)) begin
           if (classified.state.mode inside {MODE_JOIN, MODE_ACTIVE} && (classified.ev.psn[BLOCK_SHIFT-1:0] != '0)) begin
             decided.stat_unaligned = 1'b1;
           end else if ((classified.state.mode == MODE_ACTIVE) && classified.in_window) begin
@@ -182,7 +184,7 @@ module sal_tracker_decide
               retry_block = (missing != '0) && ((missing & ~classified.ev.bitmap) == '0);
             end
           end
-        end else if (classified.ev.opcode == OP_SYNC) begin
+        end else if (classified.epoch_ok && (classified.ev.opcode == OP_SYNC)) begin
           if (classified.state.mode == MODE_JOIN) begin
             // JOIN BY SYNC
             decided.update.mode_en = 1'b1;

@@ -12,6 +12,7 @@ module sal_tracker_issue
     input  rx_seg_t                  rx_track_seg,
     input  logic                     rx_track_ctl_valid,
     input  ctl_evt_t                 rx_track_ctl,
+    input  seg_seq_t                 seg_taken,
     input  logic                     wheel_track_exp_valid,
     input  expiry_t                  wheel_track_exp,
     output logic                     track_wheel_exp_ready,
@@ -44,6 +45,7 @@ module sal_tracker_issue
     input  logic                           pipe_ctl_wait,
     output logic                           issue_valid,
     output event_t                         issue_event,
+    output logic                           issue_done_pop,
     output logic                           issue_ram_read,
     output range_index_t                   issue_ram_addr
 );
@@ -67,7 +69,6 @@ module sal_tracker_issue
 
   logic                                   done_valid;
   place_done_t                            done_head;
-  logic                                   done_pop;
 
   logic        [              GROUPS-1:0] open_pend_q;
   logic        [              GROUPS-1:0] close_pend_q;
@@ -115,7 +116,7 @@ module sal_tracker_issue
   logic                                   seg_fresh;
   logic                                   ctl_fresh;
   logic                                   exp_fresh;
-  logic                                   seg_before_ctl_q;
+  logic                                   ctl_first;
   logic                                   seg_before_exp_q;
   logic                                   ctl_before_exp_q;
 
@@ -154,7 +155,9 @@ module sal_tracker_issue
   assign lost_ok  = 4'(place_pipe_lost_count) + 4'(count_lost) < 4'(LOST_DEPTH);
 
   // PLACEMENT DONE QUEUE
-  // Outstanding placements are limited to the queue depth, so it never fills.
+  // A placement counts as outstanding until its done event leaves this
+  // queue, and outstanding placements are limited to the queue depth, so the
+  // queue never fills.
   sal_fifo #(
       .WIDTH($bits(place_done_t)),
       .DEPTH(DONE_DEPTH)
@@ -165,7 +168,7 @@ module sal_tracker_issue
       .in_ready (done_in_ready),
       .in_data  (dma_track_done),
       .out_valid(done_valid),
-      .out_ready(done_pop),
+      .out_ready(issue_done_pop),
       .out_data (done_head),
       .count    (done_count)
   );
@@ -237,9 +240,15 @@ module sal_tracker_issue
   assign ok_exp = exp_present && !busy[wheel_track_exp.group] && nack_ok && work_ok;
 
   // ARRIVAL ORDER
-  // Each head remembers which other heads were already waiting when it came.
-  // Heads that come together go segment, then control, then expiry, so a
-  // repair meeting its own expiry is seen first.
+  // Segments and control frames go in the order the frame receiver queued
+  // them. The control head is the older one exactly when every segment
+  // queued before it has left the segment queue, so a segment that waits for
+  // a sweep holds back the control frames behind it, whatever their group.
+  assign ctl_first = rx_track_ctl_valid && (rx_track_ctl.seg_seq == seg_taken);
+
+  // Against an expiry, each head remembers which other heads were already
+  // waiting when it came. Heads that come together go segment, then control,
+  // then expiry, so a repair meeting its own expiry is seen first.
   assign seg_fresh = seg_present && !seg_waiting_q;
   assign ctl_fresh = ctl_present && !ctl_waiting_q;
   assign exp_fresh = exp_present && !exp_waiting_q;
@@ -252,14 +261,6 @@ module sal_tracker_issue
       .en   (seg_present || ctl_present || exp_present || seg_waiting_q || ctl_waiting_q || exp_waiting_q),
       .d({seg_present && !pick_seg, ctl_present && !pick_ctl, exp_present && !pick_exp}),
       .q({seg_waiting_q, ctl_waiting_q, exp_waiting_q})
-  );
-
-  sal_reg u_seg_before_ctl (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (seg_fresh || ctl_fresh),
-      .d    (seg_fresh ? !(ctl_present && !ctl_fresh) : 1'b1),
-      .q    (seg_before_ctl_q)
   );
 
   sal_reg u_seg_before_exp (
@@ -286,12 +287,12 @@ module sal_tracker_issue
   always_comb begin
     logic open;
     open     = gate && !ok_command && !ok_done && !ok_sweep;
-    pick_seg = open && ok_seg && !(ok_ctl && !seg_before_ctl_q) && !(ok_exp && !seg_before_exp_q);
-    pick_ctl = open && ok_ctl && !pick_seg && !(ok_exp && !ctl_before_exp_q);
+    pick_seg = open && ok_seg && !ctl_first && !(ok_exp && !seg_before_exp_q);
+    pick_ctl = open && ok_ctl && ctl_first && !(ok_exp && !ctl_before_exp_q);
     pick_exp = open && ok_exp && !pick_seg && !pick_ctl;
   end
 
-  assign done_pop              = pick_done;
+  assign issue_done_pop        = pick_done;
   assign track_wheel_exp_ready = pick_exp;
 
   // EVENT
@@ -324,6 +325,7 @@ module sal_tracker_issue
       issue_event.opcode = ctl_head.opcode;
       issue_event.flags  = ctl_head.flags;
       issue_event.bitmap = ctl_head.bitmap;
+      issue_event.epoch  = ctl_head.epoch;
       issue_event.swept  = ctl_swept_q;
     end else if (pick_exp) begin
       issue_event.kind  = EV_EXP;

@@ -21,6 +21,7 @@ module sal_tracker_place
     input  logic                                    dma_track_place_ready,
     input  logic                                    dma_track_done_valid,
     input  place_done_t                             dma_track_done,
+    input  logic                                    issue_done_pop,
     output logic                                    track_rx_free_valid,
     output buf_slot_t                               track_rx_free_slot
 );
@@ -143,8 +144,10 @@ module sal_tracker_place
   );
 
   // OUTPUT REGISTER
-  // A job is counted outstanding from the output register on, so the done
-  // queue behind the host DMA can never overflow.
+  // A job is counted outstanding from the output register until its done
+  // event leaves the done queue, so that queue can never overflow. The
+  // queue drains only while its group is out of the pipeline, so during a
+  // sweep the done events of LOST records arrive faster than they leave.
   assign out_take = !out_valid_q || dma_track_place_ready;
   assign room = outstanding_q < OUTSTANDING_W'(DONE_DEPTH);
   assign load_fifo = out_take && room && head_valid && !head_stale && (!lost_ready || !prefer_lost_q);
@@ -180,8 +183,8 @@ module sal_tracker_place
   ) u_outstanding (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ((load_fifo || load_lost) != dma_track_done_valid),
-      .d    (dma_track_done_valid ? outstanding_q - 1'b1 : outstanding_q + 1'b1),
+      .en   ((load_fifo || load_lost) != issue_done_pop),
+      .d    (issue_done_pop ? outstanding_q - 1'b1 : outstanding_q + 1'b1),
       .q    (outstanding_q)
   );
 

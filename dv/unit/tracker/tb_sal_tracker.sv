@@ -10,6 +10,7 @@ module tb_sal_tracker;
   localparam int unsigned PSN_SPACE = 1 << PSN_W;
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
+  localparam int SEG_QUEUED = BUF_SLOTS;  // segments the frame receiver queues
 
   typedef enum int {
     M_CLOSED,
@@ -477,6 +478,10 @@ module tb_sal_tracker;
     logic [63:0] missing;
     g = c.group;
     clear_actions();
+    if (c.epoch != epoch_t'(m_epoch[g])) begin
+      // Checked before the group was closed
+      return;
+    end
     if (c.opcode == OP_CONFIRM) begin
       if ((m_mode[g] inside {M_JOIN, M_ACTIVE}) && (c.psn[BLOCK_SHIFT-1:0] != 0)) begin
         stat_expected[ST_UNALIGNED]++;
@@ -662,8 +667,18 @@ module tb_sal_tracker;
   longint      cycle;
   longint      seg_release;  // first cycle a queued segment may be presented
   longint      ctl_release;
+  int          ctl_segs_before     [$];  // segments sent before each queued control event
+  int          segs_sent;
+  int          segs_presented;
+  int          ctl_head_before;  // segments sent before the control event presented
+  int          segs_taken;
+  int          dones_driven;
+  int          dones_taken;
+  bit          lost_recorded       [longint];
   int          slipped;  // reads held back by a write back
   bit          monitor_on;
+  bit          seg_due;
+  bit          seg_behind_ctl;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -677,9 +692,11 @@ module tb_sal_tracker;
     if (monitor_on) begin
       if (u_dut.u_pipe.s4_valid_q) begin
         case (u_dut.u_pipe.s4_q.ev.kind)
-          sal_tracker_pkg::EV_DONE:
-          model_done(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn,
-                     u_dut.u_pipe.s4_q.ev.epoch, u_dut.u_pipe.s4_q.ev.error);
+          sal_tracker_pkg::EV_DONE: begin
+            dones_taken++;
+            model_done(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn,
+                       u_dut.u_pipe.s4_q.ev.epoch, u_dut.u_pipe.s4_q.ev.error);
+          end
           sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s4_q.ev.group);
           sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s4_q.ev.group);
           sal_tracker_pkg::EV_STOP: model_stop(u_dut.u_pipe.s4_q.ev.group);
@@ -711,6 +728,7 @@ module tb_sal_tracker;
       end
 
       if (seg_valid && seg_ready) begin
+        segs_taken++;
         model_segment(seg);
         seg_counted_beyond = 1'b0;
       end
@@ -774,6 +792,7 @@ module tb_sal_tracker;
           end
         end else begin
           check(place.status == CPL_LOST && place.len == '0, "LOST record shape");
+          lost_recorded[id] = 1'b1;
           if (lost_expected.exists(id)) begin
             lost_expected.delete(id);
           end else begin
@@ -830,6 +849,9 @@ module tb_sal_tracker;
       end
       // An ACK of value a states that every PSN before a is complete, so it
       // never passes the base.
+      if (done_valid) begin
+        dones_driven++;
+      end
       if (ack_valid) begin
         check((m_mode[ack.group] != M_ACTIVE) || !earlier(m_base[ack.group], ack.psn), $sformatf(
               "own ACK %0d of group %0d beyond the base %0d", ack.psn, ack.group, m_base[ack.group]));
@@ -845,18 +867,31 @@ module tb_sal_tracker;
       exp_valid  <= 1'b0;
       done_valid <= 1'b0;
     end else begin
+      // A segment sent before a control event that is due is presented with
+      // no gap, as the frame receiver queued it first, and a segment sent
+      // after a control event waits until that event is presented.
+      seg_due = (ctl_valid && (ctl_head_before > segs_presented))
+          || ((ctl_queue.size() != 0) && (cycle >= ctl_release) && (ctl_segs_before[0] > segs_presented));
+      seg_behind_ctl = (ctl_queue.size() != 0) && (ctl_segs_before[0] <= segs_presented);
       if (!(seg_valid && !seg_ready)) begin
-        if ((seg_queue.size() != 0) && (cycle >= seg_release) && ($urandom_range(0, 99) >= seg_gap)) begin
+        if ((seg_queue.size() != 0) && !seg_behind_ctl
+            && (seg_due || ((cycle >= seg_release) && ($urandom_range(0, 99) >= seg_gap)))) begin
           seg       <= seg_queue.pop_front();
           seg_valid <= 1'b1;
+          segs_presented++;
         end else begin
           seg_valid <= 1'b0;
         end
       end
       if (!(ctl_valid && !ctl_ready)) begin
-        if ((ctl_queue.size() != 0) && (cycle >= ctl_release) && ($urandom_range(0, 99) >= seg_gap)) begin
+        // The frame receiver queues at most SEG_QUEUED segments, so a
+        // control frame reaches the tracker only once every segment sent
+        // before it but the last SEG_QUEUED - 1 is presented.
+        if ((ctl_queue.size() != 0) && (cycle >= ctl_release) && ($urandom_range(0, 99) >= seg_gap)
+            && (ctl_segs_before[0] - segs_presented < SEG_QUEUED)) begin
           ctl       <= ctl_queue.pop_front();
           ctl_valid <= 1'b1;
+          ctl_head_before = ctl_segs_before.pop_front();
         end else begin
           ctl_valid <= 1'b0;
         end
@@ -905,6 +940,7 @@ module tb_sal_tracker;
     s.flags.last = last;
     s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
+    segs_sent++;
   endtask
 
   task automatic send_ctl(input int g, input opcode_e op, input int psn,
@@ -916,7 +952,10 @@ module tb_sal_tracker;
     c.psn            = psn_t'(psn);
     c.bitmap         = bitmap;
     c.flags.released = released;
+    c.epoch          = seg_epoch[g];
+    c.seg_seq        = seg_seq_t'(segs_sent);
     ctl_queue.push_back(c);
+    ctl_segs_before.push_back(segs_sent);
   endtask
 
   // Fires the timer of a range at the slot the tracker armed it to
@@ -1014,6 +1053,14 @@ module tb_sal_tracker;
     exp_queue.delete();
     done_queue.delete();
     done_due.delete();
+    ctl_segs_before.delete();
+    segs_sent      = 0;
+    segs_presented = 0;
+    ctl_head_before = 0;
+    segs_taken     = 0;
+    dones_driven   = 0;
+    dones_taken    = 0;
+    lost_recorded.delete();
     step(3);
     for (int g = 0; g < GROUPS; g++) begin
       m_mode[g]  = M_CLOSED;
@@ -1698,14 +1745,20 @@ module tb_sal_tracker;
     seg_release = cycle + 1 + (segment_first ? 0 : distance);
     ctl_release = cycle + 1 + (segment_first ? distance : 0);
 
-    // The segment opens a gap, and the CONFIRM names the base block.
-    send_seg(seg_group, wrap(m_high[seg_group] + 2));
+    // The segment opens a gap, and the CONFIRM names the base block. Both
+    // are sent in the order they reach the tracker.
+    if (segment_first) begin
+      send_seg(seg_group, wrap(m_high[seg_group] + 2));
+    end
     missing_list(ctl_group, list);
     if ((list.size() != 0) && (distance % 2 == 1)) begin
       send_ctl(ctl_group, OP_CONFIRM, window_start(ctl_group), block_missing(ctl_group, window_start(ctl_group)),
                1'b1);
     end else begin
       send_ctl(ctl_group, OP_CONFIRM, window_start(ctl_group), '1);
+    end
+    if (!segment_first) begin
+      send_seg(seg_group, wrap(m_high[seg_group] + 2));
     end
     compare_state($sformatf("pipeline gaps: group %0d then %0d, %0d cycles apart", first_group,
                             second_group, distance));
@@ -1737,10 +1790,142 @@ module tb_sal_tracker;
     check(slipped > 0, "pipeline gaps: a read met a write back and slipped");
   endtask
 
+  // ARRIVAL ORDER BEHIND A SWEEP
+  // DATA 3008 sweeps for a while, a REPAIR 3100 beyond the window waits
+  // behind it, and a SYNC 3700 arrives meanwhile. The REPAIR is taken before
+  // the SYNC, so it sweeps, counts OUT_OF_WINDOW and is placed, and the
+  // SYNC's sweep to 3200 leaves it alone.
+  task automatic test_arrival_order();
+    reset_all();
+    open_group(6, 0, 1'b0, 20);
+    send_seg(6, 0);
+    compare_state("arrival order: group open");
+    send_seg(6, 3008);
+    send_seg(6, 3100, OP_REPAIR);
+    send_ctl(6, OP_SYNC, 3700);
+    compare_state("arrival order: REPAIR and SYNC behind a sweep");
+    check(recorded.exists(key(6, 3100)) && !lost_recorded.exists(key(6, 3100)),
+          "arrival order: REPAIR 3100 placed, not completed LOST");
+    check(counted(ST_OUT_OF_WINDOW) == 2, $sformatf(
+          "arrival order: OUT_OF_WINDOW counted %0d, expected 2", counted(ST_OUT_OF_WINDOW)));
+    check(counted(ST_DUPLICATE) == 0, "arrival order: no duplicate");
+    check(int'(regs_base[6]) == 3200 && int'(highest[6]) == 3699, $sformatf(
+          "arrival order: base %0d and highest %0d, expected 3200 and 3699", regs_base[6], highest[6]));
+  endtask
+
+  // DONE EVENTS DURING SWEEPS
+  // The host DMA takes every job at once and answers in the next cycle, so
+  // the done events of LOST records come faster than the tracker takes them.
+  task automatic test_done_flood();
+    int q;
+    reset_all();
+    place_ready_percent = 100;
+    done_latency = 1;
+    open_group(6, 0, 1'b0, 20);
+    q = 3008;
+    send_seg(6, q);
+    send_seg(6, q + 65, OP_REPAIR);
+    send_ctl(6, OP_SYNC, q + 511);
+    compare_state("done flood: DATA, REPAIR and SYNC beyond the window");
+    check(dones_taken == dones_driven, $sformatf(
+          "done flood: %0d of %0d done events taken", dones_taken, dones_driven));
+    check(int'(regs_base[6]) == q + 1, $sformatf(
+          "done flood: base %0d, expected %0d", regs_base[6], q + 1));
+    place_ready_percent = 70;
+    done_latency = 30;
+  endtask
+
+  // CONTROL FRAMES QUEUED ACROSS A CLOSE AND REOPEN
+  // A SYNC and a CONFIRM of the old run wait in the queue while the group is
+  // closed and opened again from the same start, and are then discarded.
+  task automatic test_stale_control();
+    int limit;
+    int syncs_before;
+    reset_all();
+    open_group(2, 1000);
+    for (int psn = 1000; psn < 1040; psn++) begin
+      send_seg(2, psn);
+    end
+    compare_state("stale control: old run");
+    ctl_release = cycle + 100_000;
+    send_ctl(2, OP_SYNC, 3000);
+    send_ctl(2, OP_CONFIRM, 1024, '1, 1'b1);
+    close_group(2);
+    limit = 0;
+    while (!disable_done[2] && (limit < 200)) begin
+      step(1);
+      limit++;
+    end
+    check(disable_done[2], "stale control: group closed");
+    open_group(2, 1000);
+    syncs_before = sync_seen[2];
+    ctl_release  = cycle;
+    compare_state("stale control: old run's SYNC and CONFIRM after the reopen");
+    check(sync_seen[2] == syncs_before, "stale control: SYNC of the old run discarded");
+    check(counted(ST_LOST) == 0, $sformatf("stale control: %0d LOST records", counted(ST_LOST)));
+    check(int'(regs_base[2]) == 1000 && int'(highest[2]) == 999, $sformatf(
+          "stale control: base %0d and highest %0d, expected 1000 and 999", regs_base[2], highest[2]));
+    send_seg(2, 1000);
+    compare_state("stale control: new run");
+    check(recorded.exists(key(2, 1000)) && !lost_recorded.exists(key(2, 1000)),
+          "stale control: DATA 1000 of the new run placed");
+  endtask
+
+  // SEGMENTS TAKEN AGAINST THE HIGHEST PSN
+  // Bursts of k DATA in order. Once the count of segments taken has passed
+  // a segment, the highest PSN already covers it, so a child ACK stamped
+  // after the burst finds h at b + k - 1.
+  task automatic test_seg_count();
+    int bursts[$] = '{7, 8, 10, 14, 18, 20, 21, 24};
+    reset_all();
+    open_group(5, 100);
+    send_seg(5, 100);
+    compare_state("segment count: group open");
+    foreach (bursts[i]) begin
+      int       b;
+      int       taken;
+      int       limit;
+      int       at_port;
+      seg_seq_t first;
+      consume(5);
+      b     = wrap(m_high[5] + 1);
+      first = seg_seq;
+      for (int n = 0; n < bursts[i]; n++) begin
+        send_seg(5, wrap(b + n));
+      end
+      taken   = 0;
+      limit   = 0;
+      at_port = segs_taken;
+      while ((taken < bursts[i]) && (limit < 2000)) begin
+        step(1);
+        limit++;
+        // The count follows the port one cycle behind.
+        check(seg_seq == seg_seq_t'(at_port), $sformatf(
+              "segment count: %0d, expected %0d taken at the port", seg_seq, seg_seq_t'(at_port)));
+        at_port = segs_taken;
+        taken = int'(seg_seq_t'(seg_seq - first));
+        if (taken != 0) begin
+          check(!earlier(int'(highest[5]), wrap(b + taken - 1)), $sformatf(
+                "segment count: %0d of %0d taken with the highest PSN %0d behind %0d",
+                taken, bursts[i], highest[5], wrap(b + taken - 1)));
+        end
+      end
+      check(taken == bursts[i], $sformatf("segment count: burst of %0d taken", bursts[i]));
+      check(int'(highest[5]) == wrap(b + bursts[i] - 1), $sformatf(
+            "segment count: an ACK of %0d after a burst of %0d is at or before h + 1",
+            wrap(b + bursts[i]), bursts[i]));
+      compare_state($sformatf("segment count: burst of %0d", bursts[i]));
+    end
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "pipeline_gaps": test_pipeline_gaps();
       "sweep_queued": test_sweep_queued();
+      "arrival_order": test_arrival_order();
+      "done_flood": test_done_flood();
+      "stale_control": test_stale_control();
+      "seg_count": test_seg_count();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -1787,7 +1972,7 @@ module tb_sal_tracker;
     bit known;
     known = name == "all";
     // Run by name only
-    if ((name == "pipeline_gaps") || (name == "sweep_queued")) begin
+    if (name inside {"pipeline_gaps", "sweep_queued", "arrival_order", "done_flood", "stale_control", "seg_count"}) begin
       known = 1'b1;
       run_test(name);
     end
