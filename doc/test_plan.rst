@@ -164,9 +164,9 @@ The test column names the unit tests that hit the point in the last run.
      - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
    * - ``c_drain_across_ticks``
      - wheel
-     - The pointer falls more than two ticks behind, so a drain is carried across ticks
-     - R5
-     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``
+     - A tick is counted while ranges are due and the tracker holds an expiry back
+     - R5, D14
+     - ``wheel``, ``wheel_lag``, ``wheel_lag_busy``, ``wheel_stall``
    * - ``c_advance_starved``
      - wheel
      - A command holds the pointer back, and the pointer then goes ahead of the next command
@@ -242,6 +242,21 @@ The test column names the unit tests that hit the point in the last run.
      - A forwarded NACK waits for the transmitter
      - R6
      - ``aggr_directed``, ``aggr_random``
+   * - ``c_child_ack_waits``
+     - aggr
+     - A child ACK beyond *h* + 1 waits for segments queued before it
+     - D11; Requests that meet (two events of one group)
+     - ``aggr_directed``
+   * - ``c_close_withdraws_frame``
+     - aggr
+     - A close withdraws the group's ACK or NACK from the output register
+     - D10
+     - ``aggr_directed``
+   * - ``c_close_drops_queued_nack``
+     - aggr
+     - A close drops a NACK of the group queued behind the filter
+     - D10
+     - ``aggr_directed``
    * - ``c_confirm_merge``
      - repair
      - A CONFIRM merges into a queued CONFIRM with the same RELEASED flag
