@@ -633,9 +633,24 @@ Receive tracker and timer wheel:
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception there, so a receiver that missed more than a window
   recovers without software.
-- Among the segment, control and expiry queues the oldest event goes first.
-  Ties go to the segment, so a repair is seen before an expiry that arrives
-  with it.
+- Segments and control frames are taken in the order the frame receiver
+  queued them. Each control event carries the count of segments queued
+  before it, and the control head goes first exactly when that count equals
+  the count of segments taken, so one order holds across groups and a head
+  that waits for a sweep holds everything behind it. Expiries keep their
+  place by age against the frame heads, and ties go to the segment, so a
+  repair is seen before an expiry that arrives with it.
+- A placement or LOST record counts against the eight the tracker may have
+  outstanding from the cycle it leaves the output register until its done
+  event leaves the done queue, so the done queue never fills and the host
+  DMA's done output needs no ready. The checker asserts that no push is
+  refused. LOST records of a sweep are therefore paced by the done events
+  that the pipeline takes, about one every five cycles.
+- Control events carry the group's epoch from the header check, as segments
+  do. A CONFIRM or SYNC of an older epoch is taken with no effect.
+- The count of segments taken goes to the aggregator one cycle after the
+  take, so it never moves before the aggregator's registered *h* + 1 covers
+  the segment.
 - The delay draw is a 16-bit Galois LFSR (taps 0xB400) mixed with the node IP,
   so nodes do not draw in lockstep. Draws and the retry delay are capped at
   254 µs. SUPP_INTERVAL times the group's level is registered when a work

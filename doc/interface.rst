@@ -1083,9 +1083,10 @@ The initialisation takes at most 300 cycles after ``rst_n`` rises.
 
 Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
-is drained and never sent or placed. A receiver discards every DATA or
-REPAIR frame whose header arrived before the enable bit was cleared, even
-when the group is enabled again before the frame is tracked. A frame that
+is drained and never sent or placed. A receiver discards every DATA,
+REPAIR, CONFIRM or SYNC frame whose header arrived before the enable bit was
+cleared, even when the group is enabled again before the frame is tracked.
+Such a frame counts only in its receive counter. A frame that
 arrives while the disable is still completing may be discarded as well, so
 software waits for GROUP_DISABLE_DONE before it enables the group again.
 The wire format carries no run number, so a receiver cannot tell a frame
@@ -1223,6 +1224,11 @@ Requests that meet
        free
    * - two events of one group in the tracker or aggregator
      - handled in arrival order; the second sees the result of the first
+   * - segment and control frame in the tracker, of any groups
+     - taken in the order the frame receiver queued them. A segment or SYNC
+       that waits for a sweep holds every frame queued behind it, of every
+       group, until it is taken. Expiries are ordered against frames only as
+       the REPAIR row states
 
 Budgets and default timing
 --------------------------
