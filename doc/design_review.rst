@@ -340,3 +340,139 @@ the RTL or the specification, and the column names its test.
        assert that each is low while its valid is low.
      - ``make gls`` reset bench: passes
 
+
+Review of release 1.0
+---------------------
+
+Both builds of release 1.0 were run against the specification, and each
+fault below was traced to its cause. The fix was applied wherever the cause
+occurred, and each row names the test that failed before the fix and passes
+after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A segment beyond the window starts a sweep, a second DATA of the
+       group queues behind it and a SYNC arrives during the sweep. The
+       tracker took the SYNC first, because it ordered its queues by the
+       cycle each head became eligible, and the SYNC's sweep completed the
+       received second DATA as LOST.
+     - high
+     - Segments and control frames are taken in the order the frame
+       receiver queued them, by a count of segments stamped on each control
+       event.
+     - ``tracker_arrival_order``; ``top_sweep_order``
+   * - D2
+     - During a sweep the LOST records' done events arrived faster than the
+       tracker took them, its done queue of eight overflowed and dropped the
+       completion of a placed segment, and the base stopped for good.
+     - high
+     - A job counts as outstanding until its done event leaves the done
+       queue, and the checker asserts that no push is refused.
+     - ``tracker_done_flood``; ``top_sweep_order``
+   * - D3
+     - A CONFIRM or SYNC waiting behind a stalled MAC was sent after its
+       group's disable, after its AXI error stop, or in the group's next run
+       with the old run's PSN.
+     - high
+     - Queued entries are marked dead at an open, close or error stop, the
+       output register is withdrawn, a blocked flag masks the group until it
+       is opened, and a SYNC chosen in the event cycle is not loaded.
+     - ``repair_directed``; ``top_stale_control``
+   * - D4
+     - GROUP_DISABLE_DONE set while a release record of the disabled group
+       was still to be written, so the old run's record landed after the
+       group was enabled again.
+     - high
+     - The release writer reports records in flight per group, the
+       scheduler holds GROUP_DISABLE_DONE clear meanwhile, and a record not
+       yet taken is withdrawn at the disable.
+     - ``repair_release_writer``, ``repair_directed``;
+       ``top_disable_release``
+   * - D5
+     - A payload write answered in error still got an OK completion record,
+       and other queued writes of the group started up to 70 cycles later.
+     - high
+     - A write error stops the group one cycle after its response, makes
+       its queued entries stale and writes no record for the failed job.
+     - ``dma_receiver``; ``top_write_error``
+   * - D6
+     - A SYNC of a group's old run waiting in the tracker's control queue
+       across a disable and enable was applied to the new run.
+     - high
+     - Control events carry the group's epoch, and an old one is taken with
+       no effect.
+     - ``tracker_stale_control``; ``top_reopen_sync``
+   * - D7
+     - A group whose host reads took 30,000 cycles took all 16 read tags,
+       and another group sent 2 DATA in that time.
+     - high
+     - A group that holds a tag takes another only while more than four
+       are free, and reads issue by slot age.
+     - ``dma_source``; ``top_slow_group``
+   * - D8
+     - Segments under 1 KiB get at most four reads in flight, because the
+       transmit buffer holds four segments, so DATA of 256 bytes reach
+       about 40 % of the line rate with 2 µs of memory latency.
+     - medium
+     - Not fixed: it needs a transmit buffer of smaller slots, which changes
+       the scheduler, the host DMA, the transmitter and the repair engine
+       (Known issues).
+     - ``top_read_depth``: fails, listed as a known issue
+   * - D9
+     - Two complete slots of one group were retired lowest slot first, so
+       two DATA of the group left out of PSN order.
+     - medium
+     - A complete slot waits while an older slot of its group is still
+       fetching.
+     - ``dma_source``; ``top_data_order``
+   * - D10
+     - The receiver's transmitter never got a stop, and the aggregator kept
+       a closed group's ACK in its output register, so it was sent after the
+       disable.
+     - medium
+     - The close pulse stops the receiver's transmitter, and the aggregator
+       withdraws and drops the closed group's frames and queued NACKs.
+     - ``aggr_directed``; ``top_disable_queued_ack``
+   * - D11
+     - A child ACK right behind a burst of DATA was judged against an *h*
+       that the tracker had not yet raised, and ignored.
+     - medium
+     - A child ACK beyond *h* + 1 waits until the tracker has taken every
+       segment queued before it.
+     - ``aggr_directed``, ``tracker_seg_count``; ``top_ack_after_burst``
+   * - D12
+     - AXI_ERROR counted once per failed placement instead of once per
+       write answered in error.
+     - low
+     - The placement unit counts every error response.
+     - ``dma_receiver``; ``top_write_error``
+   * - D13
+     - ``a_data_last`` compared LAST with the DOORBELL of the cycle after
+       the scheduler's decision and failed on a legal DOORBELL write.
+     - low
+     - The checker compares with the producer PSN of the decide cycle.
+     - ``sched_directed``; ``top_doorbell_last``
+   * - D14
+     - With the NACK path full behind a long MAC stall, the wheel held its
+       pointer, its lag passed a whole turn and ``a_lag_bounded`` failed.
+       Arms made during the lag would have fired early.
+     - medium
+     - The pointer follows the ticks, due ranges are kept in a word and
+       drained when the tracker takes expiries again, and each range keeps
+       the slot of its last arm.
+     - ``wheel_stall``; ``top_mac_stall``
+   * - D15
+     - The constraints set port delays only, so ports were timed with ideal
+       input transitions and no output load.
+     - low
+     - Every input is driven by ``sg13g2_buf_4`` and every output carries
+       four of its input pins.
+     - ``make synth``, ``make layout``
