@@ -193,7 +193,7 @@ are freed, which the tracker's `stale_segment` case checks. A first version
 of the sweep-once rule also skipped the sweep of a segment that had waited
 behind another group's sweep, which `tracker_sweep_queued` found.
 
-## F12. A CONFIRM or SYNC of a group's old run leaves after its disable or read error (`top_stale_control`)
+## F12. A CONFIRM or SYNC of a group's old run leaves after its disable or read error (`top_stale_control`, settled)
 
 - Stimulus: group 4 has sent S to S + 39 with a cumulative ACK of S + 20, and
   the source's MAC holds tready low under a DATA of group 9. A NACK for block
@@ -209,7 +209,15 @@ behind another group's sweep, which `tracker_sweep_queued` found.
   the read error beat at cycle 14,758. At cycle 39,484 a SYNC ends whose
   first beat was offered after the disable write completed at cycle 39,480.
 
-## F13. GROUP_DISABLE_DONE sets with a release record of the group still to be written (`top_disable_release`)
+Outcome: the repair engine marks queued CONFIRMs dead at an open, close or
+error stop, withdraws its output register, blocks the group until it is
+opened and never loads a SYNC in the event cycle (review row D3). The SYNC of
+the third case was offered in the cycle of the write's `pready`, so it had
+started. The bench read the cycle count of the access's end before the edge's
+count moved, one below the count the MAC monitor reads, and now reads it
+after every process of the edge has run.
+
+## F13. GROUP_DISABLE_DONE sets with a release record of the group still to be written (`top_disable_release`, settled)
 
 - Stimulus: group 3 sends eight DATA of 64 bytes, and group 5 keeps the
   source's write channel busy with its own release records. Group 3 is
@@ -223,7 +231,11 @@ behind another group's sweep, which `tracker_sweep_queued` found.
 - Seen: with a delay of 6 the bit reads set at cycle 21,738 and the old run's
   record is written at cycle 21,749. Delays 7 to 11 fail the same way.
 
-## F14. One group waiting on slow reads stalls every other group (`top_slow_group`)
+Outcome: a record that the DMA took before the disable is written and
+GROUP_DISABLE_DONE waits for its B response, and a record not yet taken is
+withdrawn (review row D4, specification updated).
+
+## F14. One group waiting on slow reads stalls every other group (`top_slow_group`, settled)
 
 - Stimulus: PARK_LIMIT 2. Group 4 has 4,096-byte segments whose reads are
   answered after 30,000 cycles (ARID 4 only), and group 11 streams 256-byte
@@ -232,6 +244,9 @@ behind another group's sweep, which `tracker_sweep_queued` found.
   half the line rate, 548 DATA in 29,000 cycles.
 - Seen: group 4 holds all 16 reads, and group 11 sends no DATA between cycles
   1,793 and 30,793.
+
+Outcome: a group that holds a read tag takes another only while more than
+four are free, and reads issue by slot age (review row D7).
 
 ## F15. Segments of 256 bytes get four reads in flight, so DATA falls short of the line rate (`top_read_depth`, open)
 
@@ -244,7 +259,7 @@ behind another group's sweep, which `tracker_sweep_queued` found.
   the line carries them in 39,628 (43 % of the line rate). This stays open in
   this release, since the transmit buffer keeps four slots.
 
-## F16. Two DATA of a group leave out of PSN order (`top_data_order`)
+## F16. Two DATA of a group leave out of PSN order (`top_data_order`, settled)
 
 - Stimulus: group 3 with SEG_LEN 16 and group 0 with SEG_LEN 0, 3,000
   segments each, PARK_LIMIT 2, reads answered after 2 to 100 cycles.
@@ -252,7 +267,10 @@ behind another group's sweep, which `tracker_sweep_queued` found.
 - Seen: at cycle 25,487 DATA 0x574511 of group 3 leaves before 0x574510, and
   four more swaps follow in the run. Seeds 2 and 3 show the same fault.
 
-## F17. `a_data_last` fails on a legal pair of DOORBELL writes (`top_doorbell_last`)
+Outcome: a complete slot waits while an older slot of its group is still
+fetching (review row D9).
+
+## F17. `a_data_last` fails on a legal pair of DOORBELL writes (`top_doorbell_last`, settled)
 
 - Stimulus: an idle group with SEG_LEN 16 and no LAST sent, DOORBELL p + 1
   and then DOORBELL p + 2 with pready four cycles later.
@@ -261,3 +279,7 @@ behind another group's sweep, which `tracker_sweep_queued` found.
 - Seen: `sal_sched_checker` `a_data_last` fails at cycle 8,806 for group 2.
   The reference model finds both frames right, so the assertion compares
   with the DOORBELL of the following cycle and is wrong.
+
+Outcome: the assertion was wrong and now compares with the producer PSN of
+the scheduler's decide cycle (review row D13).
+
