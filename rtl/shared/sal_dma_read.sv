@@ -230,6 +230,8 @@ module sal_dma_read
   logic      [BUF_SLOTS-1:0]                slot_cancel;
   logic      [BUF_SLOTS-1:0]                slot_tag_room;
   logic      [BUF_SLOTS-1:0]                slot_issue_ready;
+  logic      [BUF_SLOTS-1:0][   GROUPS-1:0] slot_group_hot_q;  // the job's group, one-hot
+  logic      [   GROUPS-1:0]                group_idle;  // no read of the group in flight
   logic      [BUF_SLOTS-1:0]                issue_choice;
   logic      [BUF_SLOTS-1:0]                issue_select;
   logic                                     ar_push;
@@ -247,10 +249,16 @@ module sal_dma_read
   // needs room for its group in the tag table. The oldest of them goes first,
   // so a group whose reads are slow never holds back a younger slot of
   // another group.
+  // Each slot keeps its group one-hot, so the room test is an AND-OR of flops
+  // rather than a select by group ahead of the age choice.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group_idle
+    assign group_idle[group] = group_inflight_q[group] == '0;
+  end
+
   for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_issue
     assign slot_issue_wait[slot] = slot_fetch_q[slot] && !slot_issue_done_q[slot] && !slot_setup[slot];
     assign slot_cancel[slot] = slot_stale[slot] || slot_error_q[slot];
-    assign slot_tag_room[slot] = tags_spare || (group_inflight_q[slot_job_q[slot].group] == '0);
+    assign slot_tag_room[slot] = tags_spare || |(slot_group_hot_q[slot] & group_idle);
     assign slot_issue_ready[slot] = slot_issue_wait[slot] && (slot_cancel[slot] || slot_tag_room[slot]);
   end
 
@@ -272,10 +280,10 @@ module sal_dma_read
 
   // A job of an old epoch or with a failed burst stops reading. Its slot stays
   // held until the bursts already issued have returned.
-  assign issue_cancel = issue_valid && slot_cancel[issue_slot];
+  assign issue_cancel = |(issue_select & slot_cancel);
 
   // The issue slot has a tag it may take
-  assign tag_free_any = tags_free && slot_tag_room[issue_slot];
+  assign tag_free_any = tags_free && |(issue_select & slot_tag_room);
 
   assign ar_push = issue_valid && !issue_cancel && tag_free_any && ar_in_ready;
   assign issue_pop = issue_cancel || (ar_push && issue_final);
@@ -517,9 +525,25 @@ module sal_dma_read
     assign slot_complete[slot] = slot_fetch_q[slot] && slot_issue_done_q[slot]
         && (slot_returned_q[slot] == slot_issued_q[slot]);
 
-    // Each slot compares its own epoch, so issue, retirement and the queue
-    // head only select a flag.
-    assign slot_stale[slot] = slot_job_q[slot].epoch != sched_dma_epoch[slot_job_q[slot].group];
+    // Each slot compares its own epoch with every group's and keeps the
+    // result of its own group, so issue, retirement and the queue head only
+    // select a flag.
+    logic [GROUPS-1:0] epoch_differs;
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_epoch
+      assign epoch_differs[group] = slot_job_q[slot].epoch != sched_dma_epoch[group];
+    end
+
+    assign slot_stale[slot] = |(slot_group_hot_q[slot] & epoch_differs);
+
+    sal_reg_nr #(
+        .WIDTH(GROUPS)
+    ) u_group_hot (
+        .clk(clk),
+        .en (slot_accept[slot]),
+        .d  (GROUPS'(1) << sched_dma_job.group),
+        .q  (slot_group_hot_q[slot])
+    );
 
     sal_reg u_busy (
         .clk  (clk),
