@@ -72,7 +72,6 @@ Id   Unit     Line                             Class    Test               Outco
 10   tracker  ``sal_tracker_range.sv`` 100     control  tracker            killed
 15   aggr     ``sal_aggr_table.sv`` 523        data     aggr_random        killed
 16   aggr     ``sal_aggr_table.sv`` 281        data     aggr_random        killed
-17   wheel    ``sal_wheel.sv`` 90              control  wheel_lag          killed
 18   wheel    ``sal_wheel.sv`` 73              control  wheel              killed
 19   wheel    ``sal_wheel.sv`` 128             data     wheel              killed
 20   sched    ``sal_sched.sv`` 176             control  sched_random       killed
@@ -92,6 +91,7 @@ Id   Unit     Line                             Class    Test               Outco
 39   tracker  ``sal_tracker_place.sv`` 102     data     tracker            killed
 40   repair   ``sal_repair_tail.sv`` 80        data     repair_directed    killed
 41   aggr     ``sal_aggr.sv`` 266              control  aggr_random        killed
+42   wheel    ``sal_wheel.sv`` 286             control  wheel              killed
 ===  =======  ===============================  =======  =================  ==========
 
 Of the 30 rows, 27 were killed and three are proved equivalent. No row is
@@ -135,10 +135,6 @@ Removed rows:
   its initialisation moved into ``sal_aggr_address`` under a new signal
   name. Row 41 was drawn to replace it, and the aggregator's new file is in
   the draw pool.
-
-Mutant 17 (``sal_wheel.sv`` 90) inverts the lag test of the blocked slot
-advance and survived the original wheel test, which never sends commands
-while the pointer catches up. ``wheel_lag`` builds a lag of several ticks
-with a slow drain of 96 ranges into one slot and keeps arming ranges, with
-one or two idle cycles between commands, while the pointer catches up. It
-kills the row. ``wheel_lag_busy`` sends the same commands back-to-back.
+- Row 17 (``sal_wheel.sv`` 90) is gone, because the wheel's pointer now
+  waits for the read of the previous slot rather than for a drain. Row 42
+  was drawn to replace it.
