@@ -127,17 +127,25 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 - Slot scheduler with 16 resident contexts, weighted shares, ties to the
   fewest reads in flight, repairs ahead of share order, parking, group epochs
   and the block-aligned 512-PSN window. Token-bucket pacer.
-- Host DMA with 16 reads of 256 bytes in flight (ARID = group) into a 16 KiB
-  transmit buffer, placement writes with completion records on one AWID, and
-  release records. A disabled or stopped group's frames and placements that
-  have not started are withdrawn.
-- Receive tracker with the loss bitmap in RAM, duplicate discard, join mode,
+- Host DMA with 16 reads of 256 bytes in flight (ARID = group), at most 12
+  of them for one group, into a 16 KiB transmit buffer of four segment
+  slots, with each group's segments offered in job order. Placement writes
+  with completion records on one AWID, and release records. A write answered
+  in error stops its group and gets no OK record. A disabled or stopped
+  group's frames, CONFIRMs, SYNCs, release records and placements that have
+  not started are withdrawn, and GROUP_DISABLE_DONE waits for its release
+  record.
+- Receive tracker that takes segments and control frames in arrival order,
+  with the loss bitmap in RAM, duplicate discard, join mode,
   the ring limit, the beyond-window LOST sweep bounded by the ring limit,
-  pending ranges, NACKs, CONFIRM and SYNC handling. Suppression timer wheel
-  of 256 slots.
+  pending ranges, NACKs, CONFIRM and SYNC handling, and the discard of an old
+  run's segments and control frames by epoch. Suppression timer wheel of 256
+  slots that keeps its timers through a stall of any length.
 - Aggregator with the child table and child addresses in SRAM macros, the
   subtree minimum, the ACK triggers, the restart gate, readmission with
-  PARTIAL, the NACK filter and child liveness.
+  PARTIAL, the NACK filter and child liveness. A child ACK beyond the node's
+  highest PSN waits for the segments queued before it, and a closed group's
+  queued ACKs and NACKs are withdrawn.
 - Repair engine with cumulative ACK and release (held back for repairs being
   fetched), NACK classification, repair holdoff, the CONFIRM queue, and the
   tail probe by SYNC with its PARTIAL back-off and LAST spacing.
