@@ -261,13 +261,41 @@ and 21 minutes of wall time.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- In the netlist as written, synthesis misses 96 MHz by 0.353 ns on 6
-  endpoints of the source's repair pipeline and by 0.112 ns on one endpoint
-  of the receiver's tracker pipeline. Both builds meet the clock in the
-  layout estimate and after place and route (see Measured results). The
-  receiver missed by 1.916 ns in the netlist as written on the RTL just
-  before its last change, so that figure moves by more than a nanosecond
-  between nearly equal netlists.
+- In the netlist as written, synthesis misses 96 MHz by 0.619 ns on 85
+  endpoints of the source, on the host DMA's read issue (from a read slot
+  through the age choice into the tag table), and by 0.336 ns on 151
+  endpoints of the receiver, from the APB enable input through the group
+  close pulse into the aggregator's per-group state. Both builds meet the
+  clock in the layout estimate and after place and route (see Measured
+  results), but these paths were not moved into the RTL's own margin.
+- Segments under 1 KiB get at most four reads in flight, because the
+  transmit buffer holds four segments of up to 4 KiB each. With every read
+  answered after 2 µs, 256-byte DATA reach 43 % of the line rate, against
+  the requirement's 16 reads of 256 bytes in flight, and `top_read_depth`
+  fails (it is listed in `dv/known_issues.list`). A buffer of smaller slots
+  would change the scheduler, the host DMA, the transmitter and the repair
+  engine, and was not attempted in this release.
+- A group that already holds a read tag takes another only while more than
+  four are free. A group that starts while another group holds 12 tags for
+  slow reads therefore has one read in flight at a time until the other's
+  reads return, about 1 Gb/s with 2 µs of memory latency.
+- The tracker paces the LOST records of a sweep by the done events it
+  takes, since a job counts as outstanding until its done event leaves the
+  done queue. A sweep writes about one record every five cycles, where the
+  host DMA could take one every two, so a long sweep holds the queues of
+  every group behind it for longer.
+- A child ACK that arrives right after a SYNC of its group is not ordered
+  against the SYNC's raise of *h*, so it can still be ignored (ACK_IGNORED)
+  until the child's next ACK. Child ACKs are ordered after DATA and REPAIR
+  only.
+- After a payload write answered in error, up to two write addresses of the
+  group that were queued before the stop can still start while `awready`
+  is low.
+- The frame transmitter's checker does not see the stop pulse, so the
+  withdrawal of a frame stopped before its first beat is checked by the
+  unit bench and by the reference model's check of frames against disables,
+  not by an assertion. The placement checker reads four signals of
+  `sal_dma_place` by upward reference rather than through its bind.
 - The full-segment repair latency is measured with four groups sharing the
   line. A receiver finds a loss only when the next segment of its group
   arrives, so the figure depends on how often a group gets a segment, which
@@ -286,24 +314,22 @@ and 21 minutes of wall time.
   reaches a receiver after the group was enabled again at a new START_PSN
   is taken as a segment of the new run and can complete up to a ring of its
   PSNs as LOST. The specification makes software wait for the old run to
-  leave the network before a restart. CONFIRM and SYNC events carry no
-  epoch, so one that waits in the tracker's control queue across a close
-  and reopen is applied to the new run.
-- Eight FIFOs whose producers never look at the input ready (the DMA's W
-  queue, the tracker's NACK, work, done, placement and LOST queues, and the
+  leave the network before a restart. Frames that arrived before the
+  disable carry the group's epoch, which is four bits wide, so a frame held
+  in the receiver across 16 disables would pass as current.
+- Seven FIFOs whose producers never look at the input ready (the DMA's W
+  queue, the tracker's NACK, work, placement and LOST queues, and the
   aggregator's tag and NACK queues) rely on counts of their own units to
   never fill, and no assertion checks that a push is never refused. The
-  tracker's count of placements in flight drops when a done event is
-  pushed, not when it is taken, so its done queue is not proved to never
-  fill.
-- The reference model checks a completion record against the receiver's
-  group state when the record's data beat arrives, not when its address was
-  taken. `top_stop_backpressure` waits 10 µs before it closes a receiver
-  group to stay clear of this.
+  tracker's done queue has that assertion.
 - The register accesses of the top-level bench wait on a copy of the clock
   in an interface, and the order in which the simulator resumes the waiters
   of the two clock edges decides the cycle an access ends on. With the copy
-  changing second, `top_expiry_repair` failed in the simulator.
+  changing second, `top_expiry_repair` failed in the simulator. The bench
+  reads the cycle of an access's end after every process of its edge has
+  run. A monitor that reads the count at that edge before it moves then
+  numbers the edge one lower, so a check of a frame against a disable can
+  pass a frame offered one cycle late in such a simulator.
 - Line and branch coverage fell from 98.4 % and 97.5 % to 96.3 % and
   95.0 %. The register block's functions that pick each build's fields run
   only at elaboration, so Verilator counts their 39 lines as never run and
