@@ -37,6 +37,14 @@ and of the layout.
      - max 3.125 ns, min 0
      - The partners capture in flops, with the same 30 % share. A minimum of
        0 leaves all hold margin to the router.
+   * - Driving cell on every input but ``clk`` and ``rst_n``
+     - ``sg13g2_buf_4``, pin ``X``
+     - Each partner drives its flop output through a medium buffer, so an
+       input's slew and delay grow with the load that we hang on it.
+   * - Load on every output
+     - 0.01384 pF
+     - Four A pins of ``sg13g2_buf_4`` at 3.46 fF each (slow corner), which
+       stands for the partner's inputs and the wire to them.
    * - False path from ``rst_n``
      - \
      - The port reaches only the reset synchronizer, whose assertion is
@@ -54,10 +62,10 @@ synthesis.
 Results
 -------
 
-Every figure in the tables of this section comes from one synthesis run of
-each build (``make synth-source`` and ``make synth-receiver``, which
-``make synth`` runs together) on the RTL of the tree as it stands. The figures move with each RTL change,
-and two runs of the same RTL gave the same figures.
+Every figure in the tables of this section comes from one run of ``make
+synth`` on the RTL and constraints of the tree as it stands. The figures move
+with each RTL change. Whether a second run of the same RTL gives the same
+figures was not checked on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -66,14 +74,14 @@ and two runs of the same RTL gave the same figures.
      - Source build
      - Receiver build
    * - Cells
-     - 89,444
-     - 157,174
+     - 92,379
+     - 166,150
    * - Registers
-     - 13,417
-     - 26,988
+     - 13,551
+     - 28,262
    * - Area (um2)
-     - 2,782,697
-     - 4,402,499
+     - 2,815,295
+     - 4,538,549
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -84,14 +92,17 @@ and two runs of the same RTL gave the same figures.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.100
-     - +0.030
+     - +0.052
+     - +0.044
    * - Worst setup slack, netlist as written (ns)
-     - -0.353
-     - -0.112
+     - -0.6190
+     - -0.3355
+   * - Total negative slack, netlist as written (ns)
+     - -26.480
+     - -24.652
    * - Failing endpoints, netlist as written
-     - 6
-     - 1
+     - 85
+     - 151
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -102,16 +113,31 @@ for the layout to size shows up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate. In the netlist as written
-the source misses by 0.353 ns on 6 endpoints and the receiver by 0.112 ns on
-one. These are paths that synthesis leaves to the layout's sizing, and the
-routed layout below meets the clock on both builds, with +1.278 ns and
-+0.796 ns to spare. Synthesis trades spare time for area, so the worst
-slack sits close to zero whenever a build meets the clock, and a change
-anywhere in a build can move its worst path to another unit. A receiver run
-on the RTL just before its last tracker change missed by 1.916 ns in the
-netlist as written, on a fan-out chain of eight inverters out of the
-tracker's classify stage, while its layout estimate still met the clock.
+Both builds meet 96 MHz in the layout estimate, by 0.052 ns and 0.044 ns.
+In the netlist as written the source misses by 0.6190 ns on 85 endpoints
+and the receiver by 0.3355 ns on 151. ``summary.txt`` groups them by
+register word:
+
+- Source: 70 endpoints start at the job of a read slot in the host DMA
+  (``sal_dma_read``). The job of the slot that the age choice picks is
+  selected, and its group picks the entries of the read tag unit
+  (``sal_dma_read_tags``) that the issue updates. The paths end in the
+  per-group issue sequence counts (43, down to -0.6190 ns), the next-tag
+  flags (15, -0.5232 ns) and the in-flight counts (8, -0.2566 ns), and in
+  the slots' own issue-done flags (4, -0.0357 ns). The other 15 run from
+  ``apb_sal_penable`` into the entries of the repair engine's CONFIRM queue
+  (``sal_repair_ctl``, -0.3402 ns).
+- Receiver: every failing path starts at ``apb_sal_penable`` and runs
+  through the group close pulse of the register block into the aggregator
+  (``sal_aggr``). 135 end in its per-group state (down to -0.3355 ns) and 16
+  in its output register to the frame transmitter (-0.1801 ns), whose entry
+  a close withdraws.
+
+These are paths that synthesis leaves to the layout's sizing, and the routed
+layout below meets the clock on both builds, with +0.737 ns and +0.378 ns
+to spare. Synthesis trades spare time for area, so the worst slack sits
+close to zero whenever a build meets the clock, and a change anywhere in a
+build can move its worst path to another unit.
 
 Flops by unit
 -------------
@@ -130,34 +156,34 @@ that holds them (``registers.tsv`` of each build).
      - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,784
+     - 8,793
    * - ``u_aggr`` (``sal_aggr``)
      - \
-     - 5,527
+     - 5,619
    * - ``u_repair`` (``sal_repair``)
-     - 3,443
+     - 3,459
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
-     - 2,991
+     - 3,108
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 1,647
-     - 2,571
+     - 1,765
+     - 2,591
    * - ``u_sched`` (``sal_sched``)
      - 1,251
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
      - 1,229
-     - 995
+     - 1,007
    * - ``u_wheel`` (``sal_wheel``)
      - \
-     - 420
+     - 1,444
    * - ``u_timebase`` and ``u_reset_sync``
      - 10
      - 10
    * - Total
-     - 13,417
-     - 26,988
+     - 13,551
+     - 28,262
 
 These units hold more than 2,000 flops:
 
@@ -171,18 +197,18 @@ These units hold more than 2,000 flops:
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
-  pipeline stages (1,985, of which the fetch stage's copy of the group state
-  is most), and the done, placement, LOST and NACK queues.
+  pipeline stages (1,985, of which 139, 559, 791 and 496 in stages 1 to 4),
+  and the done, placement, LOST and NACK queues.
 - ``u_aggr``: the per-group ACK state (1,200) and child-table state
   (1,184), the minimum's two stages (676), the registered subtree minimum
-  and own limit of every group (768), the NACK queue (351), the NACK filter
-  (427) and the table's pipeline registers (585, of which 81 carry the
-  group's child state into stage C).
+  and own limit of every group (768), the NACK queue (375), the NACK filter
+  (427) and the stage registers of the table and its address lookup (666,
+  of which 81 carry the group's child state into stage C).
 - ``u_repair``: the tail timers (624), the CONFIRM queue (432), the released
   PSN (400) and cumulative ACK (384) of every group, the pipeline stages,
   and the two age flops of each of the 128 held-PSN entries (256).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
-  eight events each (1,098 and 826), the header capture (382), the segment
+  eight events each (1,138 and 898), the header capture (382), the segment
   queue (235), the check stage (208) and the input beat (147).
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
@@ -257,36 +283,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.353
-     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
-     - ``u_repair.u_stage3.q[152]`` (``sal_repair``)
-   * - -0.219
-     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
-     - ``u_repair.u_stage3.q[151]`` (``sal_repair``)
-   * - -0.085
-     - ``u_repair.u_stage2.q[137]`` (``sal_repair``)
-     - ``u_repair.u_stage3.q[150]`` (``sal_repair``)
-   * - -0.006
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.g_group[6].u_summary.q[0]`` (``sal_repair``)
-   * - -0.005
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.g_group[6].u_summary.q[2]`` (``sal_repair``)
-   * - -0.000
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.g_group[6].u_summary.q[3]`` (``sal_repair``)
-   * - +0.070
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.u_release.g_released[11].u_released.q[21]`` (``sal_repair_release``)
-   * - +0.081
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.u_release.u_offset_s2.q[70]`` (``sal_repair_release``)
-   * - +0.082
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.u_release.u_offset_s2.q[71]`` (``sal_repair_release``)
-   * - +0.082
-     - ``apb_sal_psel`` (``sal_source_top``)
-     - ``u_repair.u_release.u_offset_s2.q[72]`` (``sal_repair_release``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[2].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[3].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[9].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[12].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[13].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6190
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[15].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6178
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[1].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6178
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[4].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6178
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[5].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - -0.6178
+     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_tags.g_group[7].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -294,39 +320,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.112
-     - ``u_tracker.u_pipe.u_s3.q[264]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[310]`` (``sal_tracker_pipe``)
-   * - +0.324
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[304]`` (``sal_tracker_pipe``)
-   * - +0.326
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[297]`` (``sal_tracker_pipe``)
-   * - +0.330
-     - ``u_tracker.u_range.u_current.q[18]`` (``sal_tracker_range``)
-     - ``u_wheel.u_lag.q[8]`` (``sal_wheel``)
-   * - +0.335
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[298]`` (``sal_tracker_pipe``)
-   * - +0.336
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[300]`` (``sal_tracker_pipe``)
-   * - +0.369
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[299]`` (``sal_tracker_pipe``)
-   * - +0.374
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[301]`` (``sal_tracker_pipe``)
-   * - +0.410
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[303]`` (``sal_tracker_pipe``)
-   * - +0.425
-     - ``u_tracker.u_pipe.u_s3.q[229]`` (``sal_tracker_pipe``)
-     - ``u_tracker.u_pipe.u_s4.q[302]`` (``sal_tracker_pipe``)
-
-``summary.txt`` also groups every failing endpoint by register word, with
-the worst slack and the number of endpoints in each group.
+   * - -0.3355
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[29]`` (``sal_aggr``)
+   * - -0.3323
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[30]`` (``sal_aggr``)
+   * - -0.3318
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[31]`` (``sal_aggr``)
+   * - -0.3292
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[28]`` (``sal_aggr``)
+   * - -0.3254
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[32]`` (``sal_aggr``)
+   * - -0.3254
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[34]`` (``sal_aggr``)
+   * - -0.3225
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[49]`` (``sal_aggr``)
+   * - -0.3175
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[4].u_state.q[42]`` (``sal_aggr``)
+   * - -0.3168
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[10].u_state.q[38]`` (``sal_aggr``)
+   * - -0.3168
+     - ``apb_sal_penable`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[10].u_state.q[39]`` (``sal_aggr``)
 
 Notes
 -----
@@ -339,44 +362,37 @@ Notes
 - The repair engine picks the group of a SYNC as a one-hot grant from the
   tail unit's request flops and a flop mask of the groups passed since the
   last SYNC, and each group's spacing count loads on its own bit of the
-  grant. The pick used to rotate the requests by a round-robin pointer and
-  encode the winner, which the tail unit decoded again. That path missed
-  the clock by 0.072 ns on 12 spacing endpoints. On the netlist recorded
-  here the paths from the pick into the spacing counts have +2.78 ns.
+  grant, with no encode and decode between them. None of the paths from the
+  pick into the spacing counts fails in the netlist as written, and their
+  slack was not measured on this tree.
 - The scheduler tests the increment of the cumulative ACK's block number
   for the window check with the same bitwise test that finds the PSN after
-  the producer's. An incrementer put a carry chain between the cumulative
-  ACK and the pick snapshot, and that path had +0.207 ns once the SYNC pick
-  was changed.
-- The path from the read pointer of the DMA's issue order queue through the
-  issue decision into the queue's own slots is among the source's ten worst
-  again, at +0.702 ns. The queue's input ready still waits on its output
-  ready. The input is never refused there, so a ``sal_fifo`` whose ready
-  does not wait on the output would take the path away. The read pointer of
-  the DMA's ready queue reaches the tail unit's interval scale (+0.689 ns)
-  through the frame transmitter's DATA report.
+  the producer's, so no carry chain lies between the cumulative ACK and the
+  pick snapshot. That path does not fail in the netlist as written, and its
+  slack was not measured on this tree.
+- The read pointer of the DMA's ready queue reaches the tail unit's interval
+  scale through the frame transmitter's DATA report. This is the source's
+  path with the least slack in the layout estimate (+0.052 ns, into
+  ``u_repair.u_tail.g_group[11].u_scale``). In the receiver's estimate the
+  path with the least slack runs from ``apb_sal_pstrb[1]`` into the
+  aggregator's ``u_settle`` flops (+0.044 ns).
 - The repair engine's stage 3 registers the pending word split at the
-  search start, and stage 4 builds the clear mask from the found index. The
-  path from the pending macro into stage 4 used to be the source's worst.
+  search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
   carries, resolved from each entry's flops, and registers the group's ring
-  base and segment length when a read job is accepted. The placement setup
-  into the entries missed by up to 1.3 ns before.
+  base and segment length when a read job is accepted.
 - In the receiver, stage R of the aggregator's table registers the group's
   child state and the child's lane for stage C, the tracker's classify stage
   decodes the sweep's cut of the base block, and the delay draw multiplies
   halves of the value by halves of the scale. The tracker's PSN order test,
   highest-PSN clamp, count of leading ones and window upper end are built
-  without carry chains. Before these changes the receiver missed the clock
-  in the netlist as written by 0.910 ns on 51 endpoints, and before the
-  units were pipelined by 3.856 ns on 3,082 endpoints.
-- Synthesis used to warn, in the receiver build, that an unknown value
-  could reach the slots of a ``sal_fifo`` by way of the tracker's decide
-  stage. The source was ``position_to_slot`` of the tracker package, which
-  rotated a mask of window positions onto block slots by writing each bit at
-  a computed index, so synthesis could not show that every bit is written.
-  The rotation now writes every bit at a fixed index and reads the position
-  at a computed one, which is the same function, and the warning is gone.
+  without carry chains.
+- ``position_to_slot`` of the tracker package rotates a mask of window
+  positions onto block slots by writing every bit at a fixed index and
+  reading the position at a computed one. Written the other way round,
+  synthesis cannot show that every bit is written and warns that an unknown
+  value can reach the slots of a ``sal_fifo`` by way of the tracker's
+  decide stage. Neither build's synthesis log holds a warning.
 
 Equivalence
 -----------
@@ -394,15 +410,16 @@ left free for the netlist to choose.
 
 ``make synth`` also writes the inner stages of each run to
 ``build/syn/<build>/stages/``, and the proof takes them as hints. They do
-not change the netlist. Both builds gave the same netlist, byte for byte,
-and the same ``summary.txt`` with and without them. Stages only fit the
-netlist of their own run, so ``make eqcheck`` must follow the ``make
-synth`` whose netlist it proves.
+not change the netlist. On an earlier tree both builds gave the same
+netlist, byte for byte, and the same ``summary.txt`` with and without them,
+and this was not checked again on this tree. Stages only fit the netlist of
+their own run, so ``make eqcheck`` must follow the ``make synth`` whose
+netlist it proves.
 
 Only a proof is a pass. A difference, no answer within the budget of
 3,600 s and a time-out all fail the build. ``make eqcheck-source`` and
 ``make eqcheck-receiver`` run one build, in ``build/eqcheck/<build>/synth/``.
-Both builds are proved whole, in a few minutes each.
+Both builds are proved whole, in one to two minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +430,9 @@ Both builds are proved whole, in a few minutes each.
    * - Result
      - equivalent (exit 0)
      - equivalent (exit 0)
-   * - Run time, 3 threads, on a loaded machine (s)
-     - 193
-     - 388
+   * - Run time, 3 threads (s)
+     - 55
+     - 115
    * - Compare points
      - 2,853
      - 4,687
@@ -426,8 +443,8 @@ Both builds are proved whole, in a few minutes each.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 13,417
-     - 26,988
+     - 13,551
+     - 28,262
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout against the same reference, with the stages
@@ -435,25 +452,25 @@ of the last ``make synth`` as hints. The netlist is named by
 ``source_ROUTED_NETLIST`` or ``receiver_ROUTED_NETLIST``, which default to
 ``build/layout/<build>/results/ihp-sg13g2/sal_<build>/base/6_final.v``, and
 the work folder is ``build/eqcheck/<build>/routed/``. No routed netlist has
-been proved. On the tree before the register and ready-path changes, the
-source layout added buffers, delay cells and tie cells to the synthesized
-netlist and held 14,828 flops against its 14,858. Its proof had no verdict
-after 1,603 s without hints and after 862 s with them, when each run was
-stopped, so it is not known whether it ends within the budget of 3,600 s.
-The routed netlists of the current tree and the receiver's routed netlist
-have not been tried.
+been proved, and neither routed proof was run on this tree. On an earlier
+tree the proof of the source's routed netlist was stopped before it reached
+a verdict, both with and without hints, so it is not known whether it ends
+within the budget of 3,600 s. Besides the buffers and delay cells that the
+layout adds, the source's layout holds 13,521 flops against the 13,551 of
+its synthesized netlist, so the flops do not pair one to one there. The
+receiver's layout keeps all 28,262.
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
 of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
-same proof on the copy, which must end as not equivalent (exit 1). In its
-one run, on the tree before the register and ready-path changes, it did so
-after 697 s, naming ``sal_host_irq`` as the output that differs and the
-changed inverter as the suspect.
+same proof on the copy, which must end as not equivalent (exit 1). It was
+not run on this tree. On an earlier tree it ended as required, naming
+``sal_host_irq`` as the output that differs and the changed inverter as the
+suspect.
 
-A fault inside the register logic takes much longer to refute. With the
-first two-input NAND of the source netlist made a NOR (in the cumulative ACK
-of group 7) the proof had reached no verdict after 924 s, when it was
+A fault inside the register logic takes much longer to refute. On an
+earlier tree, with one two-input NAND in the cumulative ACK logic of the
+source netlist made a NOR, the proof had reached no verdict when it was
 stopped. Left to run, it could end as not equivalent or with no answer at
 the end of its budget, and either fails the build.
 
@@ -493,9 +510,12 @@ Two steps run:
    * - Reset bench
      - passes
      - passes
-   * - Control outputs checked, other outputs unknown
-     - 11, none
-     - 11, none
+   * - Control outputs checked for unknown values
+     - 11
+     - 11
+   * - Checks of the reset bench passed, failed
+     - 24,705, 0
+     - 27,009, 0
    * - Cycles from reset release to the end of the first STATUS read (300 allowed, and 2 for the access)
      - 133
      - 261
@@ -506,21 +526,20 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.5 s
-     - 1.4 s
+     - 0.95 s
+     - 1.44 s
    * - ``top_stream`` on both netlists
      - passes, 102,220 checks and 1,925 capture checks
      - same run
    * - ``top_stream`` run time, compilation included
-     - 343 CPU-seconds (40 s on the RTL)
+     - 490 s, 283 CPU-seconds in user mode
      - same run
 
-The first run of the reset bench failed on both builds. ``sal_mac_tlast``
-was read from the data slots of the frame transmitter's output FIFO, and the
-receiver's ``sal_mem_wlast`` from those of the placement's W queue. These
-slots are not reset, so each output was unknown while its valid was low.
-Both are now gated with their valid (design review row T4), and every
-control output is known from the first cycle after the release.
+``sal_mac_tlast`` is read from the data slots of the frame transmitter's
+output FIFO, and the receiver's ``sal_mem_wlast`` from those of the
+placement's W queue. These slots are not reset, so both outputs are gated
+with their valid (design review row T4), which keeps them known while the
+valid is low.
 
 The netlists hold no assertion, because synthesis drops them, and the run
 of ``top_stream`` leaves out the checkers, cover modules and activity
@@ -560,19 +579,18 @@ because it would otherwise remake every stage on each call. The flow then
 sees neither a new netlist nor a changed setting, so a newer netlist or a
 newer file in ``syn/`` removes the build's work folder and starts its
 layout afresh. A repeated ``make layout`` with nothing changed redoes only
-the GDS merge, which the stock flow always remakes (about a minute).
+the GDS merge, which the stock flow always remakes (22 s for the source
+and 77 s for the receiver in the runs below).
 
 Results
 ~~~~~~~
 
-Every figure comes from one run of ``make layout-source NPROC=3`` and one
-of ``make layout-receiver NPROC=2`` on the netlists of the ``make synth``
-run above. Slacks are taken after detailed routing, with parasitics
-extracted from the routed wires. Setup is reported at the slow corner
+Every figure comes from one run of ``make layout`` with ``NPROC`` at 8 on
+the netlists of the ``make synth`` run above. Slacks are taken after
+detailed routing, with parasitics extracted from the routed wires. Setup is reported at the slow corner
 (1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C for the cells,
 -55 C for the macros), each by ``syn/corner_reports.tcl``, because the
-flow's own slack figures merge both corners. The machine was shared with
-other jobs, so the run times are long.
+flow's own slack figures merge both corners.
 
 .. list-table::
    :header-rows: 1
@@ -581,41 +599,44 @@ other jobs, so the run times are long.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.278
-     - +0.796
+     - +0.737
+     - +0.378
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.142
-     - +0.150
+     - +0.145
+     - +0.135
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
-   * - Least recovery slack of the reset tree (ns)
-     - +3.62
-     - +4.00
+   * - Least recovery slack of the reset tree, slow corner (ns)
+     - +1.93
+     - +2.73
    * - Die (um)
-     - 2,283.8 x 2,283.8
-     - 3,002.8 x 3,002.8
+     - 2,297.0 x 2,297.0
+     - 3,048.3 x 3,048.3
    * - Die area (um2)
-     - 5,215,930
-     - 9,016,600
+     - 5,276,120
+     - 9,292,010
    * - Core area (um2)
-     - 5,048,200
-     - 8,793,830
+     - 5,111,490
+     - 9,065,640
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.5 %
-     - 52.4 %
+     - 57.6 %
+     - 52.5 %
    * - Standard-cell share of the core outside the macros
-     - 40.7 %
-     - 39.1 %
+     - 41.1 %
+     - 39.8 %
    * - Standard cells after layout, fillers left out
-     - 102,527
-     - 180,709
+     - 105,854
+     - 190,839
+   * - Flops after layout
+     - 13,521
+     - 28,262
    * - Macros
      - 8
      - 15
@@ -626,22 +647,27 @@ other jobs, so the run times are long.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 78.6
-     - 134
+     - 78.7
+     - 141
    * - Power estimate, fast corner (mW)
      - 122
-     - 207
+     - 218
    * - Run time of the flow (s)
-     - 235 on three cores
-     - 1,066 on two cores
+     - 231 on eight cores
+     - 437 on eight cores
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
-RTL. The setup paths with the least slack in both builds start at an APB
-input (``paddr`` or ``pwdata``), which arrives 3.125 ns into the cycle, and
-run through the register block's decode into ``u_regs``. No path from a
-flop or a macro is among the worst, because the layout sizes and buffers the
-paths that synthesis left close to zero. The reset tree is timed from clock
+RTL. The setup paths with the least slack in both builds start at
+``paddr``, which arrives 3.125 ns into the cycle, and run through the
+register block's decode into its read data flops (``u_regs.u_read_data``),
+and in the receiver also into its decode flops.
+In the source, paths from ``pwdata`` into the entries of the repair
+engine's CONFIRM queue follow from +1.052 ns, and in the receiver, paths
+from ``paddr`` into the statistics counters from +0.553 ns. Each of the 20
+worst setup paths of either build starts at an APB input. None starts at a
+flop or a macro, because the layout sizes and buffers the paths that
+synthesis left close to zero or failing. The reset tree is timed from clock
 tree synthesis on.
 
 Settings
@@ -660,12 +686,12 @@ Settings
    * - ``CORE_UTILIZATION``
      - 55 (source), 50 (receiver)
      - Sizes a square die for the cell and macro area of the netlist. At 40
-       both builds also routed clean on an earlier tree, but the dies were
-       37 % larger. On the current tree the receiver's macro placement at
-       55 left a Metal1 channel that the power grid could not repair
-       (PDN-0179). At 50 it built, and so did 55 with a 25 um halo, but
-       that run met setup by only 0.044 ns against 0.446 ns at 50 on the
-       same netlist.
+       both builds also routed clean on an earlier tree, with much larger
+       dies. On an earlier tree the receiver's macro placement at 55 left a
+       Metal1 channel that the power grid could not repair. At 50 it built,
+       and so did 55 with a 25 um halo, but that run met setup with far less
+       margin than 50 on the same netlist. The settings were not tried
+       again on this tree.
    * - ``PLACE_DENSITY``
      - 0.60
      - Spreads the standard cells to at most 60 % of each placement bin, so
@@ -690,8 +716,8 @@ Settings
    * - ``HOLD_SLACK_MARGIN``
      - 0.2
      - Hold is repaired to 0.2 ns, which leaves a margin for the routed
-       wires. After routing the least hold slack was +0.142 ns and +0.150
-       ns.
+       wires. After routing the least hold slack was +0.145 ns in the source
+       and +0.135 ns in the receiver.
    * - ``TNS_END_PERCENT``
      - 100
      - Repairs every failing endpoint, not only the worst ones.
@@ -709,12 +735,14 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- Antenna violations were found on the global routes and cured with
-  diodes, and none was left after detailed routing.
-- The receiver's global route leaves a total overflow of 23 tracks, at most
-  two on one gcell edge, which detailed routing clears.
-- The macro placer took 505 s for the receiver's 15 macros on two cores of
-  a loaded machine, about half of the receiver's run.
+- Antenna violations were found on the global routes (4 in the source,
+  11 in the receiver) and cured with diodes, and none was left after
+  detailed routing.
+- The source's global route leaves a total overflow of 61 tracks, at most
+  two on one gcell edge, which detailed routing clears. The receiver's
+  global route ends with no overflow.
+- The macro placer took 19 s for the source's 8 macros and 84 s for the
+  receiver's 15, on eight cores.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
