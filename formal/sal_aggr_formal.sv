@@ -36,6 +36,9 @@ module sal_aggr_formal
   localparam int unsigned ACTIVE = 2;
   localparam int unsigned OWN_STEP_MAX = 2 * WINDOW_PSNS;
   localparam int unsigned HIGH_REACH = 1 << (PSN_W - 2);
+  // No segments are modelled, so both segment counts and every stamp are
+  // one constant and no child ACK waits for DATA.
+  localparam seg_seq_t SEG_STAMP = '0;
 
   // STIMULUS
   // Frames name groups 0 and 1 only, so the state of the other groups folds
@@ -77,6 +80,7 @@ module sal_aggr_formal
     child          = child_in;
     child.group    = active_group(child_in.group);
     child.child    = child_in.child & child_t'(LIVE_CHILDREN - 1);
+    child.seg_seq  = SEG_STAMP;
     own_ack_valid  = own_ack_valid_in;
     own_ack        = own_ack_in;
     own_ack.group  = active_group(own_ack_in.group);
@@ -194,6 +198,8 @@ module sal_aggr_formal
       .track_aggr_data_last (data_last),
       .track_aggr_sync_valid(sync_valid),
       .track_aggr_sync_group(sync_group),
+      .track_aggr_seg_seq   (SEG_STAMP),
+      .rx_aggr_seg_seq      (SEG_STAMP),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx),
       .tx_aggr_ctl_ready    (tx_ready),
@@ -351,10 +357,10 @@ module sal_aggr_formal
   // cycle it enters the output register. The value is never beyond the own
   // value nor beyond the stored ACK of any child counted then, and never
   // behind the group's last ACK since the open.
-  logic              ack_sent;
-  tx_ctl_t           ack_out;
-  logic [ACTIVE-1:0] sent_q;
-  psn_t [ACTIVE-1:0] last_sent_q;
+  logic                 ack_sent;
+  tx_ctl_t              ack_out;
+  logic    [ACTIVE-1:0] sent_q;
+  psn_t    [ACTIVE-1:0] last_sent_q;
 
   assign ack_sent = u_aggr.ack_sent;
   assign ack_out  = u_aggr.out_d;

@@ -5,7 +5,7 @@ module sal_cancel_formal
 (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     idle,            // held during the init sweeps
+    input logic                     idle,               // held during the init sweeps
     input logic                     tick_us_in,
     input gcfg_t                    gcfg_in,
     input grp_cfg_t   [ GROUPS-1:0] grp_cfg_in,
@@ -16,6 +16,7 @@ module sal_cancel_formal
     input rx_seg_t                  seg_in,
     input logic                     ctl_valid_in,
     input ctl_evt_t                 ctl_in,
+    input logic                     ctl_before_seg_in,  // order of a tie with a segment
     input logic                     place_ready_in,
     input logic                     done_fire_in,
     input logic                     done_error_in,
@@ -26,7 +27,7 @@ module sal_cancel_formal
     input logic       [WHEEL_W-1:0] slot_now_in,
     input logic                     exp_valid_in,
     input expiry_t                  exp_in,
-    input group_t                   watch_group_in,  // the range under watch
+    input group_t                   watch_group_in,     // the range under watch
     input block_idx_t               watch_block_in
 );
 
@@ -79,6 +80,24 @@ module sal_cancel_formal
     return group_t'(group[0]);
   endfunction
 
+  // FRAME RECEIVER STAMPS
+  // A frame takes its group's tracker epoch and, for a control frame, the
+  // count of segments ahead of it when it is first offered, and keeps both
+  // while it waits. A segment already waiting is ahead of a new control
+  // frame, and of a segment and a control frame that come together either
+  // can be first.
+  epoch_t   [GROUPS-1:0] track_epoch;
+  seg_seq_t              seg_count_q;
+  logic                  seg_valid_q;
+  logic                  seg_ready_q;
+  rx_seg_t               seg_q;
+  logic                  ctl_valid_q;
+  logic                  ctl_ready_q;
+  ctl_evt_t              ctl_q;
+  logic                  seg_held;
+  logic                  ctl_held;
+  seg_seq_t              ctl_seg_seq;
+
   always_comb begin
     tick_us     = tick_us_in;
     gcfg        = gcfg_in;
@@ -89,9 +108,12 @@ module sal_cancel_formal
     seg_valid   = seg_valid_in;
     seg         = seg_in;
     seg.group   = active_group(seg_in.group);
+    seg.epoch   = seg_held ? seg_q.epoch : track_epoch[seg.group];
     ctl_valid   = ctl_valid_in;
     ctl         = ctl_in;
     ctl.group   = active_group(ctl_in.group);
+    ctl.epoch   = ctl_held ? ctl_q.epoch : track_epoch[ctl.group];
+    ctl.seg_seq = ctl_held ? ctl_q.seg_seq : ctl_seg_seq;
     place_ready = place_ready_in;
     done_fire   = done_fire_in;
     done_error  = done_error_in;
@@ -172,6 +194,7 @@ module sal_cancel_formal
   logic        [    GROUPS-1:0] group_error;
   logic        [     STATS-1:0] stat;
   logic        [IRQ_CAUSES-1:0] irq;
+  seg_seq_t                     aggr_seg_seq;
 
   sal_tracker u_tracker (
       .clk                    (clk),
@@ -190,6 +213,7 @@ module sal_cancel_formal
       .track_rx_ctl_ready     (ctl_ready),
       .track_rx_free_valid    (free_valid),
       .track_rx_free_slot     (free_slot),
+      .track_rx_epoch         (track_epoch),
       .track_dma_place_valid  (place_valid),
       .track_dma_place        (place_job),
       .dma_track_place_ready  (place_ready),
@@ -215,6 +239,7 @@ module sal_cancel_formal
       .track_aggr_data_last   (data_last),
       .track_aggr_sync_valid  (sync_valid),
       .track_aggr_sync_group  (sync_group),
+      .track_aggr_seg_seq     (aggr_seg_seq),
       .track_regs_base        (base),
       .track_regs_disable_done(disable_done),
       .track_regs_error       (group_error),
@@ -268,12 +293,6 @@ module sal_cancel_formal
   end
 
   // INPUT HISTORY
-  logic                    seg_valid_q;
-  logic                    seg_ready_q;
-  rx_seg_t                 seg_q;
-  logic                    ctl_valid_q;
-  logic                    ctl_ready_q;
-  ctl_evt_t                ctl_q;
   gcfg_t                   gcfg_q;
   grp_cfg_t   [GROUPS-1:0] grp_cfg_q;
   grp_ctl_t   [GROUPS-1:0] grp_ctl_q;
@@ -307,6 +326,18 @@ module sal_cancel_formal
     watch_block_q <= watch_block;
   end
 
+  assign seg_held = seg_valid_q && !seg_ready_q;
+  assign ctl_held = ctl_valid_q && !ctl_ready_q;
+  assign ctl_seg_seq = seg_count_q + seg_seq_t'(seg_valid && (seg_held || !ctl_before_seg_in));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_count_q <= '0;
+    end else if (seg_valid && seg_ready) begin
+      seg_count_q <= seg_count_q + 1'b1;
+    end
+  end
+
   // ENVIRONMENT
   always_comb begin
     assume (rst_n);
@@ -336,17 +367,17 @@ module sal_cancel_formal
   // TIMER OF THE WATCHED RANGE
   // A timer lives from the arm the wheel takes until the wheel takes a
   // cancel, the tracker writes the range IDLE, or its expiry is taken.
-  range_update_t               range_update;
-  logic                        arm_taken;
-  logic                        cancel_taken;
-  logic                        idle_written;
-  logic                        exp_taken;
-  logic                        exp_live;
-  logic                        killed;
-  logic                        timer_live_q;
-  logic          [WHEEL_W-1:0] timer_slot_q;
+  range_update_t                   range_update;
+  logic                            arm_taken;
+  logic                            cancel_taken;
+  logic                            idle_written;
+  logic                            exp_taken;
+  logic                            exp_live;
+  logic                            killed;
+  logic                            timer_live_q;
+  logic          [    WHEEL_W-1:0] timer_slot_q;
   logic          [PIPE_STAGES-1:0] exp_ok_q;
-  logic                        nack_watched;
+  logic                            nack_watched;
 
   assign range_update = u_tracker.pipe_range_update;
   assign arm_taken    = cmd_valid && cmd_ready && (cmd.op == WHEEL_ARM)
