@@ -208,6 +208,16 @@ placements in order. Groups 0 and 1 are opened during the start sequence
 closed or stopped again at any time. The settings of the other groups stay at
 their reset values, so their registered ring limits stay constant.
 
+Frames carry the stamps that the frame receiver gives them. In the cycle a
+segment or control frame is first offered it takes its group's current
+tracker epoch (``track_rx_epoch``), and a control frame also takes the count
+of segments ahead of it. That count is the number of segments the tracker
+has taken, plus one if a segment is already waiting. When a segment and a
+control frame are first offered in the same cycle, a free input decides
+which came first. A frame keeps its stamps while it waits, so a group opened,
+closed or stopped meanwhile leaves it with an old epoch, and the tracker
+takes it with no effect.
+
 A symbolic range (group and block, constant per run) is watched. Its timer
 is live from the cycle the wheel takes an ARM until the wheel takes a CANCEL,
 the tracker writes the range IDLE, or its expiry is taken. The assertion says
@@ -224,16 +234,21 @@ Aggregator minimum and union
 ----------------------------
 
 ``sal_aggr_formal`` runs ``sal_aggr`` with its child table, its minimum
-stages and its NACK filter. Child frames are ACKs and NACKs with any field,
-held until taken. Child addresses stay at their reset value, so a frame
-passes the address check when its source address is 0. The environment
-keeps the own tracker's ACK moving forward by less than two windows at a
-time, and the first own value after an open without join is START_PSN. The
-highest PSN + 1 of a group with a known own value is at or after both the
-own and the reported value and less than 2^22 ahead of them, and it never
-moves back while the group stays enabled, as the tracker's *h* never does.
+stages and its NACK filter. Child frames are ACKs and NACKs with any field
+but the segment stamp, held until taken. Child addresses stay at their reset
+value, so a frame passes the address check when its source address is 0.
+The environment keeps the own tracker's ACK moving forward by less than two
+windows at a time, and the first own value after an open without join is
+START_PSN. The highest PSN + 1 of a group with a known own value is at or
+after both the own and the reported value and less than 2^22 ahead of them,
+and it never moves back while the group stays enabled, as the tracker's *h*
+never does.
 Without the 2^22 bound a child could report a value 2^23 away from the
 reported value, where the order of PSNs is not defined.
+
+No segments are modelled. Both segment counts of the aggregator and the
+stamp of every child frame are tied to one constant, so a child ACK beyond
+*h* + 1 never waits for DATA and is judged as soon as it reaches the table.
 
 Minimum. An ACK is checked in the cycle the aggregator commits its value, the
 cycle it enters the output register. The value must not be beyond the own
@@ -360,11 +375,12 @@ limit to the consumer PSN and RING_LOG2 of the cycle before, so the ring
 limit proof above applies to the live signals.
 
 The wheel's side is ``a_exp_armed`` in ``sal_wheel_checker``. Every expiry
-taken must match an arm the wheel took for that range and slot, and a cancel
-removes the arm unless it names the slot being drained after that slot was
-read, in which case the expiry still comes and the tracker drops it. The
-cover statements of ``cancel-cover`` have no twin in simulation, because the
-checkers hold assertions only.
+taken must match an arm the wheel took for that range and slot, and a
+cancel or a new arm of the range removes the earlier arm. An expiry on offer
+is withdrawn when a command names its range. ``a_exp_not_early`` adds that
+an expiry is shown only after the pointer has made every step its arm owed.
+The cover statements of ``cancel-cover`` have no twin in simulation, because
+the checkers hold assertions only.
 
 ``sal_aggr_checker`` holds the aggregator's properties as concurrent
 assertions. ``a_ack_within_own``, ``a_ack_within_child`` and
@@ -392,5 +408,7 @@ Limits
   ACK_INTERVAL at zero and TAIL_INTERVAL at 1 µs, so the PARTIAL backoff and
   the LAST spacing of the tail timer are covered by the repair unit
   testbench only.
+- The aggregator proofs leave out the wait of a child ACK for DATA, which
+  only the simulation reaches.
 - The wheel is not part of the cancellation proof. Its own checks
-  (``a_exp_armed`` and ``a_exp_current_slot``) run in simulation only.
+  (``a_exp_armed`` and ``a_exp_not_early``) run in simulation only.
