@@ -19,13 +19,10 @@ Results
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
 time, on an eight-core machine that other jobs kept at a load average of
-about 10 to 30. The run took 58 CPU-minutes, 29 of them ``aggr-minimum``,
-and every task passed. The receive tracker changed once more after it, so
-``cancel-bmc``, ``cancel-cover`` and ``window-prove``, whose harnesses read
-tracker files, were run again on the final RTL and passed, and their times
-below are from that second run. No file that the other harnesses read
-changed after the first run. The last column names the concurrent assertion that carries the same
-property in simulation (see Assertions for the bound checkers).
+about 15 to 23. The run took 26 CPU-minutes, 13 of them ``aggr-minimum``,
+and every task passed. The last column names the concurrent assertion that
+carries the same property in simulation (see Assertions for the bound
+checkers).
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +40,7 @@ property in simulation (see Assertions for the bound checkers).
      - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 8 s, pass
+     - 7 s, pass
      - ``a_data_in_window``, ``a_high_inside_window``,
        ``a_limit_follows_consumer``
    * - ``cancel-bmc``
@@ -51,14 +48,14 @@ property in simulation (see Assertions for the bound checkers).
      - ``sal_cancel_formal``, groups 0 and 1, one watched range
      - smtbmc yices
      - bounded, 20 cycles
-     - 1,194 s, pass
+     - 286 s, pass
      - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 20 cycles
-     - 329 s, pass
+     - 78 s, pass
      - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
@@ -66,35 +63,35 @@ property in simulation (see Assertions for the bound checkers).
      - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
      - smtbmc bitwuzla
      - bounded, 12 cycles
-     - 1,729 s, pass
+     - 786 s, pass
      - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``, groups 0 and 1, eight children
      - smtbmc yices
      - bounded, 18 cycles
-     - 429 s, pass
+     - 207 s, pass
      - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 10 cycles
-     - 61 s, pass
+     - 42 s, pass
      - none
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
      - ``sal_release_formal``, groups 0 and 1
      - smtbmc yices
      - full proof (3-induction)
-     - 38 s, pass
+     - 55 s, pass
      - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - same
      - smtbmc yices
      - bounded, 16 cycles
-     - 133 s, pass
+     - 91 s, pass
      - ``a_released_behind_pop``, ``a_released_behind_offer``,
        ``a_released_behind_fetch``
    * - ``release-cover``
@@ -102,7 +99,7 @@ property in simulation (see Assertions for the bound checkers).
      - same
      - smtbmc yices
      - 14 cycles
-     - 38 s, pass
+     - 24 s, pass
      - none
 
 A cover task fails when any of its cover statements is not reached, so a
@@ -302,7 +299,7 @@ minimum without the report that opened it. The child checks, run on their
 own, also found a child that reported exactly 2^23 after *h* + 1 and was
 taken, which the design now refuses.
 
-The covers reach a readmitted child at cycle 5, a forwarded NACK at cycle 6
+The covers reach a readmitted child at cycle 5, a forwarded NACK at cycle 7
 and an ACK with live children at cycle 9, since a child's report now passes
 the address check, the read, compute and write-back stages and two minimum
 stages before the minimum is registered. The union holds to 18 cycles.
