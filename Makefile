@@ -389,7 +389,7 @@ $(FORMAL_DIR)/%/result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@task=$*; start=$$(date +%s); status=0; \
 	(cd formal && timeout --kill-after=30 $(FORMAL_TIMEOUT) \
-	  sby -f -d ../$(FORMAL_DIR)/$$task $${task%%-*}.sby $${task#*-}) >$(FORMAL_DIR)/$$task.log 2>&1 || status=$$?; \
+	  sby -f -d $(abspath $(FORMAL_DIR))/$$task $${task%%-*}.sby $${task#*-}) >$(FORMAL_DIR)/$$task.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	done_line=$$(grep -o 'DONE (.*)' $(FORMAL_DIR)/$$task.log | tail -n 1 || true); \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \

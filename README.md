@@ -252,7 +252,7 @@ and 21 minutes of wall time.
   simulator. Moving more of the environment's tasks into classes, as was
   done for the register access, is the next step.
 - `make formal` and `make model` are not part of CI. The nine proofs took
-  58 CPU-minutes in their last run, on a loaded machine. `aggr-minimum` (the upstream ACK never passes a
+  26 CPU-minutes in their last run, on a loaded machine. `aggr-minimum` (the upstream ACK never passes a
   counted child or the own value and never moves back) is proved only to 12
   cycles, with two of the eight children and without NACKs, which covers
   little more than one report. `cancel-bmc`, `aggr-union` and
