@@ -256,8 +256,10 @@ and 21 minutes of wall time.
   counted child or the own value and never moves back) is proved only to 12
   cycles, with two of the eight children and without NACKs, which covers
   little more than one report. `cancel-bmc`, `aggr-union` and
-  `release-holds` are bounded proofs as well. The same properties run as
-  concurrent assertions in the checkers in every simulation.
+  `release-holds` are bounded proofs as well. The aggregator's proofs tie
+  the segment counts to one value, so a child ACK never waits for DATA in
+  them. The same properties run as concurrent assertions in the checkers in
+  every simulation. The Murphi models were not run again on this tree.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
