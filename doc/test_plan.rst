@@ -633,7 +633,7 @@ Results
 ~~~~~~~
 
 One run in the simulator with the test's seed gave 304 of 304 trials in
-time, a lower bound of 99.02 %, with the line at 98.4 % while losses ran.
+time, a lower bound of 99.02 %, with the line at 98.5 % while losses ran.
 The stages are cut at the frames seen on the links: the next DATA of the
 group at the receiver that sent the first NACK, that NACK leaving, the first
 NACK listing the PSN at the source, the REPAIR's first beat offered to the
@@ -647,17 +647,17 @@ and that receiver's completion record.
      - Upstream
      - At one leaf
    * - gap found
-     - 13.6, 20.6
-     - 13.6, 17.1
+     - 13.6, 20.8
+     - 13.6, 20.5
    * - suppression and NACK out
-     - 5.3, 16.0
-     - 29.4, 47.0
+     - 5.3, 15.9
+     - 29.8, 47.4
    * - NACK climb to the source
-     - 1.0, 8.7
-     - 7.4, 9.5
+     - 1.0, 9.0
+     - 7.2, 9.3
    * - source queue and fetch
-     - 12.1, 18.4
-     - 11.4, 18.2
+     - 12.0, 16.8
+     - 11.4, 14.9
    * - REPAIR on the source's line
      - 3.3, 3.3
      - 3.3, 3.3
@@ -668,15 +668,13 @@ and that receiver's completion record.
      - 3.3, 3.3
      - 3.1, 3.3
    * - loss to record
-     - 44.7, 57.8 (longest 58.1)
-     - 71.1, 91.7 (longest 94.9)
+     - 44.5, 57.7 (longest 57.8)
+     - 71.2, 95.1 (longest 98.2)
 
 A leaf loss spends most of its time in the suppression draw. The source
 stage matches the repair waiting behind the DATA already fetched into the
 four transmit-buffer slots, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial
-(94.9 µs) found its gap after 20.4 µs and spent 45 µs in suppression, so the
-margin at 4 groups is about 5 µs. The run in Verilator also placed 304 of
-304 in time, with medians of 44.6 µs and 71.2 µs and the longest leaf trial
-at 95.1 µs. It took 20 CPU-minutes and 21 minutes of wall time, inside the
-30 minutes each test is given.
+(98.2 µs) found its gap after 20.5 µs and spent 47.4 µs in suppression, so
+the margin at 4 groups is under 2 µs. The same test also runs in Verilator
+in ``make ci``, inside the 30 minutes each test is given.

@@ -174,15 +174,15 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,220 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
-| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (189 repairs for 186 PSNs), 95 % upper bound 1.031 | | `make test TESTS=top_repair_loss` |
+| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (185 repairs for 182 PSNs), 95 % upper bound 1.033 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
-| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.0 µs at one receiver, medians 12.1 µs and 31.5 µs | | `make test TESTS=top_repair` |
-| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.8 µs upstream and 91.7 µs at one leaf, medians 44.7 µs and 71.1 µs, longest 94.9 µs | | `make test TESTS=top_repair_full` |
+| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 22.0 µs upstream and 56.3 µs at one receiver, medians 12.1 µs and 31.6 µs | | `make test TESTS=top_repair` |
+| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.7 µs upstream and 95.1 µs at one leaf, medians 44.5 µs and 71.2 µs, longest 98.2 µs | | `make test TESTS=top_repair_full` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,800 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.050 % | 0.025 % | `make test TESTS=top_idle` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.049 % | 0.024 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.050 %, no RAM access | 0.025 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.049 %, no RAM access | 0.024 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
 | RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,768 of 1,835), both builds' RTL together | | `make test coverage-check` |
 | RTL branches taken, same runs (target 90 %) | 95.0 % (6,461 of 6,799) | | `make test coverage-check` |
@@ -302,7 +302,7 @@ and 21 minutes of wall time.
   line. A receiver finds a loss only when the next segment of its group
   arrives, so the figure depends on how often a group gets a segment, which
   the requirement does not state. At four groups the slowest leaf loss took
-  94.9 µs. At eight groups 5 of 48 leaf losses took longer than 100 µs (the
+  98.2 µs. At eight groups, on the RTL of release 1.0, 5 of 48 leaf losses took longer than 100 µs (the
   longest 105.6 µs) in one run of 96 trials, so the target is missed there.
   Most of a leaf loss's time is its suppression draw (up to 49 µs), the gap
   (one segment time of its group), the NACK waiting behind full frames on
