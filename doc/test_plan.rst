@@ -48,8 +48,9 @@ must be hit or waived.
 Results
 -------
 
-The figures below come from ``make ci`` on a clean clone, over the 29 unit
-tests and the 40 top-level tests in Verilator, which all passed.
+The figures below come from ``make ci`` on a clean clone, over the 36 unit
+tests and the 52 top-level tests in Verilator that passed. The 53rd,
+``top_read_depth``, fails as a known issue and is not merged.
 
 .. list-table::
    :header-rows: 1
@@ -58,13 +59,13 @@ tests and the 40 top-level tests in Verilator, which all passed.
      - Result
      - Target
    * - RTL lines
-     - 1,753 of 1,782 (98.4 %)
+     - 1,782 of 1,849 (96.4 %)
      - 90 %
    * - RTL branches
-     - 6,359 of 6,521 (97.5 %)
+     - 6,630 of 6,939 (95.5 %)
      - 90 %
    * - Cover points
-     - 92 of 93 hit, 1 waived
+     - 95 of 96 hit, 1 waived
      - every point hit or waived
 
 One point is waived:

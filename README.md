@@ -82,7 +82,7 @@ differs from the unit benches' in four ways:
   (`--unroll-stmts 100`).
 - Its C++ is compiled with `-O1`, since its largest file is 3 MB.
 
-In the last CI run the build took 29 minutes of wall time and 40
+In the last CI run the build took 44 minutes of wall time and 52
 CPU-minutes, on eight cores that other jobs shared.
 
 A bench named in `VERILATOR_SKIPPED` runs in the simulator only. The list
@@ -102,15 +102,15 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-On a clean clone with eight cores, which other jobs shared for most of the
-run, `.ci/run` took 59 minutes from start to end and 281 CPU-minutes.
-`make test` ran 142 tests, 71 in each simulator. Its builds took 69
-CPU-minutes, 40 of them the top-level bench in Verilator (29 minutes of
-wall time), and its runs 198 CPU-minutes: 104 for the top-level tests in
-Verilator and 84 in the simulator. The longest path is the top-level build
-followed by `top_repair_full` in Verilator (about 25 minutes). `make
-mutants` then ran its 27 rows. `.ci/run` was not run on two cores, where
-its CPU-minutes give about 2 h 20 min (Known issues).
+On a clean clone with eight cores, which other jobs shared for part of the
+run, `.ci/run` took 69 minutes from start to end and 233 CPU-minutes.
+`make test` ran 178 tests, 89 in each simulator, of which 176 passed and
+the two runs of `top_read_depth` failed as a known issue. Its builds took
+81 CPU-minutes, 52 of them the top-level bench in Verilator (44 minutes of
+wall time), and its runs 144 CPU-minutes: 96 in Verilator and 48 in the
+simulator. The longest path is the top-level build followed by
+`top_repair_full` in Verilator (about 20 minutes). `make mutants` then ran
+its 27 rows. `.ci/run` was not run on two cores (Known issues).
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -184,11 +184,11 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
 | the same after a leaf was dropped and admitted again | 0.049 %, no RAM access | 0.024 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,768 of 1,835), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.0 % (6,461 of 6,799) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 92 of 93, 1 waived with its reason | | `make test coverage-check` |
-| mutants of `dv/mutants.tsv` killed by their tests (30 drawn, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, eight cores shared with other jobs (aim half an hour) | 59 min, 281 CPU-minutes; two cores not run | | `.ci/run` (`make ci`) |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,782 of 1,849), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.5 % (6,630 of 6,939) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 95 of 96, 1 waived with its reason | | `make test coverage-check` |
+| mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
+| `.ci/run` on a clean clone, eight cores shared with other jobs (aim half an hour) | 69 min, 233 CPU-minutes; two cores not run | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
@@ -242,15 +242,14 @@ and 21 minutes of wall time.
 
 ## Known issues
 
-- CI time. `.ci/run` took 59 minutes on eight cores, against an aim of
-  half an hour, and was not run on two cores. From its 281 CPU-minutes we
-  expect about 2 h 20 min on two cores, which is past the 75-minute aim and
-  past CI's two-hour limit, so a submission from a two-core machine would
-  not land. The top-level
-  bench in Verilator takes about 22 minutes to build, mostly verilation on
-  one thread, and `top_repair_full` adds about 20 CPU-minutes in each
-  simulator. Moving more of the environment's tasks into classes, as was
-  done for the register access, is the next step.
+- CI time. `.ci/run` took 69 minutes on eight cores, against an aim of
+  half an hour, and was not run on two cores. From its 233 CPU-minutes, and
+  the 44 minutes that the top-level bench spends verilating on one thread,
+  we expect about two hours on two cores, which is past the 75-minute aim
+  and at CI's two-hour limit, so a submission from a two-core machine may
+  not land. `top_repair_full` adds about 20 CPU-minutes in Verilator and 10
+  in the simulator. Moving more of the environment's tasks into classes, as
+  was done for the register access, is the next step.
 - `make formal` and `make model` are not part of CI. The nine proofs took
   26 CPU-minutes in their last run, on a loaded machine. `aggr-minimum` (the upstream ACK never passes a
   counted child or the own value and never moves back) is proved only to 12
@@ -332,12 +331,13 @@ and 21 minutes of wall time.
   run. A monitor that reads the count at that edge before it moves then
   numbers the edge one lower, so a check of a frame against a disable can
   pass a frame offered one cycle late in such a simulator.
-- Line and branch coverage fell from 98.4 % and 97.5 % to 96.3 % and
-  95.0 %. The register block's functions that pick each build's fields run
-  only at elaboration, so Verilator counts their 39 lines as never run and
-  the block shows 68.5 % of its lines. The tracker's decide stage lost the
-  join by DATA at the ring limit and a placement answered with a write
-  error, which no test of this tree reaches. These lines are not waived.
+- Line and branch coverage are 96.4 % and 95.5 %. The register block's
+  functions that pick each build's fields run only at elaboration, so
+  Verilator counts their 39 lines as never run and the block shows 68.5 % of
+  its lines. In the tracker's decide stage the join by DATA at the ring limit
+  and a done event that carries a write error are not reached: the host
+  DMA's stop pulse reaches the tracker before the failed job's done event,
+  so the event finds an old epoch. These lines are not waived.
 - One cover point of the test plan is waived because it cannot occur: a
   release held by a repair popped in the cycle of the ACK. An ACK waits
   while a pop of its group is in the repair pipeline, which
