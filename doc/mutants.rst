@@ -53,11 +53,9 @@ A row proved equivalent is decided but can only survive a test run, so
 Results
 -------
 
-Every row was run in the simulator with ``scripts/mutants.py run --all
---jobs 1`` against the RTL after the tracker, the wheel, the aggregator and
-the DMA placement were pipelined for timing, and after the scheduler bench
-gained the case of note 1. The line numbers are those of the draw, and the
-runner found every line by its text.
+Every row in ``MUTANT_IDS`` was run in the simulator by ``make mutants``
+in the last ``make ci``, against the current RTL. The line numbers are those
+of the draw, and the runner found every line by its text.
 
 ===  =======  ===============================  =======  =================  ==========
 Id   Unit     Line                             Class    Test               Outcome
@@ -94,7 +92,7 @@ Id   Unit     Line                             Class    Test               Outco
 42   wheel    ``sal_wheel.sv`` 286             control  wheel              killed
 ===  =======  ===============================  =======  =================  ==========
 
-Of the 30 rows, 27 were killed and three are proved equivalent. No row is
+Of the 30 rows, 27 were killed and three are proved equivalent (on earlier RTL, see note 2). No row is
 waived. The hangs of rows 5 and 8 now end at the cycle watchdogs of the
 DMA and aggregator benches, and the checks that fired in those runs fail the
 test first.
