@@ -141,7 +141,7 @@ module sal_release_formal
   logic       [    GROUPS-1:0] pending;
   psn_t       [    GROUPS-1:0] cumack;
   psn_hold_t                   sched_hold;
-  psn_hold_t  [ BUF_SLOTS-1:0] busy;
+  psn_hold_t  [  TX_SLOTS-1:0] busy;
   psn_t       [    GROUPS-1:0] released;
   logic                        tx_valid;
   tx_ctl_t                     tx;
@@ -311,6 +311,7 @@ module sal_release_formal
     sched_hold.valid = offer_valid_q && offer_current_q;
     sched_hold.group = offer_group_q;
     sched_hold.psn   = offer_psn_q;
+    busy             = '0;
     for (int slot = 0; slot < BUF_SLOTS; slot++) begin
       busy[slot].valid = slot_busy_q[slot];
       busy[slot].group = slot_group_q[slot];

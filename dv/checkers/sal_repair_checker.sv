@@ -17,7 +17,7 @@ module sal_repair_checker
     input psn_t       [   GROUPS-1:0] cumack,
     input psn_t       [   GROUPS-1:0] released,
     input psn_hold_t                  sched_hold,
-    input psn_hold_t  [BUF_SLOTS-1:0] busy,
+    input psn_hold_t  [ TX_SLOTS-1:0] busy,
     input logic                       tx_valid,
     input logic                       tx_ready,
     input tx_ctl_t                    tx_ctl,
@@ -50,7 +50,7 @@ module sal_repair_checker
 );
 
   logic                 pop_outstanding_q;
-  logic [BUF_SLOTS-1:0] busy_stale_q;
+  logic [ TX_SLOTS-1:0] busy_stale_q;
   logic [   GROUPS-1:0] group_event;  // opened, closed or stopped
   logic [   GROUPS-1:0] blocked_q;  // closed or stopped, until opened
   psn_t [   GROUPS-1:0] next_q;
@@ -82,7 +82,7 @@ module sal_repair_checker
     if (!rst_n) begin
       busy_stale_q <= '0;
     end else begin
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < TX_SLOTS; slot++) begin
         if (!busy[slot].valid) begin
           busy_stale_q[slot] <= 1'b0;
         end else if (grp_open[busy[slot].group]) begin
@@ -231,7 +231,7 @@ module sal_repair_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         eval_valid[2] && (eval_group[2] == g) |-> psn_t'(eval_min_s3) <= psn_t'(cumack[g] - released[g]));
 
-    for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
+    for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_slot
       a_released_behind_fetch :
       assert property (@(posedge clk) disable iff (!rst_n)
           busy[slot].valid && !busy_stale_q[slot] && (busy[slot].group == g)

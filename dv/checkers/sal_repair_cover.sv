@@ -15,7 +15,7 @@ module sal_repair_cover
     input logic                                  repair_held,
     input logic                                  tail_probe,
     input logic                                  release_eval,
-    input logic    [BUF_SLOTS+2:0][OFFSET_W-1:0] release_terms,
+    input logic    [ TX_SLOTS+2:0][OFFSET_W-1:0] release_terms,
     input logic    [ OFFSET_W-1:0]               release_min,
     input logic                                  release_record_valid,
     input logic                                  release_record_ready,
@@ -23,8 +23,8 @@ module sal_repair_cover
 );
 
   localparam int unsigned CUMACK_TERM = 0;
-  localparam int unsigned SCHED_TERM = BUF_SLOTS + 1;
-  localparam int unsigned POP_TERM = BUF_SLOTS + 2;
+  localparam int unsigned SCHED_TERM = TX_SLOTS + 1;
+  localparam int unsigned POP_TERM = TX_SLOTS + 2;
 
   logic [GROUPS-1:0] tail_expire_at_max;
   logic              release_held;

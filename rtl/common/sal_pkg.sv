@@ -43,6 +43,9 @@ package sal_pkg;
   localparam int unsigned BUF_SLOT_W = 2;
   localparam int unsigned BUF_WORDS = BUF_SLOTS * SEG_BEATS_MAX;
   localparam int unsigned BUF_ADDR_W = 10;
+  localparam int unsigned TX_SLOTS = 16;  // 1 KiB transmit-buffer slots
+  localparam int unsigned TX_SLOT_W = 4;
+  localparam int unsigned TX_SLOT_BEATS = BUF_WORDS / TX_SLOTS;
   localparam int unsigned SLOT_SHIFT = 12;  // 4 KiB ring slot
   localparam int unsigned RECORD_SHIFT = 4;  // 16-byte record
   localparam int unsigned RING_LOG2_W = 5;
@@ -79,6 +82,7 @@ package sal_pkg;
   typedef logic [47:0] mac_t;
   typedef logic [31:0] ip_t;
   typedef logic [BUF_SLOT_W-1:0] buf_slot_t;
+  typedef logic [TX_SLOT_W-1:0] tx_slot_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [SEG_SEQ_W-1:0] seg_seq_t;
   typedef logic [TIMER_W-1:0] timer_t;

@@ -178,7 +178,7 @@ module sal_receiver_top
   inflight_t [GROUPS-1:0] dma_unused_inflight;
   logic                  dma_unused_done_valid;
   group_t                dma_unused_done_group;
-  psn_hold_t [BUF_SLOTS-1:0] dma_unused_busy;
+  psn_hold_t [TX_SLOTS-1:0] dma_unused_busy;
   logic                  dma_unused_buf_wr_en;
   logic [BUF_ADDR_W-1:0] dma_unused_buf_wr_addr;
   logic [DATA_W-1:0]     dma_unused_buf_wr_data;

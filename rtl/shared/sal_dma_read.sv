@@ -15,7 +15,7 @@ module sal_dma_read
     output inflight_t [   GROUPS-1:0] dma_sched_inflight,
     output logic                      dma_sched_done_valid,
     output group_t                    dma_sched_done_group,
-    output psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy,
+    output psn_hold_t [ TX_SLOTS-1:0] dma_repair_busy,
 
     // ERROR EVENTS
     output logic   read_error_valid,
@@ -635,6 +635,10 @@ module sal_dma_read
             group: slot_job_q[slot].group,
             psn: slot_job_q[slot].psn
         };
+  end
+
+  for (genvar slot = BUF_SLOTS; slot < TX_SLOTS; slot++) begin : g_busy_unused
+    assign dma_repair_busy[slot] = '0;
   end
 
   // The segment queue holds at most one entry per slot, so its input is never

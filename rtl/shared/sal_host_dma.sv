@@ -20,7 +20,7 @@ module sal_host_dma
     output group_t                    dma_sched_done_group,
     output logic                      dma_unit_error_valid,
     output group_t                    dma_unit_error_group,
-    output psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy,
+    output psn_hold_t [ TX_SLOTS-1:0] dma_repair_busy,
 
     // TRANSMIT BUFFER AND FRAME ENGINE
     output logic                       dma_buf_wr_en,

@@ -37,7 +37,7 @@ module sal_repair
     output logic       [    GROUPS-1:0] repair_sched_pending,
     output psn_t       [    GROUPS-1:0] repair_sched_cumack,
     input  psn_hold_t                   sched_repair_hold,
-    input  psn_hold_t  [ BUF_SLOTS-1:0] dma_repair_busy,
+    input  psn_hold_t  [  TX_SLOTS-1:0] dma_repair_busy,
     output psn_t       [    GROUPS-1:0] repair_regs_released,
     output logic                        repair_tx_ctl_valid,
     output tx_ctl_t                     repair_tx_ctl,

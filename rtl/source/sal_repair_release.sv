@@ -8,7 +8,7 @@ module sal_repair_release
     input  logic       [   GROUPS-1:0] regs_release_grp_open,
     input  logic       [   GROUPS-1:0] regs_release_grp_close,
     input  psn_t       [   GROUPS-1:0] ack_release_cumack,
-    input  psn_hold_t  [BUF_SLOTS-1:0] dma_release_busy,
+    input  psn_hold_t  [ TX_SLOTS-1:0] dma_release_busy,
     input  psn_hold_t                  sched_release_hold,
     input  psn_hold_t                  pop_release_hold,
     output psn_t       [   GROUPS-1:0] release_regs_released,
@@ -18,7 +18,7 @@ module sal_repair_release
     output logic                       release_regs_completion
 );
 
-  localparam int unsigned HOLDS = BUF_SLOTS + 2;
+  localparam int unsigned HOLDS = TX_SLOTS + 2;
   localparam int unsigned TERMS = HOLDS + 1;
   localparam int unsigned OFFSET_W = 11;
   localparam int unsigned RECORD_W = $bits(group_psn_t);

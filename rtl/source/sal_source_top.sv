@@ -126,7 +126,7 @@ module sal_source_top
   group_t                   dma_sched_done_group;
   logic                     dma_sched_error_valid;
   group_t                   dma_sched_error_group;
-  psn_hold_t [BUF_SLOTS-1:0] dma_repair_busy;
+  psn_hold_t [TX_SLOTS-1:0] dma_repair_busy;
   logic                     repair_dma_release_valid;
   group_psn_t               repair_dma_release;
   logic                     dma_repair_release_ready;

@@ -100,7 +100,7 @@ module tb_sal_dma_receiver;
   group_t                       done_group;
   logic                         error_valid;
   group_t                       error_group;
-  psn_hold_t   [ BUF_SLOTS-1:0] repair_busy;
+  psn_hold_t   [  TX_SLOTS-1:0] repair_busy;
   logic                         buf_wr_en;
   logic        [BUF_ADDR_W-1:0] buf_wr_addr;
   logic        [    DATA_W-1:0] buf_wr_data;

@@ -52,7 +52,7 @@ module tb_repair #(
   logic [GROUPS-1:0] pending;
   psn_t [GROUPS-1:0] cumack;
   psn_hold_t hold;
-  psn_hold_t [BUF_SLOTS-1:0] busy;
+  psn_hold_t [TX_SLOTS-1:0] busy;
   psn_t [GROUPS-1:0] released;
   logic tx_valid;
   tx_ctl_t tx_ctl;
@@ -109,7 +109,7 @@ module tb_repair #(
   seq_t pop_expect_psn;
   int pop_group;
   int hold_cycles;  // -1 when no hold, else cycles left on offer
-  int busy_cycles[BUF_SLOTS];
+  int busy_cycles[TX_SLOTS];
   int tx_ready_percent;
   int release_ready_percent;
   // The host DMA's release queue of four, whose ready follows its own count
@@ -158,7 +158,7 @@ module tb_repair #(
   int busy_min;
   int busy_max;
   int next_cycle[GROUPS];
-  bit busy_stale[BUF_SLOTS];
+  bit busy_stale[TX_SLOTS];
   bit open_pulse_sampled[GROUPS];
   seq_t producer[GROUPS];
   int tick_owed;
@@ -519,7 +519,7 @@ module tb_repair #(
     hold_cycles = -1;
     hold_delay  = 0;
     rx_accepted = 1'b0;
-    for (int slot = 0; slot < BUF_SLOTS; slot++) busy_cycles[slot] = 0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) busy_cycles[slot] = 0;
     tx_valid_prev = 1'b0;
     release_valid_prev = 1'b0;
   endtask
@@ -668,7 +668,7 @@ module tb_repair #(
                  "released passed an offered repair")
     end
     // A fetch that outlives a reopen of its group belongs to the old epoch.
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (!busy[slot].valid) busy_stale[slot] = 1'b0;
       else if (open_pulse_sampled[busy[slot].group]) busy_stale[slot] = 1'b1;
       if (busy[slot].valid && !busy_stale[slot]) begin
@@ -786,7 +786,7 @@ module tb_repair #(
     end
 
     // A found repair is offered for a while, then fetched in a buffer slot.
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (busy_cycles[slot] > 0) begin
         busy_cycles[slot]--;
         if (busy_cycles[slot] == 0) busy[slot].valid = 1'b0;
@@ -800,7 +800,7 @@ module tb_repair #(
     end else if (hold_delay > 1) begin
       hold_delay--;
     end else if (hold_cycles == 0) begin
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < TX_SLOTS; slot++) begin
         if (!busy[slot].valid && busy_cycles[slot] == 0 && hold_cycles == 0) begin
           busy[slot] = hold;
           busy_cycles[slot] = $urandom_range(busy_max, busy_min);
@@ -993,7 +993,7 @@ module tb_repair #(
       floor_psn = seq_t'(cumack[g]);
       if (hold.valid && int'(hold.group) == g && earlier(seq_t'(hold.psn), floor_psn))
         floor_psn = hold.psn;
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < TX_SLOTS; slot++) begin
         if (busy[slot].valid && int'(busy[slot].group) == g && earlier(
                 seq_t'(busy[slot].psn), floor_psn
             )) begin
