@@ -52,19 +52,18 @@ VERILATOR_BUILD_JOBS ?= $(NPROC)
 # Every Verilator bench counts line and branch coverage of the RTL, so that
 # make coverage reads the runs of make test and builds nothing of its own.
 VERILATOR_COVERAGE := lint/coverage.vlt
-# The C++ of a bench is compiled without optimization: the tracker and repair
-# benches hold their tests in one function of about 50 MB, which took over
-# 40 minutes to compile optimized and takes about 3 minutes unoptimized.
+# Loops around the benches' inlined tasks are left rolled. Unrolled, the
+# tracker bench became 150 MB of C++ whose compiler took 6.4 GB per file, and
+# two such benches built at once ran a 24 GB machine out of memory. The C++
+# of a unit bench is compiled without optimization.
 VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS) \
+  --timescale 1ns/1ps --build-jobs $(VERILATOR_BUILD_JOBS) $(VERILATOR_WAIVERS) --unroll-stmts 100 \
   --coverage-line --coverage-user $(VERILATOR_COVERAGE) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench holds 21 identical receivers, so the receiver is a
-# hierarchical block (lint/hierarchical.vlt), verilated and compiled once. Loops
-# of the tests around inlined tasks are left rolled, which halved the
-# verilation of ten tests. Its largest C++ file is 3 MB against the unit
-# benches' 50 MB functions, so its C++ is optimized for the long runs.
-VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt --unroll-stmts 100 \
+# hierarchical block (lint/hierarchical.vlt), verilated and compiled once. Its
+# C++ is optimized for the long runs.
+VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # With every test included, the model around the receivers verilates for about
 # 14 minutes on one thread. A bench named in VERILATOR_SKIPPED runs in the
