@@ -1251,6 +1251,14 @@ Budgets and default timing
    * - host reads
      - 16 x 256 B in flight covers 2 µs at 1.25 GB/s. One group holds at
        most 12 (3 KiB, 2.4 µs), and four stay free for other groups
+   * - transmit buffer
+     - 16 KiB in 16 slots of 1 KiB. A segment of up to 1, 2 or 4 KiB takes
+       one, two or four aligned slots. Jobs are taken in the scheduler's
+       order, each once its slots are free, so up to 16 segments of 1 KiB or
+       less are fetched or wait ahead of the MAC
+   * - segments sent
+     - with every host read answered after 2 µs, one group's segments of 256
+       payload bytes or more leave at the line rate
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
