@@ -2,12 +2,18 @@
 set -euo pipefail
 
 usage="usage: tools/eqcheck.sh -work DIR -top T -golden REF.v -candidate NET.v [-hints DIR] [-label NAME]
-  [-threads N] [-budget S] -lib L.."
+  [-threads N] [-budget S] [-netlist] -lib L..
+  -netlist: the golden is a gate netlist of the same library, compared register by register"
 
 # ARGUMENTS
-work= top= golden= candidate= hints= label= threads=3 budget=3600
+work= top= golden= candidate= hints= label= threads=3 budget=3600 netlist=0
 libs=()
 while [ $# -gt 0 ]; do
+  if [ "$1" = -netlist ]; then
+    netlist=1
+    shift
+    continue
+  fi
   [ $# -ge 2 ] || { echo "$usage" >&2; exit 4; }
   case $1 in
     -work) work=$2 ;;
@@ -32,30 +38,42 @@ label=${label:-$top}
 # INPUTS
 # eqcheck refuses inputs in its working folder and paths through links, so
 # real copies go one folder below it.
-for file in "$golden" "$golden.boxes" "$candidate" "${libs[@]}"; do
+boxes=()
+[ $netlist -eq 1 ] || boxes=("$golden.boxes")
+for file in "$golden" "${boxes[@]}" "$candidate" "${libs[@]}"; do
   [ -f "$file" ] || { echo "FAIL  $label  $file does not exist"; exit 4; }
 done
 [ -z "$hints" ] || [ -d "$hints" ] || { echo "FAIL  $label  $hints does not exist"; exit 4; }
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$golden" "$work/in/golden.v"
-cp "$golden.boxes" "$work/in/golden.v.boxes"
+[ $netlist -eq 1 ] || cp "$golden.boxes" "$work/in/golden.v.boxes"
 cp "$candidate" "$work/in/candidate.v"
 [ -z "$hints" ] || cp -r "$hints" "$work/in/hints"
 cd -P "$work"
 
 # JOB
 quoted=$(printf ", '%s'" "${libs[@]}")
+# A netlist against a netlist is compared register by register, which a
+# layout keeps, so neither the reset mode nor the word-level reading applies.
 {
-  echo "input_paths:"
-  echo "  - ['in/golden.v', 'in/golden.v.boxes']"
-  echo "  - ['in/candidate.v', 'in/golden.v.boxes']"
+  if [ $netlist -eq 1 ]; then
+    echo "input_paths: ['in/golden.v', 'in/candidate.v']"
+  else
+    echo "input_paths:"
+    echo "  - ['in/golden.v', 'in/golden.v.boxes']"
+    echo "  - ['in/candidate.v', 'in/golden.v.boxes']"
+  fi
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [${quoted#, }]"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
+  if [ $netlist -eq 1 ]; then
+    echo "registers: paired"
+  else
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+  fi
   echo "clock: ['clk']"
   [ -z "$hints" ] || echo "hints: ['in/hints']"
   echo "threads: $threads"

@@ -69,10 +69,11 @@ eqcheck_ref = mkdir -p $(dir $(3)) && $(GATESYN) ref --top $(1) $(addprefix --li
   --threads $(EQCHECK_THREADS) --findings $(3).findings -o $(3) -f $(2) >$(3).log 2>&1 \
   || { tail -20 $(3).log; exit 1; }
 
-# $(call eqcheck_run,WORKDIR,TOP,GOLDEN,CANDIDATE,HINTS,LIBS,LABEL) prints one
-# PASS or FAIL line and exits with the checker's status.
+# $(call eqcheck_run,WORKDIR,TOP,GOLDEN,CANDIDATE,HINTS,LIBS,LABEL[,-netlist]) prints one
+# PASS or FAIL line and exits with the checker's status. With -netlist the
+# golden is a gate netlist, compared register by register.
 eqcheck_run = EQCHECK=$(EQCHECK) tools/eqcheck.sh -work $(1) -top $(2) -golden $(3) -candidate $(4) \
-  $(if $(5),-hints $(5)) -label $(7) -threads $(EQCHECK_THREADS) -budget $(EQCHECK_BUDGET) $(addprefix -lib ,$(6))
+  $(if $(5),-hints $(5)) -label $(7) -threads $(EQCHECK_THREADS) -budget $(EQCHECK_BUDGET) $(addprefix -lib ,$(6)) $(8)
 
 # VERSIONS
 tool_versions = $(GATESYN) --version; $(LAYPNR) --version; $(POPPY) --version; $(EQCHECK) --version
