@@ -467,19 +467,21 @@ $(GLS_DIR)/test/$(GLS_TEST)/result: $(GLS_TEST_LIST) FORCE
 # EQUIVALENCE
 # Each build's netlist from make synth is proved against a reference written
 # from its RTL, with the stages of the same synthesis run as hints. The final
-# netlist of the layout is proved against the same reference, with the stages
-# of the last make synth as hints where they exist. The checker believes
-# nothing in the hints, so stages of another run only slow the proof.
+# netlist of the layout is proved register by register against the netlist
+# the layout started from, which must be the one make synth wrote, so the two
+# proofs together take the routed netlist back to the RTL. A proof of the
+# routed netlist against the RTL directly had no verdict within an hour.
 EQ_DIR := $(BUILD)/eqcheck
 EQ_LIBS = $(SYN_LIBS)
-source_ROUTED_NETLIST ?= $(BUILD)/layout/source/results/ihp-sg13g2/sal_source/base/6_final.v
-receiver_ROUTED_NETLIST ?= $(BUILD)/layout/receiver/results/ihp-sg13g2/sal_receiver/base/6_final.v
+layout_base = $(BUILD)/layout/$(1)/results/ihp-sg13g2/sal_$(1)/base
+source_ROUTED_NETLIST ?= $(call layout_base,source)/6_final.v
+receiver_ROUTED_NETLIST ?= $(call layout_base,receiver)/6_final.v
 
 require_netlist = @for path in $(1); do \
   test -e $$path || { echo "$$path does not exist, run $(2) first"; exit 1; }; \
 done
 
-.PHONY: eqcheck eqcheck-selftest
+.PHONY: eqcheck eqcheck-selftest eqcheck-selftest-routed
 
 eqcheck:
 	@rm -f $(foreach build,$(BUILDS),$(EQ_DIR)/$(build)/synth/result)
@@ -504,10 +506,10 @@ eqcheck-$(1):
 
 eqcheck-routed-$(1):
 	$$(call require_netlist,$$($(1)_ROUTED_NETLIST),the layout of the $(1) build)
-	rm -rf $(EQ_DIR)/$(1)/ref
-	$$(call eqcheck_ref,$($(1)_TOP),$($(1)_LIST),$(EQ_DIR)/$(1)/ref/golden.v,$$(EQ_LIBS))
-	@$$(call eqcheck_run,$(EQ_DIR)/$(1)/routed,$($(1)_TOP),$(EQ_DIR)/$(1)/ref/golden.v,\
-	  $$($(1)_ROUTED_NETLIST),$$(wildcard $(SYN_DIR)/$(1)/stages),$$(EQ_LIBS),routed-$(1))
+	@cmp -s $(call layout_base,$(1))/1_2_yosys.v $(SYN_DIR)/$(1)/$($(1)_TOP).v \
+	  || { echo "FAIL  routed-$(1): the layout did not start from the netlist of the last make synth-$(1)"; exit 1; }
+	@$$(call eqcheck_run,$(EQ_DIR)/$(1)/routed,$($(1)_TOP),$(call layout_base,$(1))/1_2_yosys.v,\
+	  $$($(1)_ROUTED_NETLIST),,$$(EQ_LIBS),routed-$(1),-netlist)
 .PHONY: eqcheck-$(1) eqcheck-routed-$(1)
 endef
 $(foreach build,$(BUILDS),$(eval $(call eqcheck_build,$(build))))
@@ -528,3 +530,20 @@ eqcheck-selftest:
 	  $(EQ_FAULT),$(SYN_DIR)/source/stages,$(EQ_LIBS),fault-source) || status=$$?; \
 	if [ $$status -eq 1 ]; then echo "PASS  the faulted netlist was found not equivalent"; \
 	else echo "FAIL  the faulted netlist ended with exit $$status, not 1"; exit 1; fi
+
+# The same for the routed source netlist, whose output buffer of sal_host_irq
+# reads rst_n in the faulted copy.
+EQ_ROUTED_FAULT := $(EQ_DIR)/source/routed_fault.v
+
+eqcheck-selftest-routed:
+	$(call require_netlist,$(source_ROUTED_NETLIST),the layout of the source build)
+	@mkdir -p $(dir $(EQ_ROUTED_FAULT))
+	awk '{ line[NR] = $$0 } END { for (i = 1; i <= NR; i++) { \
+	  if (line[i + 1] ~ /^ *\.X\(sal_host_irq\)\);$$/) sub(/\.A\([^)]*\)/, ".A(rst_n)", line[i]); print line[i] } }' \
+	  $(source_ROUTED_NETLIST) >$(EQ_ROUTED_FAULT)
+	@test $$(diff $(source_ROUTED_NETLIST) $(EQ_ROUTED_FAULT) | grep -c '^>') -eq 1 \
+	  || { echo "the fault did not change exactly one line"; exit 1; }
+	@status=0; $(call eqcheck_run,$(EQ_DIR)/source/routed_fault,$(source_TOP),$(call layout_base,source)/1_2_yosys.v,\
+	  $(EQ_ROUTED_FAULT),,$(EQ_LIBS),routed-fault-source,-netlist) || status=$$?; \
+	if [ $$status -eq 1 ]; then echo "PASS  the faulted routed netlist was found not equivalent"; \
+	else echo "FAIL  the faulted routed netlist ended with exit $$status, not 1"; exit 1; fi
