@@ -470,7 +470,7 @@ $(GLS_DIR)/test/$(GLS_TEST)/result: $(GLS_TEST_LIST) FORCE
 # netlist of the layout is proved register by register against the netlist
 # the layout started from, which must be the one make synth wrote, so the two
 # proofs together take the routed netlist back to the RTL. A proof of the
-# routed netlist against the RTL directly had no verdict within an hour.
+# routed netlist against the RTL directly had no verdict after 27 minutes.
 EQ_DIR := $(BUILD)/eqcheck
 EQ_LIBS = $(SYN_LIBS)
 layout_base = $(BUILD)/layout/$(1)/results/ihp-sg13g2/sal_$(1)/base
