@@ -16,7 +16,12 @@ module sal_dma_cover
     input logic error_valid,
     input logic head_drop,
     input logic job_valid,
-    input logic job_ready
+    input logic job_ready,
+    input logic job_accept,
+    input logic [TX_SIZE_W-1:0] job_size,
+    input tx_slot_t alloc_slot,
+    input logic [TX_SLOTS-1:0] slot_used,
+    input logic [TX_SLOTS-1:0] slot_busy
 );
 
   // CANCELED JOBS
@@ -45,5 +50,17 @@ module sal_dma_cover
 
   c_job_held :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready);
+
+  // TRANSMIT BUFFER BLOCKS
+  c_block_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready && job_size != '0 && slot_used != '1);
+
+  c_pair_in_broken_quad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_accept && job_size == TX_SIZE_W'(1) && slot_used[{alloc_slot[TX_SLOT_W-1:2], 2'b00}+:4] != '0);
+
+  c_sixteen_segments :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_busy == '1);
 
 endmodule

@@ -15,5 +15,10 @@ bind sal_dma_read sal_dma_cover u_cover (
     .error_valid   (read_error_valid),
     .head_drop     (head_drop),
     .job_valid     (sched_dma_job_valid),
-    .job_ready     (dma_sched_job_ready)
+    .job_ready     (dma_sched_job_ready),
+    .job_accept    (job_accept),
+    .job_size      (alloc_size),
+    .alloc_slot    (alloc_slot),
+    .slot_used     (slot_used),
+    .slot_busy     (slot_busy_q)
 );

@@ -22,6 +22,8 @@ bind sal_frame_tx sal_frame_tx_checker #(
     .tx_regs_stat     (tx_regs_stat),
     .alive            (alive_q),
     .gen_active       (gen_active_q),
+    .gen_slot         (gen_slot_q),
+    .gen_last         (gen_last_q),
     .gen_start        (gen_start),
     .pace_ok          (pace_ok),
     .ret_valid        (ret_valid_q),

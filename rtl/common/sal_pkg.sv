@@ -46,6 +46,9 @@ package sal_pkg;
   localparam int unsigned TX_SLOTS = 16;  // 1 KiB transmit-buffer slots
   localparam int unsigned TX_SLOT_W = 4;
   localparam int unsigned TX_SLOT_BEATS = BUF_WORDS / TX_SLOTS;
+  localparam int unsigned TX_SLOT_BEAT_W = 6;
+  localparam int unsigned TX_SLOT_BYTES = TX_SLOT_BEATS * KEEP_W;
+  localparam int unsigned TX_SIZE_W = 2;  // log2 of the slots of a block
   localparam int unsigned SLOT_SHIFT = 12;  // 4 KiB ring slot
   localparam int unsigned RECORD_SHIFT = 4;  // 16-byte record
   localparam int unsigned RING_LOG2_W = 5;
@@ -320,7 +323,7 @@ package sal_pkg;
     logic      repair;
     logic      last;
     len_t      len;
-    buf_slot_t slot;
+    tx_slot_t  slot;  // first slot of the block
   } tx_seg_t;
 
   typedef struct packed {

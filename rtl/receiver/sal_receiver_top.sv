@@ -190,7 +190,7 @@ module sal_receiver_top
   logic                  tx_unused_buf_rd_en;
   logic [BUF_ADDR_W-1:0] tx_unused_buf_rd_addr;
   logic                  tx_unused_free_valid;
-  buf_slot_t             tx_unused_free_slot;
+  tx_slot_t              tx_unused_free_slot;
 
   assign unit_init_done = track_init_done & wheel_init_done & aggr_init_done;
 

@@ -8,14 +8,14 @@ module sal_dma_read
     input grp_cfg_t [GROUPS-1:0] regs_dma_grp_cfg,
 
     // JOBS
-    input  logic                      sched_dma_job_valid,
-    input  tx_job_t                   sched_dma_job,
-    output logic                      dma_sched_job_ready,
-    input  epoch_t    [   GROUPS-1:0] sched_dma_epoch,
-    output inflight_t [   GROUPS-1:0] dma_sched_inflight,
-    output logic                      dma_sched_done_valid,
-    output group_t                    dma_sched_done_group,
-    output psn_hold_t [ TX_SLOTS-1:0] dma_repair_busy,
+    input  logic                     sched_dma_job_valid,
+    input  tx_job_t                  sched_dma_job,
+    output logic                     dma_sched_job_ready,
+    input  epoch_t    [  GROUPS-1:0] sched_dma_epoch,
+    output inflight_t [  GROUPS-1:0] dma_sched_inflight,
+    output logic                     dma_sched_done_valid,
+    output group_t                   dma_sched_done_group,
+    output psn_hold_t [TX_SLOTS-1:0] dma_repair_busy,
 
     // ERROR EVENTS
     output logic   read_error_valid,
@@ -23,14 +23,14 @@ module sal_dma_read
     output logic   read_error_count,
 
     // TRANSMIT BUFFER AND FRAME ENGINE
-    output logic                       dma_buf_wr_en,
-    output logic      [BUF_ADDR_W-1:0] dma_buf_wr_addr,
-    output logic      [    DATA_W-1:0] dma_buf_wr_data,
-    output logic                       dma_tx_seg_valid,
-    output tx_seg_t                    dma_tx_seg,
-    input  logic                       tx_dma_seg_ready,
-    input  logic                       tx_dma_free_valid,
-    input  buf_slot_t                  tx_dma_free_slot,
+    output logic                      dma_buf_wr_en,
+    output logic     [BUF_ADDR_W-1:0] dma_buf_wr_addr,
+    output logic     [    DATA_W-1:0] dma_buf_wr_data,
+    output logic                      dma_tx_seg_valid,
+    output tx_seg_t                   dma_tx_seg,
+    input  logic                      tx_dma_seg_ready,
+    input  logic                      tx_dma_free_valid,
+    input  tx_slot_t                  tx_dma_free_slot,
 
     // AXI READ
     output logic [ AXI_ID_W-1:0] dma_mem_arid,
@@ -52,7 +52,7 @@ module sal_dma_read
   localparam int unsigned PAGE_W = ADDR_W - SLOT_SHIFT;
   localparam int unsigned PAGE_HIGH_W = PAGE_W - PSN_W;
   localparam int unsigned AR_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(BUF_SLOTS + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(TX_SLOTS + 1);
   localparam len_t SEG_LEN_LIMIT = len_t'(SEG_BYTES_MAX);
 
   typedef logic [PAGE_W-1:0] page_t;
@@ -68,31 +68,32 @@ module sal_dma_read
   } page_sum_t;
 
   // SLOT TABLE
-  logic      [BUF_SLOTS-1:0] slot_busy_q;
-  logic      [BUF_SLOTS-1:0] slot_fetch_q;
-  logic      [BUF_SLOTS-1:0] slot_issue_done_q;
-  logic      [BUF_SLOTS-1:0] slot_error_q;
-  count_t    [BUF_SLOTS-1:0] slot_issued_q;
-  count_t    [BUF_SLOTS-1:0] slot_returned_q;
-  tx_job_t   [BUF_SLOTS-1:0] slot_job_q;
-  len_t      [BUF_SLOTS-1:0] slot_len_q;
-  page_sum_t [BUF_SLOTS-1:0] slot_page_q;
-  page_t     [BUF_SLOTS-1:0] slot_page;
-  count_t    [BUF_SLOTS-1:0] slot_bursts_q;
-  beat_t     [BUF_SLOTS-1:0] slot_tail_arlen_q;
+  // A job sits in the entry of the first slot of its block.
+  logic      [ TX_SLOTS-1:0] slot_busy_q;
+  logic      [ TX_SLOTS-1:0] slot_fetch_q;
+  logic      [ TX_SLOTS-1:0] slot_issue_done_q;
+  logic      [ TX_SLOTS-1:0] slot_error_q;
+  count_t    [ TX_SLOTS-1:0] slot_issued_q;
+  count_t    [ TX_SLOTS-1:0] slot_returned_q;
+  tx_job_t   [ TX_SLOTS-1:0] slot_job_q;
+  len_t      [ TX_SLOTS-1:0] slot_len_q;
+  page_sum_t [ TX_SLOTS-1:0] slot_page_q;
+  page_t     [ TX_SLOTS-1:0] slot_page;
+  count_t    [ TX_SLOTS-1:0] slot_bursts_q;
+  beat_t     [ TX_SLOTS-1:0] slot_tail_arlen_q;
 
-  logic      [BUF_SLOTS-1:0] slot_accept;
-  logic      [BUF_SLOTS-1:0] slot_setup;
-  logic      [BUF_SLOTS-1:0] slot_issue_step;
-  logic      [BUF_SLOTS-1:0] slot_issue_end;
-  logic      [BUF_SLOTS-1:0] slot_return_step;
-  logic      [BUF_SLOTS-1:0] slot_return_error;
-  logic      [BUF_SLOTS-1:0] slot_retire;
-  logic      [BUF_SLOTS-1:0] slot_free;
-  logic      [BUF_SLOTS-1:0] slot_complete;
-  logic      [BUF_SLOTS-1:0] slot_stale;
-  logic      [BUF_SLOTS-1:0] slot_retire_block;
-  logic      [BUF_SLOTS-1:0] slot_retire_ready;
+  logic      [ TX_SLOTS-1:0] slot_accept;
+  logic      [ TX_SLOTS-1:0] slot_setup;
+  logic      [ TX_SLOTS-1:0] slot_issue_step;
+  logic      [ TX_SLOTS-1:0] slot_issue_end;
+  logic      [ TX_SLOTS-1:0] slot_return_step;
+  logic      [ TX_SLOTS-1:0] slot_return_error;
+  logic      [ TX_SLOTS-1:0] slot_retire;
+  logic      [ TX_SLOTS-1:0] slot_free_q;
+  logic      [ TX_SLOTS-1:0] slot_complete;
+  logic      [ TX_SLOTS-1:0] slot_stale;
+  logic      [ TX_SLOTS-1:0] slot_retire_block;
+  logic      [ TX_SLOTS-1:0] slot_retire_ready;
 
   // TAGS
   // The tag valids are read only by the bound checker.
@@ -102,11 +103,13 @@ module sal_dma_read
   inflight_t [   GROUPS-1:0] group_inflight_q;
 
   // JOB INTAKE
-  logic                      free_slot_any;
-  buf_slot_t                 free_slot;
+  logic                      job_fits;
+  tx_slot_t                  alloc_slot;
+  logic      [TX_SIZE_W-1:0] alloc_size;
   logic                      job_accept;
   logic                      setup_valid_q;
-  buf_slot_t                 setup_slot_q;
+  tx_slot_t                  setup_slot_q;
+  logic      [TX_SIZE_W-1:0] setup_size_q;
   // Whole records are selected here and only some of their fields are used.
   /* verilator lint_off UNUSEDSIGNAL */
   grp_cfg_t                  intake_cfg;
@@ -116,6 +119,8 @@ module sal_dma_read
   page_t                     setup_ring_base_q;
   psn_t                      setup_index_q;
   len_t                      setup_seg_len_q;
+  len_t                      setup_len_raw;
+  len_t                      setup_block_len;
   len_t                      setup_len;
   count_t                    setup_bursts;
   beat_t                     setup_tail_arlen;
@@ -139,18 +144,31 @@ module sal_dma_read
     return {sum.high + PAGE_HIGH_W'(joined[PSN_W]), joined[PSN_W-1:0]};
   endfunction
 
-  always_comb begin
-    free_slot_any = 1'b0;
-    free_slot     = '0;
-    for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
-      if (!slot_busy_q[slot]) begin
-        free_slot_any = 1'b1;
-        free_slot     = buf_slot_t'(slot);
-      end
-    end
-  end
+  // BLOCK ALLOCATION
+  // The head job is taken once a free block of its group's size exists. A
+  // job that does not fit waits, so jobs are taken in the scheduler's order.
+  // The slots in use and the block sizes are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TX_SLOTS-1:0]                slot_used;
+  logic [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dma_sched_job_ready = running && free_slot_any;
+  sal_dma_read_alloc u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_dma_grp_cfg(regs_dma_grp_cfg),
+      .job_valid       (sched_dma_job_valid),
+      .job_group       (sched_dma_job.group),
+      .alloc_fits      (job_fits),
+      .alloc_take      (job_accept),
+      .alloc_slot      (alloc_slot),
+      .alloc_size      (alloc_size),
+      .entry_free      (slot_free_q),
+      .entry_size      (slot_size),
+      .slot_used       (slot_used)
+  );
+
+  assign dma_sched_job_ready = running && job_fits;
   assign job_accept = sched_dma_job_valid && dma_sched_job_ready;
 
   sal_reg u_setup_valid (
@@ -162,12 +180,12 @@ module sal_dma_read
   );
 
   sal_reg_nr #(
-      .WIDTH(BUF_SLOT_W)
+      .WIDTH(TX_SLOT_W + TX_SIZE_W)
   ) u_setup_slot (
       .clk(clk),
       .en (job_accept),
-      .d  (free_slot),
-      .q  (setup_slot_q)
+      .d  ({alloc_slot, alloc_size}),
+      .q  ({setup_slot_q, setup_size_q})
   );
 
   // The group's ring base, segment length and masked ring index are taken
@@ -193,7 +211,11 @@ module sal_dma_read
   );
 
   // Segment length and ring page of the slot
-  assign setup_len = setup_seg_len_q[LEN_W-1] ? SEG_LEN_LIMIT : setup_seg_len_q;
+  // The length is cut to the block, so a SEG_LEN written while a job of a
+  // disabled group waits for its block never lets that job write past it.
+  assign setup_len_raw = setup_seg_len_q[LEN_W-1] ? SEG_LEN_LIMIT : setup_seg_len_q;
+  assign setup_block_len = len_t'(TX_SLOT_BYTES) << setup_size_q;
+  assign setup_len = (setup_len_raw > setup_block_len) ? setup_block_len : setup_len_raw;
   assign setup_bursts = count_t'(setup_len[LEN_W-1:8]) + count_t'(|setup_len[7:0]);
   assign setup_no_read = setup_bursts == '0;
 
@@ -210,34 +232,36 @@ module sal_dma_read
   assign setup_page = page_sum(setup_ring_base_q, setup_index_q);
 
   // ISSUE ORDER
-  logic      [BUF_SLOTS-1:0][BUF_SLOTS-1:0] slot_older_q;  // slots taken before this one
-  logic                                     issue_valid;
-  buf_slot_t                                issue_slot;
-  logic                                     issue_pop;
-  logic                                     issue_push;
-  logic                                     issue_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t                                  issue_job;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     issue_stale;
-  logic                                     issue_cancel;
-  logic                                     issue_final;
-  burst_t                                   issue_burst;
-  logic                                     tags_free;
-  logic                                     tags_spare;
-  logic                                     tag_free_any;
-  logic      [BUF_SLOTS-1:0]                slot_issue_wait;
-  logic      [BUF_SLOTS-1:0]                slot_cancel;
-  logic      [BUF_SLOTS-1:0]                slot_tag_room;
-  logic      [BUF_SLOTS-1:0]                slot_issue_ready;
-  logic      [BUF_SLOTS-1:0][   GROUPS-1:0] slot_group_hot_q;  // the job's group, one-hot
-  logic      [   GROUPS-1:0]                group_idle;  // no read of the group in flight
-  logic      [BUF_SLOTS-1:0]                issue_choice;
-  logic      [BUF_SLOTS-1:0]                issue_select;
-  logic                                     ar_push;
-  logic                                     ar_in_ready;
-  logic      [     AR_W-1:0]                ar_in_data;
-  logic      [     AR_W-1:0]                ar_out_data;
+  logic     [TX_SLOTS-1:0][TX_SLOTS-1:0] slot_older_q;  // slots taken before this one
+  logic                                  issue_valid;
+  tx_slot_t                              issue_slot;
+  logic                                  issue_pop;
+  logic                                  issue_push;
+  logic                                  issue_in_ready;
+  logic                                  issue_stale;
+  logic                                  issue_cancel;
+  logic                                  issue_final;
+  burst_t                                issue_burst;
+  logic                                  tags_free;
+  logic                                  tags_spare;
+  logic                                  tag_free_any;
+  logic     [TX_SLOTS-1:0]               slot_issue_wait;
+  logic     [TX_SLOTS-1:0]               slot_cancel;
+  logic     [TX_SLOTS-1:0]               slot_tag_room;
+  logic     [TX_SLOTS-1:0]               slot_issue_ready;
+  logic     [TX_SLOTS-1:0]               slot_final;
+  logic     [TX_SLOTS-1:0][  GROUPS-1:0] slot_group_hot_q;  // the job's group, one-hot
+  logic     [  GROUPS-1:0]               group_idle;  // no read of the group in flight
+  logic     [TX_SLOTS-1:0]               issue_choice;
+  logic     [TX_SLOTS-1:0]               issue_select;
+  tx_slot_t                              choice_slot;
+  group_t                                choice_group;
+  logic     [TX_SLOTS-1:0]               pick_q;  // slot chosen in the cycle before, one-hot
+  group_t                                pick_group_q;
+  logic                                  ar_push;
+  logic                                  ar_in_ready;
+  logic     [    AR_W-1:0]               ar_in_data;
+  logic     [    AR_W-1:0]               ar_out_data;
 
   // A slot waits to issue from the cycle after its setup until its last
   // burst issues or it is canceled. The bound checker sees the setup as a
@@ -255,41 +279,68 @@ module sal_dma_read
     assign group_idle[group] = group_inflight_q[group] == '0;
   end
 
-  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_issue
+  for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_issue
     assign slot_issue_wait[slot] = slot_fetch_q[slot] && !slot_issue_done_q[slot] && !slot_setup[slot];
     assign slot_cancel[slot] = slot_stale[slot] || slot_error_q[slot];
     assign slot_tag_room[slot] = tags_spare || |(slot_group_hot_q[slot] & group_idle);
     assign slot_issue_ready[slot] = slot_issue_wait[slot] && (slot_cancel[slot] || slot_tag_room[slot]);
+    assign slot_final[slot] = slot_issued_q[slot] + 1'b1 == slot_bursts_q[slot];
   end
 
-  assign issue_valid  = |slot_issue_wait;
   assign issue_choice = (|slot_issue_ready) ? slot_issue_ready : slot_issue_wait;
 
   always_comb begin
-    issue_slot = '0;
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    choice_slot  = '0;
+    choice_group = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       issue_select[slot] = issue_choice[slot] && !(|(slot_older_q[slot] & issue_choice));
-      issue_slot |= issue_select[slot] ? buf_slot_t'(slot) : '0;
+      choice_slot |= issue_select[slot] ? tx_slot_t'(slot) : '0;
+      choice_group |= issue_select[slot] ? slot_job_q[slot].group : '0;
     end
   end
 
-  assign issue_job = slot_job_q[issue_slot];
-  assign issue_stale = slot_stale[issue_slot];
+  // The age choice is registered, and the issue cycle checks the chosen slot
+  // again against the state of its own cycle. With the choice and the tag
+  // table update in one cycle, the path missed 96 MHz in the netlist as
+  // written. A slot whose last burst issues in the choice cycle is chosen
+  // again and then waits a cycle, which costs nothing at one burst of 16
+  // beats per read.
+  sal_reg #(
+      .WIDTH(TX_SLOTS)
+  ) u_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (issue_select),
+      .q    (pick_q)
+  );
+
+  sal_reg_nr #(
+      .WIDTH(TX_SLOT_W + GROUP_W)
+  ) u_pick_slot (
+      .clk(clk),
+      .en (1'b1),
+      .d  ({choice_slot, choice_group}),
+      .q  ({issue_slot, pick_group_q})
+  );
+
+  assign issue_valid = |(pick_q & slot_issue_wait);
+  assign issue_stale = |(pick_q & slot_stale);
   assign issue_burst = burst_t'(slot_issued_q[issue_slot]);
-  assign issue_final = slot_issued_q[issue_slot] + 1'b1 == slot_bursts_q[issue_slot];
+  assign issue_final = |(pick_q & slot_final);
 
   // A job of an old epoch or with a failed burst stops reading. Its slot stays
   // held until the bursts already issued have returned.
-  assign issue_cancel = |(issue_select & slot_cancel);
+  assign issue_cancel = |(pick_q & slot_issue_wait & slot_cancel);
 
   // The issue slot has a tag it may take
-  assign tag_free_any = tags_free && |(issue_select & slot_tag_room);
+  assign tag_free_any = tags_free && |(pick_q & slot_tag_room);
 
   assign ar_push = issue_valid && !issue_cancel && tag_free_any && ar_in_ready;
   assign issue_pop = issue_cancel || (ar_push && issue_final);
 
   assign ar_in_data = {
-    AXI_ID_W'(issue_job.group),
+    AXI_ID_W'(pick_group_q),
     slot_page[issue_slot],
     issue_burst,
     8'h00,
@@ -314,22 +365,22 @@ module sal_dma_read
   // TAGS AND BEAT STAGE
   // The beat valid and hit are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      beat_valid_q;
-  logic      beat_hit;
+  logic     beat_valid_q;
+  logic     beat_hit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      beat_take;
-  logic      beat_error_q;
-  logic      error_burst_first;
-  logic      burst_done;
-  group_t    beat_group;
-  buf_slot_t hit_slot;
+  logic     beat_take;
+  logic     beat_error_q;
+  logic     error_burst_first;
+  logic     burst_done;
+  group_t   beat_group;
+  tx_slot_t hit_slot;
 
   sal_dma_read_tags u_tags (
       .clk                (clk),
       .rst_n              (rst_n),
       .running            (running),
       .issue_tags_valid   (ar_push),
-      .issue_tags_group   (issue_job.group),
+      .issue_tags_group   (pick_group_q),
       .issue_tags_slot    (issue_slot),
       .issue_tags_burst   (issue_burst),
       .tags_issue_free    (tags_free),
@@ -404,23 +455,23 @@ module sal_dma_read
   assign read_error_count = error_count_q;
 
   // RETIREMENT
-  logic      retire_any;
-  buf_slot_t retire_slot;
+  logic     retire_any;
+  tx_slot_t retire_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t   retire_job;
+  tx_job_t  retire_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      retire_current;
-  logic      retire_keep;
-  logic      retire_error;
-  logic      done_valid_q;
+  logic     retire_current;
+  logic     retire_keep;
+  logic     retire_error;
+  logic     done_valid_q;
 
   // A complete slot waits while an older current slot of its group has not
   // retired, so each group's segments enter the queue in job order. Slots of
   // other groups, and slots of an old epoch, do not hold it back.
-  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_retire
-    logic [BUF_SLOTS-1:0] same_group;
+  for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_retire
+    logic [TX_SLOTS-1:0] same_group;
 
-    for (genvar other = 0; other < BUF_SLOTS; other++) begin : g_other
+    for (genvar other = 0; other < TX_SLOTS; other++) begin : g_other
       assign same_group[other] = slot_job_q[other].group == slot_job_q[slot].group;
     end
 
@@ -431,10 +482,10 @@ module sal_dma_read
   always_comb begin
     retire_any  = 1'b0;
     retire_slot = '0;
-    for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = TX_SLOTS - 1; slot >= 0; slot--) begin
       if (slot_retire_ready[slot]) begin
         retire_any  = 1'b1;
-        retire_slot = buf_slot_t'(slot);
+        retire_slot = tx_slot_t'(slot);
       end
     end
   end
@@ -464,22 +515,22 @@ module sal_dma_read
   assign dma_sched_done_valid = done_valid_q;
 
   // SEGMENT QUEUE
-  logic                          ready_push;
-  logic                          ready_in_ready;
-  logic                          head_valid;
-  buf_slot_t                     head_slot;
+  logic                         ready_push;
+  logic                         ready_in_ready;
+  logic                         head_valid;
+  tx_slot_t                     head_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t                       head_job;
+  tx_job_t                      head_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          head_stale;
-  logic                          head_drop;
-  logic      [QUEUE_COUNT_W-1:0] ready_count;
+  logic                         head_stale;
+  logic                         head_drop;
+  logic     [QUEUE_COUNT_W-1:0] ready_count;
 
   assign ready_push = retire_any && retire_keep;
 
   sal_fifo #(
-      .WIDTH(BUF_SLOT_W),
-      .DEPTH(BUF_SLOTS)
+      .WIDTH(TX_SLOT_W),
+      .DEPTH(TX_SLOTS)
   ) u_ready_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -509,19 +560,36 @@ module sal_dma_read
           slot: head_slot
       };
 
+  // FREES
+  // Frees are registered before they reach the slot table and the
+  // allocation. The retirement choice over sixteen jobs, and a disable write
+  // that reaches the frame transmitter's free within its cycle, would
+  // otherwise run on into the flags of free blocks.
+  logic [TX_SLOTS-1:0] slot_release;
+
+  sal_reg #(
+      .WIDTH(TX_SLOTS)
+  ) u_free (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (slot_release),
+      .q    (slot_free_q)
+  );
+
   // SLOTS
-  for (genvar slot = 0; slot < BUF_SLOTS; slot++) begin : g_slot
-    assign slot_accept[slot] = job_accept && (free_slot == buf_slot_t'(slot));
-    assign slot_setup[slot] = setup_valid_q && (setup_slot_q == buf_slot_t'(slot));
-    assign slot_issue_step[slot] = ar_push && (issue_slot == buf_slot_t'(slot));
-    assign slot_issue_end[slot] = (issue_pop && (issue_slot == buf_slot_t'(slot)))
+  for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_slot
+    assign slot_accept[slot] = job_accept && (alloc_slot == tx_slot_t'(slot));
+    assign slot_setup[slot] = setup_valid_q && (setup_slot_q == tx_slot_t'(slot));
+    assign slot_issue_step[slot] = ar_push && pick_q[slot];
+    assign slot_issue_end[slot] = (issue_pop && pick_q[slot])
         || (slot_setup[slot] && setup_no_read);
-    assign slot_return_step[slot] = burst_done && (hit_slot == buf_slot_t'(slot));
-    assign slot_return_error[slot] = beat_take && beat_error_q && (hit_slot == buf_slot_t'(slot));
-    assign slot_retire[slot] = retire_any && (retire_slot == buf_slot_t'(slot));
-    assign slot_free[slot] = (slot_retire[slot] && !retire_keep)
-        || (head_drop && (head_slot == buf_slot_t'(slot)))
-        || (tx_dma_free_valid && (tx_dma_free_slot == buf_slot_t'(slot)));
+    assign slot_return_step[slot] = burst_done && (hit_slot == tx_slot_t'(slot));
+    assign slot_return_error[slot] = beat_take && beat_error_q && (hit_slot == tx_slot_t'(slot));
+    assign slot_retire[slot] = retire_any && (retire_slot == tx_slot_t'(slot));
+    assign slot_release[slot] = (slot_retire[slot] && !retire_keep)
+        || (head_drop && (head_slot == tx_slot_t'(slot)))
+        || (tx_dma_free_valid && (tx_dma_free_slot == tx_slot_t'(slot)));
     assign slot_complete[slot] = slot_fetch_q[slot] && slot_issue_done_q[slot]
         && (slot_returned_q[slot] == slot_issued_q[slot]);
 
@@ -548,7 +616,7 @@ module sal_dma_read
     sal_reg u_busy (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (slot_accept[slot] || slot_free[slot]),
+        .en   (slot_accept[slot] || slot_free_q[slot]),
         .d    (slot_accept[slot]),
         .q    (slot_busy_q[slot])
     );
@@ -557,7 +625,7 @@ module sal_dma_read
     // Every busy slot is older than the one taken, and the taken slot becomes
     // younger than every other.
     sal_reg #(
-        .WIDTH(BUF_SLOTS)
+        .WIDTH(TX_SLOTS)
     ) u_older (
         .clk  (clk),
         .rst_n(rst_n),
@@ -635,10 +703,6 @@ module sal_dma_read
             group: slot_job_q[slot].group,
             psn: slot_job_q[slot].psn
         };
-  end
-
-  for (genvar slot = BUF_SLOTS; slot < TX_SLOTS; slot++) begin : g_busy_unused
-    assign dma_repair_busy[slot] = '0;
   end
 
   // The segment queue holds at most one entry per slot, so its input is never

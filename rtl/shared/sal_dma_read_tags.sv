@@ -9,7 +9,7 @@ module sal_dma_read_tags
     // TAG ALLOCATION
     input  logic                                   issue_tags_valid,
     input  group_t                                 issue_tags_group,
-    input  buf_slot_t                              issue_tags_slot,
+    input  tx_slot_t                               issue_tags_slot,
     input  logic      [$clog2(BURSTS_PER_SEG)-1:0] issue_tags_burst,
     output logic                                   tags_issue_free,
     output logic                                   tags_issue_spare,
@@ -25,14 +25,14 @@ module sal_dma_read_tags
     output logic                dma_mem_rready,
 
     // BEAT STAGE
-    output logic      beat_valid,
-    output logic      beat_hit,
-    output logic      beat_take,
-    output logic      beat_error,
-    output logic      beat_error_first,  // first failed beat of its burst
-    output logic      beat_burst_done,
-    output group_t    beat_group,
-    output buf_slot_t beat_slot,
+    output logic     beat_valid,
+    output logic     beat_hit,
+    output logic     beat_take,
+    output logic     beat_error,
+    output logic     beat_error_first,  // first failed beat of its burst
+    output logic     beat_burst_done,
+    output group_t   beat_group,
+    output tx_slot_t beat_slot,
 
     // TRANSMIT BUFFER
     output logic                  dma_buf_wr_en,
@@ -57,7 +57,7 @@ module sal_dma_read_tags
   logic      [    TAGS-1:0] tag_error_q;  // burst already counted in error
   group_t    [    TAGS-1:0] tag_group_q;
   seq_t      [    TAGS-1:0] tag_seq_q;
-  buf_slot_t [    TAGS-1:0] tag_slot_q;
+  tx_slot_t  [    TAGS-1:0] tag_slot_q;
   burst_t    [    TAGS-1:0] tag_burst_q;
   beat_t     [    TAGS-1:0] tag_beat_q;
   logic      [    TAGS-1:0] tag_next_q;
@@ -80,7 +80,7 @@ module sal_dma_read_tags
   logic                     beat_error_q;
   logic                     beat_last_q;
   logic                     burst_done;
-  buf_slot_t                hit_slot;
+  tx_slot_t                 hit_slot;
   burst_t                   hit_burst;
   beat_t                    hit_beat;
   logic                     buf_wr_en_q;
@@ -167,6 +167,12 @@ module sal_dma_read_tags
   assign beat_slot = hit_slot;
 
   // BUFFER WRITE
+  logic [BUF_ADDR_W-1:0] buf_beat_addr;
+
+  // A block starts at its first slot and is aligned to its size, so the
+  // payload beat is ORed in.
+  assign buf_beat_addr = {hit_slot, TX_SLOT_BEAT_W'(0)} | BUF_ADDR_W'({hit_burst, hit_beat});
+
   sal_reg u_buf_wr_en (
       .clk  (clk),
       .rst_n(rst_n),
@@ -180,7 +186,7 @@ module sal_dma_read_tags
   ) u_buf_wr (
       .clk(clk),
       .en (beat_take),
-      .d  ({hit_slot, hit_burst, hit_beat, beat_data_q}),
+      .d  ({buf_beat_addr, beat_data_q}),
       .q  ({dma_buf_wr_addr, dma_buf_wr_data})
   );
 
@@ -222,7 +228,7 @@ module sal_dma_read_tags
     );
 
     sal_reg_nr #(
-        .WIDTH(GROUP_W + SEQ_W + BUF_SLOT_W + BURST_W)
+        .WIDTH(GROUP_W + SEQ_W + TX_SLOT_W + BURST_W)
     ) u_fields (
         .clk(clk),
         .en(tag_alloc),

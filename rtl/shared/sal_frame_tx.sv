@@ -4,29 +4,29 @@ module sal_frame_tx
 #(
     parameter int unsigned BUILD = BUILD_SOURCE
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  gcfg_t                      regs_tx_gcfg,
-    input  grp_cfg_t  [    GROUPS-1:0] regs_tx_grp_cfg,
-    input  logic                       unit_tx_ctl_valid,
-    input  tx_ctl_t                    unit_tx_ctl,
-    output logic                       tx_unit_ctl_ready,
-    input  logic      [    GROUPS-1:0] unit_tx_last_ok,
-    input  logic      [    GROUPS-1:0] unit_tx_grp_stop,
-    input  logic                       dma_tx_seg_valid,
-    input  tx_seg_t                    dma_tx_seg,
-    output logic                       tx_dma_seg_ready,
-    output logic                       tx_buf_rd_en,
-    output logic      [BUF_ADDR_W-1:0] tx_buf_rd_addr,
-    input  logic      [    DATA_W-1:0] buf_tx_rd_data,
-    output logic                       tx_dma_free_valid,
-    output buf_slot_t                  tx_dma_free_slot,
-    output logic      [    DATA_W-1:0] tx_mac_tdata,
-    output logic      [    KEEP_W-1:0] tx_mac_tkeep,
-    output logic                       tx_mac_tvalid,
-    output logic                       tx_mac_tlast,
-    input  logic                       mac_tx_tready,
-    output logic      [     STATS-1:0] tx_regs_stat
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  gcfg_t                     regs_tx_gcfg,
+    input  grp_cfg_t [    GROUPS-1:0] regs_tx_grp_cfg,
+    input  logic                      unit_tx_ctl_valid,
+    input  tx_ctl_t                   unit_tx_ctl,
+    output logic                      tx_unit_ctl_ready,
+    input  logic     [    GROUPS-1:0] unit_tx_last_ok,
+    input  logic     [    GROUPS-1:0] unit_tx_grp_stop,
+    input  logic                      dma_tx_seg_valid,
+    input  tx_seg_t                   dma_tx_seg,
+    output logic                      tx_dma_seg_ready,
+    output logic                      tx_buf_rd_en,
+    output logic     [BUF_ADDR_W-1:0] tx_buf_rd_addr,
+    input  logic     [    DATA_W-1:0] buf_tx_rd_data,
+    output logic                      tx_dma_free_valid,
+    output tx_slot_t                  tx_dma_free_slot,
+    output logic     [    DATA_W-1:0] tx_mac_tdata,
+    output logic     [    KEEP_W-1:0] tx_mac_tkeep,
+    output logic                      tx_mac_tvalid,
+    output logic                      tx_mac_tlast,
+    input  logic                      mac_tx_tready,
+    output logic     [     STATS-1:0] tx_regs_stat
 );
 
   localparam bit SEGMENTS = BUILD == BUILD_SOURCE;
@@ -34,7 +34,7 @@ module sal_frame_tx
   localparam int unsigned SUM_W = 19;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned SLOT_BEAT_W = BUF_ADDR_W - BUF_SLOT_W;
+  localparam int unsigned PAYLOAD_BEAT_W = $clog2(SEG_BEATS_MAX);
   localparam logic [BEAT_W-1:0] LAST_HDR_BEAT = BEAT_W'(HDR_BEATS - 1);
   localparam logic [BEAT_W-1:0] PICK_LEAD_BEATS = 4;
   localparam int unsigned DATA_SHIFT = $clog2(DATA_W);
@@ -52,7 +52,7 @@ module sal_frame_tx
     psn_t        psn;
     bitmap_t     bitmap;
     len_t        len;
-    buf_slot_t   slot;
+    tx_slot_t    slot;
     logic        segment;
     mac_t        dst_mac;
     mac_t        src_mac;
@@ -127,7 +127,7 @@ module sal_frame_tx
   logic        [     BEAT_W-1:0] gen_beats_left;
   logic        [     BEAT_W-1:0] gen_payload_beat;
   logic        [            3:0] gen_tail_bytes_q;
-  buf_slot_t                     gen_slot_q;
+  tx_slot_t                      gen_slot_q;
   logic                          gen_segment_q;
   logic        [            2:0] gen_stat_code_q;
   group_t                        gen_group_q;
@@ -151,7 +151,7 @@ module sal_frame_tx
   logic        [     KEEP_W-1:0] ret_keep_d;
   logic                          ret_last_q;
   logic                          ret_free_q;
-  buf_slot_t                     ret_slot_q;
+  tx_slot_t                      ret_slot_q;
   logic        [            2:0] ret_stat_code_q;
   logic                          ret_seq_q;
 
@@ -417,7 +417,7 @@ module sal_frame_tx
   );
 
   sal_reg_nr #(
-      .WIDTH(BEAT_W + 4 + BUF_SLOT_W + 1 + 3 + GROUP_W)
+      .WIDTH(BEAT_W + 4 + TX_SLOT_W + 1 + 3 + GROUP_W)
   ) u_gen_frame (
       .clk(clk),
       .en(gen_start),
@@ -464,7 +464,10 @@ module sal_frame_tx
   );
 
   assign tx_buf_rd_en = gen_issue && !gen_header_beat;
-  assign tx_buf_rd_addr = {gen_slot_q, gen_payload_beat[SLOT_BEAT_W-1:0]};
+  // A segment's block is aligned to its size, so the payload beat is ORed
+  // onto the block's first slot.
+  assign tx_buf_rd_addr = {gen_slot_q, TX_SLOT_BEAT_W'(0)}
+      | BUF_ADDR_W'(gen_payload_beat[PAYLOAD_BEAT_W-1:0]);
   assign ret_keep_d = (gen_final && !gen_header_beat) ? keep_for_bytes(gen_tail_bytes_q) : '1;
 
   // READ RETURN
@@ -477,7 +480,7 @@ module sal_frame_tx
   );
 
   sal_reg_nr #(
-      .WIDTH(1 + KEEP_W + 1 + 1 + BUF_SLOT_W + 3 + 1)
+      .WIDTH(1 + KEEP_W + 1 + 1 + TX_SLOT_W + 3 + 1)
   ) u_ret_beat (
       .clk(clk),
       .en(gen_issue),

@@ -30,7 +30,7 @@ module sal_host_dma
     output tx_seg_t                    dma_tx_seg,
     input  logic                       tx_dma_seg_ready,
     input  logic                       tx_dma_free_valid,
-    input  buf_slot_t                  tx_dma_free_slot,
+    input  tx_slot_t                   tx_dma_free_slot,
 
     // RELEASE RECORDS
     input  logic                    repair_dma_release_valid,

@@ -134,7 +134,7 @@ module sal_source_top
   tx_seg_t                  dma_tx_seg;
   logic                     tx_dma_seg_ready;
   logic                     tx_dma_slot_free_valid;
-  buf_slot_t                tx_dma_slot_free;
+  tx_slot_t                 tx_dma_slot_free;
   logic                     dma_buf_wr_en;
   logic [BUF_ADDR_W-1:0]    dma_buf_wr_addr;
   logic [DATA_W-1:0]        dma_buf_wr_data;

@@ -10,8 +10,9 @@ module tb_sal_dma_source;
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam int unsigned RECENT_PSNS = 16;
   localparam group_t STALE_GROUP = group_t'(3);
-  localparam group_t OTHER_GROUP = group_t'(11);
-  localparam int unsigned STALE_SEGMENTS = BUF_SLOTS - 1;
+  localparam group_t OTHER_GROUP = group_t'(15);  // 3,000-byte segments, a quad each
+  localparam int unsigned QUADS = TX_SLOTS / 4;
+  localparam int unsigned STALE_SEGMENTS = QUADS - 1;
   localparam group_t STOP_GROUP = group_t'(0);  // 4,096-byte segments, 16 bursts
   localparam int unsigned STOP_HOLD_CYCLES = 600;
   localparam longint unsigned STOP_BOUND_CYCLES = 2;  // error beat to the group's stop
@@ -27,6 +28,12 @@ module tb_sal_dma_source;
   localparam int unsigned ORDER_JOBS_STEP = 1000;
   localparam int unsigned ORDER_JOBS_MAX = 12000;
   localparam int unsigned ORDER_PAIRS_MIN = 5;
+  localparam group_t SMALL_GROUP = group_t'(8);  // 16-byte segments, one slot
+  localparam group_t SMALL_OTHER_GROUP = group_t'(5);  // 17-byte segments, one slot
+  localparam group_t PAIR_GROUP = group_t'(12);  // 2,048-byte segments, a pair
+  localparam group_t QUAD_GROUP = group_t'(0);  // 4,096-byte segments, a quad
+  localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
+  localparam int unsigned WAIT_CYCLES = 2000;
 
   // Segment lengths per group, chosen around beat and burst edges
   localparam int unsigned SEG_LENS[GROUPS] = '{
@@ -67,11 +74,12 @@ module tb_sal_dma_source;
     longint unsigned              error_cycle;
     bit                           reported;
     bit                           delivered;
+    tx_slot_t                     sent_slot;
   endclass
 
   typedef struct {
     read_job         job;
-    buf_slot_t       slot;
+    tx_slot_t        slot;
     longint unsigned free_cycle;
   } held_t;
 
@@ -111,7 +119,7 @@ module tb_sal_dma_source;
   tx_seg_t                      seg;
   logic                         seg_ready;
   logic                         free_valid;
-  buf_slot_t                    free_slot;
+  tx_slot_t                     free_slot;
   logic                         release_valid;
   group_psn_t                   release_request;
   logic                         release_ready;
@@ -268,7 +276,7 @@ module tb_sal_dma_source;
   logic                     job_valid_next;
   tx_job_t                  job_next;
   logic                     free_valid_next;
-  buf_slot_t                free_slot_next;
+  tx_slot_t                 free_slot_next;
   logic                     seg_ready_next;
   logic                     release_valid_next;
   group_psn_t               release_request_next;
@@ -287,7 +295,7 @@ module tb_sal_dma_source;
   int unsigned              ar_count                 [   GROUPS];
   int unsigned              rlast_count              [   GROUPS];
   held_t                    held                     [        $];
-  bit                       slot_held                [BUF_SLOTS];
+  bit                       slot_held                [ TX_SLOTS];
   logic        [DATA_W-1:0] tx_buffer                [BUF_WORDS];
   release_t                 release_aw               [        $];
   release_t                 release_w                [        $];
@@ -533,15 +541,15 @@ module tb_sal_dma_source;
   // TRANSMIT BUFFER
   function automatic void monitor_buffer();
     if (buf_wr_en) begin
-      check(!slot_held[buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W]], $sformatf(
+      check(!slot_held[buf_wr_addr[BUF_ADDR_W-1-:TX_SLOT_W]], $sformatf(
             "buffer write to slot %0d while the frame engine holds it",
-            buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W]
+            buf_wr_addr[BUF_ADDR_W-1-:TX_SLOT_W]
             ));
       tx_buffer[buf_wr_addr] = buf_wr_data;
     end
   endfunction
 
-  function automatic void check_payload(read_job owner, buf_slot_t slot, string when);
+  function automatic void check_payload(read_job owner, tx_slot_t slot, string when);
     int unsigned words;
     int unsigned bad;
     logic [WORD_W-1:0] first;
@@ -549,7 +557,7 @@ module tb_sal_dma_source;
     first = owner.page[ADDR_W-1:4];
     bad   = 0;
     for (int unsigned word = 0; word < words; word++) begin
-      if (tx_buffer[{slot, 8'(word)}] !== u_mem.read_word(first + WORD_W'(word))) begin
+      if (tx_buffer[int'(slot)*TX_SLOT_BEATS+word] !== u_mem.read_word(first + WORD_W'(word))) begin
         bad++;
       end
     end
@@ -585,7 +593,25 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // A segment takes one, two or four aligned slots of 1 KiB (specification,
+  // "Budgets and default timing")
+  function automatic int unsigned block_slots(int unsigned len);
+    if (len > 2 * TX_SLOT_BYTES) return 4;
+    if (len > TX_SLOT_BYTES) return 2;
+    return 1;
+  endfunction
+
+  function automatic void hold_block(tx_slot_t first, int unsigned len, bit held_now);
+    for (int slot = int'(first); slot < int'(first) + int'(block_slots(len)); slot++) begin
+      slot_held[slot] = held_now;
+    end
+  endfunction
+
   // FRAME ENGINE
+  // Segments of keep_group stay held while keep_on is set
+  bit     keep_on = 1'b0;
+  group_t keep_group;
+
   function automatic void frame_engine();
     free_valid_next = 1'b0;
     if (seg_valid && seg_ready) begin
@@ -605,6 +631,8 @@ module tb_sal_dma_source;
       check(owner != null, $sformatf(
             "segment group %0d PSN %h matches no open job", seg.group, seg.psn));
       check(!slot_held[seg.slot], $sformatf("segment in slot %0d which is still held", seg.slot));
+      check(int'(seg.slot) % block_slots(int'(seg.len)) == 0, $sformatf(
+            "segment of %0d bytes in a block at slot %0d", seg.len, seg.slot));
       if (owner != null) begin
         check(owner.generation == generation[owner.group] && owner.epoch == epoch[owner.group],
               $sformatf(
@@ -617,6 +645,7 @@ module tb_sal_dma_source;
         check_payload(owner, seg.slot, "when sent");
         check_job_order(owner);
         owner.delivered = 1'b1;
+        owner.sent_slot = seg.slot;
         delivered_count++;
         sent_jobs.push_back(owner);
         open_jobs[seg.group].delete(position);
@@ -630,20 +659,20 @@ module tb_sal_dma_source;
         entry.slot = seg.slot;
         entry.free_cycle = cycle + longint'($urandom_range(hold_max));
         held.push_back(entry);
-        slot_held[seg.slot] = 1'b1;
+        hold_block(seg.slot, owner.len, 1'b1);
       end
     end
     seg_ready_next = chance(seg_ready_pct);
 
     for (int index = 0; index < held.size(); index++) begin
-      if (held[index].free_cycle <= cycle) begin
+      if (held[index].free_cycle <= cycle && !(keep_on && held[index].job.group == keep_group)) begin
         freed_t done_entry;
         check_payload(held[index].job, held[index].slot, "when freed");
         free_valid_next = 1'b1;
-        free_slot_next = held[index].slot;
-        slot_held[held[index].slot] = 1'b0;
+        free_slot_next  = held[index].slot;
+        hold_block(held[index].slot, held[index].job.len, 1'b0);
         done_entry.slot = int'(held[index].slot);
-        done_entry.at = cycle;
+        done_entry.at   = cycle;
         freed.push_back(done_entry);
         held.delete(index);
         break;
@@ -731,7 +760,7 @@ module tb_sal_dma_source;
     foreach (pending_busy[index]) begin
       bit found;
       found = 1'b0;
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < TX_SLOTS; slot++) begin
         if (repair_busy[slot].valid && repair_busy[slot].group == pending_busy[index].group
             && repair_busy[slot].psn == pending_busy[index].psn) begin
           found = 1'b1;
@@ -741,7 +770,7 @@ module tb_sal_dma_source;
     end
     pending_busy.delete();
 
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (repair_busy[slot].valid) begin
         bit found;
         found = 1'b0;
@@ -753,7 +782,7 @@ module tb_sal_dma_source;
           end
         end
         foreach (held[index]) begin
-          if (held[index].slot == buf_slot_t'(slot) && held[index].job.repair
+          if (held[index].slot == tx_slot_t'(slot) && held[index].job.repair
               && held[index].job.group == repair_busy[slot].group
               && held[index].job.psn == repair_busy[slot].psn) begin
             found = 1'b1;
@@ -773,8 +802,9 @@ module tb_sal_dma_source;
       end
     end
 
-    // A free decided at one edge is seen by the block at the next and shows at the one after
-    while (freed.size() != 0 && freed[0].at + 2 <= cycle) begin
+    // A free decided at one edge reaches the block at the next, which registers
+    // it, and shows two edges after that
+    while (freed.size() != 0 && freed[0].at + 3 <= cycle) begin
       check(!repair_busy[freed[0].slot].valid, $sformatf(
             "slot %0d still busy after its free", freed[0].slot));
       void'(freed.pop_front());
@@ -985,7 +1015,7 @@ module tb_sal_dma_source;
     int unsigned complete;
     if (!order_case_on) return;
     complete = 0;
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (u_dut.g_source.u_read.slot_complete[slot]
           && u_dut.g_source.u_read.slot_job_q[slot].group == ORDER_GROUP) begin
         complete++;
@@ -1070,7 +1100,7 @@ module tb_sal_dma_source;
       rlast_count[group] = 0;
     end
     held.delete();
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       slot_held[slot] = 1'b0;
     end
     release_aw.delete();
@@ -1129,7 +1159,7 @@ module tb_sal_dma_source;
       open_jobs[group].delete();
       check(inflight[group] == '0, $sformatf("%s: group %0d reads left in flight", phase, group));
     end
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       check(!repair_busy[slot].valid, $sformatf("%s: slot %0d still busy", phase, slot));
     end
     check(axi_error_pulses == error_bursts + release_error_count, $sformatf(
@@ -1181,7 +1211,7 @@ module tb_sal_dma_source;
   endtask
 
   function automatic bit repair_shown(group_t group);
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (repair_busy[slot].valid && repair_busy[slot].group == group) return 1'b1;
     end
     return 1'b0;
@@ -1247,16 +1277,16 @@ module tb_sal_dma_source;
     // Every dropped slot comes back once: with the other group's segment
     // still held, exactly the dropped slots take new jobs.
     base = next_psn[STALE_GROUP];
-    next_psn[STALE_GROUP] = base + psn_t'(BUF_SLOTS);
+    next_psn[STALE_GROUP] = base + psn_t'(QUADS);
     done_mark = done_count[STALE_GROUP];
-    for (int index = 0; index < BUF_SLOTS; index++) begin
+    for (int index = 0; index < QUADS; index++) begin
       fresh_jobs.push_back(directed_job(STALE_GROUP, base + psn_t'(index), 1'b0));
       directed_jobs.push_back(fresh_jobs[index]);
     end
     wait_done(STALE_GROUP, done_mark + STALE_SEGMENTS, "stale segment after the close");
     repeat (200) @(posedge clk);
     check(seg_valid && seg.group == OTHER_GROUP, "stale segment: the other group still waits");
-    for (int index = 0; index < BUF_SLOTS; index++) begin
+    for (int index = 0; index < QUADS; index++) begin
       check(fresh_jobs[index].accepted == (index < STALE_SEGMENTS), $sformatf(
             "stale segment: new job %0d taken %0d with %0d slots freed",
             index,
@@ -1385,18 +1415,18 @@ module tb_sal_dma_source;
     // Every slot comes back once
     seg_ready_pct = 0;
     base = next_psn[STOP_GROUP];
-    next_psn[STOP_GROUP] = base + psn_t'(BUF_SLOTS + 1);
+    next_psn[STOP_GROUP] = base + psn_t'(QUADS + 1);
     done_mark = done_count[STOP_GROUP];
-    for (int index = 0; index <= BUF_SLOTS; index++) begin
+    for (int index = 0; index <= QUADS; index++) begin
       fresh_jobs.push_back(directed_job(STOP_GROUP, base + psn_t'(index), 1'b0));
       directed_jobs.push_back(fresh_jobs[index]);
     end
-    wait_done(STOP_GROUP, done_mark + BUF_SLOTS, "read error stop, slots back");
+    wait_done(STOP_GROUP, done_mark + QUADS, "read error stop, slots back");
     repeat (200) @(posedge clk);
     taken = 0;
     foreach (fresh_jobs[index]) taken += int'(fresh_jobs[index].accepted);
-    check(taken == BUF_SLOTS, $sformatf(
-          "read error stop: %0d jobs taken into %0d slots", taken, BUF_SLOTS));
+    check(taken == QUADS, $sformatf("read error stop: %0d jobs taken into %0d slots", taken, QUADS
+          ));
     seg_ready_pct = 100;
     drain("read error stop, slots back");
 
@@ -1514,6 +1544,265 @@ module tb_sal_dma_source;
     repair_pct = 15;
   endtask
 
+  // Offers the jobs in order and waits until each is taken or the wait ends
+  task automatic offer_all(read_job jobs[$], int unsigned limit, string what);
+    int unsigned waited;
+    foreach (jobs[index]) directed_jobs.push_back(jobs[index]);
+    waited = 0;
+    while ((presented != null || directed_jobs.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  function automatic int unsigned taken_count(read_job jobs[$]);
+    int unsigned taken;
+    taken = 0;
+    foreach (jobs[index]) taken += int'(jobs[index].accepted);
+    return taken;
+  endfunction
+
+  // SIXTEEN ONE-SLOT JOBS OF ONE GROUP
+  // Every read is answered after 2 us. The buffer takes sixteen segments of
+  // 256 bytes, and the group keeps READS_MAX - READS_RESERVED reads in flight.
+  // A seventeenth job waits until a block is freed. Zero-length jobs also take
+  // one slot each and read nothing.
+  task automatic read_depth_case();
+    read_job         jobs        [$];
+    read_job         extra;
+    int unsigned     peak;
+    int unsigned     done_mark;
+    int unsigned     sent_mark;
+    longint unsigned start_cycle;
+
+    u_mem.latency_min = DEPTH_LATENCY;
+    u_mem.latency_max = DEPTH_LATENCY;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 0;
+    hold_max = 0;
+    repeat (4) @(posedge clk);
+
+    done_mark = done_count[FAST_GROUP];
+    sent_mark = sent_jobs.size();
+    for (int index = 0; index < TX_SLOTS; index++) begin
+      jobs.push_back(directed_job(FAST_GROUP, next_psn[FAST_GROUP], 1'b0));
+      next_psn[FAST_GROUP]++;
+    end
+    extra = directed_job(FAST_GROUP, next_psn[FAST_GROUP], 1'b0);
+    next_psn[FAST_GROUP]++;
+    jobs.push_back(extra);
+    foreach (jobs[index]) directed_jobs.push_back(jobs[index]);
+    peak = 0;
+    start_cycle = cycle;
+    while (done_count[FAST_GROUP] < done_mark + TX_SLOTS && cycle < start_cycle + 64'(DRAIN_LIMIT)) begin
+      @(posedge clk);
+      if (int'(inflight[FAST_GROUP]) > peak) peak = int'(inflight[FAST_GROUP]);
+    end
+    repeat (200) @(posedge clk);
+    check(taken_count(jobs) == TX_SLOTS && !extra.accepted, $sformatf(
+          "read depth: %0d of %0d one-slot jobs taken with the buffer held",
+          taken_count(
+              jobs
+          ),
+          jobs.size()
+          ));
+    check(peak == READS_MAX - READS_RESERVED, $sformatf(
+          "read depth: %0d reads of the group in flight, expected %0d",
+          peak,
+          READS_MAX - READS_RESERVED
+          ));
+    $display("read depth: %0d jobs taken, %0d reads of one group in flight", taken_count(jobs),
+             peak);
+    seg_ready_pct = 100;
+    drain("read depth");
+    check(extra.delivered && sent_jobs.size() == sent_mark + TX_SLOTS + 1, $sformatf(
+          "read depth: %0d segments sent, the seventeenth %0d",
+          sent_jobs.size() - sent_mark,
+          extra.delivered
+          ));
+
+    // Zero-length jobs
+    seg_ready_pct = 0;
+    repeat (4) @(posedge clk);
+    jobs = {};
+    for (int index = 0; index <= TX_SLOTS; index++) begin
+      jobs.push_back(directed_job(EMPTY_GROUP, next_psn[EMPTY_GROUP], 1'b0));
+      next_psn[EMPTY_GROUP]++;
+    end
+    offer_all(jobs, WAIT_CYCLES, "zero-length jobs");
+    check(taken_count(jobs) == TX_SLOTS && !jobs[TX_SLOTS].accepted, $sformatf(
+          "zero-length jobs: %0d of %0d taken with the buffer held", taken_count(jobs), jobs.size()
+          ));
+    check(inflight[EMPTY_GROUP] == '0 && u_mem.reads_open == 0,
+          "zero-length jobs: a read was issued");
+    seg_ready_pct = 100;
+    drain("zero-length jobs");
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
+  // BLOCK PACKING
+  // One-slot jobs of two groups fill quads one after another, so thirteen of
+  // them leave no free quad. A 4 KiB job then waits at the head with three
+  // slots free, and the one-slot job behind it waits too. Once segments
+  // leave, the quad job is taken first. Afterwards a pair goes into a quad
+  // that a one-slot job has broken, ahead of an empty quad, and a one-slot
+  // job goes into the quad with the fewest free slots.
+  task automatic block_packing_case();
+    read_job     small_jobs  [$];
+    read_job     quad_job;
+    read_job     behind_job;
+    read_job     order       [$];
+    read_job     first_one;
+    read_job     first_pair;
+    read_job     second_pair;
+    read_job     second_one;
+    int unsigned waited;
+    int unsigned held_cycles;
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 0;
+    hold_max = 0;
+    repeat (4) @(posedge clk);
+
+    for (int index = 0; index < TX_SLOTS - 3; index++) begin
+      group_t group;
+      group = (index % 2 == 0) ? SMALL_GROUP : SMALL_OTHER_GROUP;
+      small_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
+      next_psn[group]++;
+    end
+    offer_all(small_jobs, WAIT_CYCLES, "block packing");
+    check(taken_count(small_jobs) == TX_SLOTS - 3, $sformatf(
+          "block packing: %0d of %0d one-slot jobs taken", taken_count(small_jobs), TX_SLOTS - 3));
+
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    behind_job = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
+    next_psn[SMALL_OTHER_GROUP]++;
+    directed_jobs.push_back(quad_job);
+    directed_jobs.push_back(behind_job);
+    held_cycles = 0;
+    repeat (300) begin
+      @(posedge clk);
+      if (job_valid && job.group == QUAD_GROUP && !job_ready) held_cycles++;
+    end
+    check(!quad_job.accepted && !behind_job.accepted && held_cycles >= 290, $sformatf(
+          "block packing: quad job taken %0d, job behind it taken %0d, held %0d cycles",
+          quad_job.accepted,
+          behind_job.accepted,
+          held_cycles
+          ));
+
+    seg_ready_pct = 100;
+    waited = 0;
+    while (!behind_job.accepted && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(
+        quad_job.accepted && behind_job.accepted && quad_job.accept_order < behind_job.accept_order,
+        $sformatf(
+        "block packing: quad job taken %0d (order %0d), job behind it %0d (order %0d)",
+        quad_job.accepted,
+        quad_job.accept_order,
+        behind_job.accepted,
+        behind_job.accept_order
+        ));
+    drain("block packing, quad behind one-slot jobs");
+    for (int index = 0; index < TX_SLOTS - 3; index++) begin
+      check(small_jobs[index].delivered && small_jobs[index].sent_slot == tx_slot_t'(index),
+            $sformatf(
+            "block packing: one-slot job %0d sent from slot %0d", index, small_jobs[index].sent_slot
+            ));
+    end
+    check(quad_job.delivered && quad_job.sent_slot[1:0] == 2'b00, $sformatf(
+          "block packing: quad job sent from slot %0d", quad_job.sent_slot));
+
+    // Pairs and one-slot jobs into an empty buffer, every segment held
+    seg_ready_pct = 0;
+    repeat (4) @(posedge clk);
+    first_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
+    next_psn[SMALL_GROUP]++;
+    first_pair = directed_job(PAIR_GROUP, next_psn[PAIR_GROUP], 1'b0);
+    next_psn[PAIR_GROUP]++;
+    second_pair = directed_job(PAIR_GROUP, next_psn[PAIR_GROUP], 1'b0);
+    next_psn[PAIR_GROUP]++;
+    second_one = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
+    next_psn[SMALL_OTHER_GROUP]++;
+    order = {first_one, first_pair, second_pair, second_one};
+    offer_all(order, WAIT_CYCLES, "block packing, pairs");
+    check(taken_count(order) == order.size(), "block packing: pairs and one-slot jobs not taken");
+    seg_ready_pct = 100;
+    drain("block packing, pairs");
+    check(
+        first_one.sent_slot == 4'd0 && first_pair.sent_slot == 4'd2
+          && second_pair.sent_slot == 4'd4 && second_one.sent_slot == 4'd1,
+        $sformatf(
+        "block packing: slots %0d, %0d, %0d, %0d, expected 0, 2, 4, 1",
+        first_one.sent_slot,
+        first_pair.sent_slot,
+        second_pair.sent_slot,
+        second_one.sent_slot
+        ));
+
+    // A quad leaves while a one-slot job stays in the next quad. A pair then
+    // goes beside the one-slot job rather than into the empty quad, and the
+    // next one-slot job fills that quad.
+    seg_ready_pct = 100;
+    keep_group = SMALL_OTHER_GROUP;
+    keep_on = 1'b1;
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    second_one = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
+    next_psn[SMALL_OTHER_GROUP]++;
+    order = {quad_job, second_one};
+    offer_all(order, WAIT_CYCLES, "block packing, broken quad");
+    waited = 0;
+    while (!(quad_job.delivered && second_one.delivered && held.size() == 1) && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    first_pair = directed_job(PAIR_GROUP, next_psn[PAIR_GROUP], 1'b0);
+    next_psn[PAIR_GROUP]++;
+    first_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
+    next_psn[SMALL_GROUP]++;
+    order = {first_pair, first_one};
+    seg_ready_pct = 0;
+    offer_all(order, WAIT_CYCLES, "block packing, broken quad");
+    keep_on = 1'b0;
+    seg_ready_pct = 100;
+    drain("block packing, broken quad");
+    check(
+        quad_job.sent_slot == 4'd0 && second_one.sent_slot == 4'd4
+          && first_pair.sent_slot == 4'd6 && first_one.sent_slot == 4'd5,
+        $sformatf(
+        "block packing: slots %0d, %0d, %0d, %0d, expected 0, 4, 6, 5",
+        quad_job.sent_slot,
+        second_one.sent_slot,
+        first_pair.sent_slot,
+        first_one.sent_slot
+        ));
+    $display(
+        "block packing: quad job held %0d cycles behind one-slot jobs, a pair beside a kept one-slot job at slot %0d",
+        held_cycles, first_pair.sent_slot);
+
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
   // RELEASE QUEUE AT FULL AND EMPTY
   // Responses are held until four records wait, then return one at a time,
   // so the queue pops at full with a record offered, and at the end it drains
@@ -1608,7 +1897,7 @@ module tb_sal_dma_source;
     test_name = "";
     void'($value$plusargs("TEST=%s", test_name));
     void'($urandom(SEED));
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       slot_held[slot] = 1'b0;
     end
     configure();
@@ -1747,6 +2036,8 @@ module tb_sal_dma_source;
     stale_segment_case();
     slow_group_case();
     ordered_retire_case();
+    read_depth_case();
+    block_packing_case();
     release_queue_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(

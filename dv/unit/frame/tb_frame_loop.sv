@@ -44,7 +44,7 @@ module tb_frame_loop (
   logic        [BUF_ADDR_W-1:0] buf_rd_addr;
   logic        [    DATA_W-1:0] buf_rd_data;
   logic                         tx_free_valid;
-  buf_slot_t                    tx_free_slot;
+  tx_slot_t                     tx_free_slot;
   logic        [    DATA_W-1:0] down_tdata;
   logic        [    KEEP_W-1:0] down_tkeep;
   logic                         down_tvalid;
@@ -75,7 +75,7 @@ module tb_frame_loop (
   logic                         unused_rd_en;
   logic        [BUF_ADDR_W-1:0] unused_rd_addr;
   logic                         unused_free_valid;
-  buf_slot_t                    unused_free_slot;
+  tx_slot_t                     unused_free_slot;
   logic        [    DATA_W-1:0] up_tdata;
   logic        [    KEEP_W-1:0] up_tkeep;
   logic                         up_tvalid;
@@ -105,7 +105,9 @@ module tb_frame_loop (
   int                           down_left;
   int                           up_left;
   int                           segs_left;
-  bit                           slot_busy         [BUF_SLOTS];
+  bit                           slot_busy         [ TX_SLOTS];
+  int                           block_slots_at    [ TX_SLOTS];
+  int                           next_len;
   logic        [    DATA_W-1:0] tx_buffer         [BUF_WORDS];
   logic        [    DATA_W-1:0] rx_buffer         [BUF_WORDS];
   int unsigned                  tx_counts         [    STATS];
@@ -306,6 +308,19 @@ module tb_frame_loop (
     if (buf_rd_en) buf_rd_data <= tx_buffer[buf_rd_addr];
   end
 
+  // First slot of a free aligned block, or -1
+  function automatic int free_block(input int slots);
+    for (int first = 0; first < TX_SLOTS; first += slots) begin
+      bit all_free;
+      all_free = 1'b1;
+      for (int s = first; s < first + slots; s++) begin
+        all_free &= !slot_busy[s];
+      end
+      if (all_free) return first;
+    end
+    return -1;
+  endfunction
+
   task automatic source_side();
     delivery item;
     int slot;
@@ -319,7 +334,13 @@ module tb_frame_loop (
       down_left--;
     end
 
-    if (tx_free_valid) slot_busy[tx_free_slot] = 1'b0;
+    if (tx_free_valid) begin
+      for (
+          int s = int'(tx_free_slot); s < int'(tx_free_slot) + block_slots_at[tx_free_slot]; s++
+      ) begin
+        slot_busy[s] = 1'b0;
+      end
+    end
     if (seg_valid && seg_ready) begin
       item = new();
       item.opcode = seg.repair ? OP_REPAIR : OP_DATA;
@@ -331,26 +352,32 @@ module tb_frame_loop (
       item.len = seg.len;
       item.payload = {};
       for (int i = 0; i < int'(seg.len); i++) begin
-        item.payload.push_back(tx_buffer[{seg.slot, 8'(i/16)}][8*(i%16)+:8]);
+        item.payload.push_back(tx_buffer[int'(seg.slot)*TX_SLOT_BEATS+i/16][8*(i%16)+:8]);
       end
       expected_segs.push_back(item);
       seg_valid <= 1'b0;
     end
     if ((!seg_valid || seg_ready) && (segs_left > 0)) begin
-      slot = -1;
-      for (int s = BUF_SLOTS - 1; s >= 0; s--) if (!slot_busy[s]) slot = s;
+      if (next_len < 0) begin
+        next_len = ($urandom_range(3) == 0) ? SEG_BYTES_MAX : $urandom_range(300);
+      end
+      slot = free_block(block_slots(next_len));
       if (slot >= 0) begin
         tx_seg_t request;
-        for (int w = 0; w < SEG_BEATS_MAX; w++) begin
-          tx_buffer[{2'(slot), 8'(w)}] = {$urandom, $urandom, $urandom, $urandom};
+        for (int w = 0; w < block_slots(next_len) * TX_SLOT_BEATS; w++) begin
+          tx_buffer[slot*TX_SLOT_BEATS+w] = {$urandom, $urandom, $urandom, $urandom};
         end
-        slot_busy[slot] = 1'b1;
+        for (int s = slot; s < slot + block_slots(next_len); s++) begin
+          slot_busy[s] = 1'b1;
+        end
+        block_slots_at[slot] = block_slots(next_len);
         request.group = group_t'($urandom);
         request.psn = psn_t'($urandom);
         request.repair = $urandom_range(3) == 0;
         request.last = 1'($urandom_range(1));
-        request.len = len_t'(($urandom_range(3) == 0) ? SEG_BYTES_MAX : $urandom_range(300));
-        request.slot = buf_slot_t'(slot);
+        request.len = len_t'(next_len);
+        request.slot = tx_slot_t'(slot);
+        next_len = -1;
         seg <= request;
         seg_valid <= 1'b1;
         segs_left--;
@@ -465,6 +492,7 @@ module tb_frame_loop (
     rcv_seg_ready = 1'b1;
     rcv_down_ready = 1'b1;
     foreach (slot_busy[s]) slot_busy[s] = 1'b0;
+    next_len = -1;
     foreach (tx_counts[i]) tx_counts[i] = 0;
     foreach (rx_counts[i]) rx_counts[i] = 0;
     down_left = REQUESTS / 3;

@@ -5,6 +5,14 @@ package tb_frame_pkg;
 
   typedef byte unsigned bytes_t[$];
 
+  // A segment takes one, two or four aligned slots of 1 KiB in the transmit
+  // buffer, by its length.
+  function automatic int block_slots(input int len);
+    if (len > 2 * TX_SLOT_BYTES) return 4;
+    if (len > TX_SLOT_BYTES) return 2;
+    return 1;
+  endfunction
+
   // Header fields as they appear on the wire, one variable per field.
   typedef struct {
     logic [47:0] dst_mac;

@@ -45,7 +45,7 @@ module tb_frame_tx #(
   logic         [BUF_ADDR_W-1:0] buf_rd_addr;
   logic         [    DATA_W-1:0] buf_rd_data;
   logic                          free_valid;
-  buf_slot_t                     free_slot;
+  tx_slot_t                      free_slot;
   logic         [    DATA_W-1:0] tdata;
   logic         [    KEEP_W-1:0] tkeep;
   logic                          tvalid;
@@ -69,10 +69,10 @@ module tb_frame_tx #(
   int                            seg_wait;
   int                            ready_mode;
   int                            ready_budget;
-  bit                            slot_busy        [BUF_SLOTS];
-  int                            slot_reads       [BUF_SLOTS];
-  int                            slot_len         [BUF_SLOTS];
-  bit                            slot_withdrawn   [BUF_SLOTS];
+  bit                            slot_busy        [ TX_SLOTS];
+  int                            slot_reads       [ TX_SLOTS];
+  int                            slot_len         [ TX_SLOTS];
+  bit                            slot_withdrawn   [ TX_SLOTS];
   bit                            last_ok_random;
   int                            slots_in_order   [        $];
   logic         [    DATA_W-1:0] buffer           [BUF_WORDS];
@@ -246,6 +246,26 @@ module tb_frame_tx #(
     end
   end
 
+  // First slot of a free aligned block, or -1
+  function automatic int free_block(input int slots);
+    for (int first = 0; first < TX_SLOTS; first += slots) begin
+      bit all_free;
+      all_free = 1'b1;
+      for (int s = first; s < first + slots; s++) begin
+        all_free &= !slot_busy[s];
+      end
+      if (all_free) return first;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit no_slot_busy();
+    foreach (slot_busy[s]) begin
+      if (slot_busy[s]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic segment_model();
     tx_frame frame;
     bytes_t payload;
@@ -254,20 +274,30 @@ module tb_frame_tx #(
       seg_valid <= 1'b0;
       seg_wait = 0;
       slots_in_order = {};
-      for (int s = 0; s < BUF_SLOTS; s++) begin
+      for (int s = 0; s < TX_SLOTS; s++) begin
         slot_busy[s]      = 1'b0;
         slot_reads[s]     = 0;
         slot_withdrawn[s] = 1'b0;
       end
     end else begin
-      // Buffer reads stay inside a segment that was handed over, in order.
+      // Buffer reads stay inside the block of the oldest segment handed
+      // over, in order.
       if (buf_rd_en) begin
-        slot = int'(buf_rd_addr[BUF_ADDR_W-1:BUF_ADDR_W-BUF_SLOT_W]);
-        check(slot_busy[slot] && (slots_in_order.size() > 0) && (slots_in_order[0] == slot),
-              $sformatf("read of slot %0d that is not the oldest handed over", slot));
-        check(int'(buf_rd_addr[BUF_ADDR_W-BUF_SLOT_W-1:0]) == slot_reads[slot], $sformatf(
-              "slot %0d read out of order", slot));
-        slot_reads[slot]++;
+        slot = (slots_in_order.size() > 0) ? slots_in_order[0] : -1;
+        check(slot >= 0 && slot_busy[slot], $sformatf(
+              "read at %0d with no segment handed over", buf_rd_addr));
+        if (slot >= 0) begin
+          check(
+              int'(buf_rd_addr) == slot * TX_SLOT_BEATS + slot_reads[slot]
+                && slot_reads[slot] < block_slots(
+              slot_len[slot]) * TX_SLOT_BEATS, $sformatf(
+              "read at %0d, expected beat %0d of the block at slot %0d",
+              buf_rd_addr,
+              slot_reads[slot],
+              slot
+              ));
+          slot_reads[slot]++;
+        end
       end
 
       if (free_valid) begin
@@ -284,7 +314,11 @@ module tb_frame_tx #(
         if (slots_in_order.size() > 0) begin
           void'(slots_in_order.pop_front());
         end
-        slot_busy[free_slot] = 1'b0;
+        for (
+            int s = int'(free_slot); s < int'(free_slot) + block_slots(slot_len[free_slot]); s++
+        ) begin
+          slot_busy[s] = 1'b0;
+        end
         slot_withdrawn[free_slot] = 1'b0;
       end
 
@@ -308,7 +342,7 @@ module tb_frame_tx #(
             '0
         );
         for (int i = 0; i < int'(seg.len); i++) begin
-          frame.bytes.push_back(buffer[{seg.slot, 8'(i/16)}][8*(i%16)+:8]);
+          frame.bytes.push_back(buffer[int'(seg.slot)*TX_SLOT_BEATS+i/16][8*(i%16)+:8]);
         end
         expected.push_back(frame);
         slots_in_order.push_back(int'(seg.slot));
@@ -317,22 +351,21 @@ module tb_frame_tx #(
       end
 
       if ((!seg_valid || seg_ready) && (seg_requests.size() > 0)) begin
-        slot = -1;
-        for (int s = BUF_SLOTS - 1; s >= 0; s--) begin
-          if (!slot_busy[s]) slot = s;
-        end
+        slot = free_block(block_slots(seg_requests[0].len));
         if (seg_wait > 0) begin
           seg_wait--;
         end else if (slot >= 0) begin
           seg_request_t request;
           request = seg_requests.pop_front();
           payload = random_bytes(SEG_BYTES_MAX);
-          for (int w = 0; w < SEG_BEATS_MAX; w++) begin
+          for (int w = 0; w < block_slots(request.len) * TX_SLOT_BEATS; w++) begin
             for (int i = 0; i < 16; i++) begin
-              buffer[{2'(slot), 8'(w)}][8*i+:8] = payload[16*w+i];
+              buffer[slot*TX_SLOT_BEATS+w][8*i+:8] = payload[16*w+i];
             end
           end
-          slot_busy[slot]  = 1'b1;
+          for (int s = slot; s < slot + block_slots(request.len); s++) begin
+            slot_busy[s] = 1'b1;
+          end
           slot_reads[slot] = 0;
           slot_len[slot]   = request.len;
           seg <= '{
@@ -341,7 +374,7 @@ module tb_frame_tx #(
               repair: request.repair,
               last: request.last,
               len: len_t'(request.len),
-              slot: buf_slot_t'(slot)
+              slot: tx_slot_t'(slot)
           };
           seg_valid <= 1'b1;
         end
@@ -637,8 +670,7 @@ module tb_frame_tx #(
               frames_checked - sent_before,
               withdraw ? 1 : 2
               ));
-        check(!slot_busy[0] && !slot_busy[1] && !slot_busy[2] && !slot_busy[3],
-              "every slot returned after a stop");
+        check(no_slot_busy(), "every slot returned after a stop");
       end
       ready_mode = 0;
 
@@ -705,8 +737,7 @@ module tb_frame_tx #(
               frames_checked - sent_before,
               withdraw ? 1 : 2
               ));
-        check(!slot_busy[0] && !slot_busy[1] && !slot_busy[2] && !slot_busy[3],
-              "every slot returned after a late stop");
+        check(no_slot_busy(), "every slot returned after a late stop");
         gcfg.pace_rate = pace_rate;
       end
       ready_mode = 0;
