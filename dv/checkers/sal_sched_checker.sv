@@ -20,7 +20,7 @@ module sal_sched_checker
     input psn_t      [GROUPS-1:0]      next,
     input logic                        data_valid,
     input psn_hold_t                   hold,
-    input logic      [GROUPS-1:0][2:0] waiting,
+    input logic      [GROUPS-1:0][4:0] waiting,
     input logic      [GROUPS-1:0]      disable_done,
     input logic      [GROUPS-1:0]      release_busy
 );
@@ -136,6 +136,10 @@ module sal_sched_checker
 
     a_disable_done_idle :
     assert property (@(posedge clk) disable iff (!rst_n) disable_done[g] |-> waiting[g] == '0);
+
+    // The DMA holds at most one job per transmit-buffer slot
+    a_waiting_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting[g] <= 5'(TX_SLOTS));
 
     // The DMA takes no release record of a group whose disable is done.
     a_disable_done_no_release :

@@ -310,7 +310,7 @@ module sal_dma_read
   ) u_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   ((issue_select != '0) || (pick_q != '0)),
       .d    (issue_select),
       .q    (pick_q)
   );
@@ -319,7 +319,7 @@ module sal_dma_read
       .WIDTH(TX_SLOT_W + GROUP_W)
   ) u_pick_slot (
       .clk(clk),
-      .en (1'b1),
+      .en (issue_select != '0),
       .d  ({choice_slot, choice_group}),
       .q  ({issue_slot, pick_group_q})
   );
@@ -572,7 +572,7 @@ module sal_dma_read
   ) u_free (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   ((slot_release != '0) || (slot_free_q != '0)),
       .d    (slot_release),
       .q    (slot_free_q)
   );

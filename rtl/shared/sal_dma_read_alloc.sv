@@ -44,26 +44,26 @@ module sal_dma_read_alloc
   size_t [GROUPS-1:0] group_size_q;
 
   function automatic size_t size_of(input len_t len);
-    logic over_pair;
-    logic over_one;
-    over_pair = len[12] || (len[11] && (|len[10:0]));
-    over_one  = len[12] || len[11] || (len[10] && (|len[9:0]));
-    if (over_pair) begin
+    if (len > len_t'(PAIR_SLOTS * TX_SLOT_BYTES)) begin
       return SIZE_QUAD;
-    end else if (over_one) begin
+    end else if (len > len_t'(TX_SLOT_BYTES)) begin
       return SIZE_PAIR;
     end
     return SIZE_ONE;
   endfunction
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    size_t size_d;
+
+    assign size_d = size_of(regs_dma_grp_cfg[group].seg_len);
+
     sal_reg #(
         .WIDTH(TX_SIZE_W)
     ) u_size (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (size_of(regs_dma_grp_cfg[group].seg_len)),
+        .en   (size_d != group_size_q[group]),
+        .d    (size_d),
         .q    (group_size_q[group])
     );
   end
@@ -188,7 +188,7 @@ module sal_dma_read_alloc
   ) u_used (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   (alloc_take || (entry_free != '0)),
       .d    (used_d),
       .q    (used_q)
   );
@@ -224,7 +224,7 @@ module sal_dma_read_alloc
   ) u_fit (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   (alloc_take || (entry_free != '0)),
       .d    (fit_d),
       .q    (fit_q)
   );

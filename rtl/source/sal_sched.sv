@@ -39,7 +39,7 @@ module sal_sched
 
   localparam int unsigned CREDIT_W = 12;
   localparam int unsigned TOTAL_W = 8;
-  localparam int unsigned WAIT_W = 3;
+  localparam int unsigned WAIT_W = $clog2(TX_SLOTS + 1);  // jobs of a group in the DMA
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned SHARE_W = 4;
   localparam int unsigned KEY_W = 2 + CREDIT_W + INFLIGHT_W;
@@ -239,7 +239,7 @@ module sal_sched
         repair_sched_cumack[g][PSN_W-1:BLOCK_SHIFT], next_q[g][PSN_W-1:BLOCK_SHIFT]
     );
     assign parked[g] = (regs_sched_gcfg.park_limit != '0)
-        && (waiting_q[g] >= regs_sched_gcfg.park_limit);
+        && (waiting_q[g] >= WAIT_W'(regs_sched_gcfg.park_limit));
     assign eligible[g] = group_enabled[g] && !error_q[g] && !parked[g]
         && (repair_sched_pending[g] || data_ready[g]);
     assign sched_repair_blocked[g] = group_enabled[g] && !error_q[g] && !data_ready[g];
