@@ -349,7 +349,7 @@ $(foreach build,$(BUILDS),$(eval $(call layout_build,$(build))))
 # Rows 30, 31 and 32 are proved equivalent (scripts/mutants.py prove), so a
 # test run could only show them surviving, and they are left out.
 MUTANT_UNITS ?= frame dma repair aggr sched regs tracker wheel
-MUTANT_IDS ?= 1 2 3 4 5 6 8 10 15 16 18 19 20 21 22 23 24 25 28 29 33 34 36 39 40 41 42
+MUTANT_IDS ?= 1 2 3 4 5 8 10 15 16 18 19 20 21 22 23 24 25 28 29 33 34 36 39 40 41 42 43
 
 .PHONY: mutants
 

@@ -65,7 +65,6 @@ Id   Unit     Line                             Class    Test               Outco
 3    frame    ``sal_frame_tx.sv`` 264          data     frame_tx_source    killed
 4    frame    ``sal_frame_rx_check.sv`` 94     data     frame_rx_receiver  killed
 5    dma      ``sal_dma_read.sv`` 135          control  dma_source         killed
-6    dma      ``sal_dma_read.sv`` 519          control  dma_source         killed
 8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       killed
 10   tracker  ``sal_tracker_range.sv`` 100     control  tracker            killed
 15   aggr     ``sal_aggr_table.sv`` 523        data     aggr_random        killed
@@ -90,6 +89,7 @@ Id   Unit     Line                             Class    Test               Outco
 40   repair   ``sal_repair_tail.sv`` 80        data     repair_directed    killed
 41   aggr     ``sal_aggr.sv`` 266              control  aggr_random        killed
 42   wheel    ``sal_wheel.sv`` 286             control  wheel              killed
+43   dma      ``sal_dma_place.sv`` 340         control  dma_receiver       killed
 ===  =======  ===============================  =======  =================  ==========
 
 Of the 30 rows, 27 were killed and three are proved equivalent (on earlier RTL, see note 2). No row is
@@ -136,3 +136,6 @@ Removed rows:
 - Row 17 (``sal_wheel.sv`` 90) is gone, because the wheel's pointer now
   waits for the read of the previous slot rather than for a drain. Row 42
   was drawn to replace it.
+- Row 6 (``sal_dma_read.sv`` 519) is gone, because the transmit buffer's
+  slot index on that line became ``tx_slot_t``. Row 43 was drawn to replace
+  it, from a pool that now holds ``sal_dma_read_alloc.sv``.
