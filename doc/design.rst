@@ -27,17 +27,18 @@ Source build
                                           \      +----------------------+
                                            +---- sal_frame_rx <------------- MAC
 
-The scheduler holds 16 resident contexts, one per group, in flops. For every
-free transmit-buffer slot it picks an eligible context by smooth weighted
+The scheduler holds 16 resident contexts, one per group, in flops. Whenever
+a transmit-buffer slot is free it picks an eligible context by smooth weighted
 round robin on credits, with ties to the context with the fewest reads in
 flight. A context with a repair pending goes first and is still charged. A
 context whose jobs wait on host memory parks and gives up its slots, so one
 slow group never blocks the others.
 
 The host DMA reads each segment in 256-byte bursts with ARID equal to the
-group, at most 16 in flight and 12 per group, into one of four 4 KiB slots
-of the transmit buffer. Reads of one group return in order, reads of different groups
-interleave. A segment is offered to the frame transmitter only once all of
+group, at most 16 in flight and 12 per group, into the 16 KiB transmit
+buffer. The buffer has sixteen 1 KiB slots, and a segment takes one, two or
+four aligned slots by its length. Reads of one group return in order, reads
+of different groups interleave. A segment is offered to the frame transmitter only once all of
 its data is in the buffer, because the MAC must see ``tvalid`` held for the
 whole frame. A job whose group was disabled or stopped in the meantime holds
 its slot until every read has returned and is then dropped.
@@ -178,9 +179,9 @@ halve its throughput.
        beat in flight, counted from the FIFO's count.
    * - host DMA
      - ``u_read.u_ready_queue``
-     - 4
+     - 16
      - Popped by the frame transmitter's segment ready. One entry per
-       transmit-buffer slot, so it never refuses.
+       job, so it never refuses.
    * - host DMA
      - ``u_release.u_aw_skid``, ``u_release.u_w_skid``
      - skid
@@ -521,13 +522,43 @@ Host DMA:
 - The read count per group runs up to two bursts ahead of the AR handshake.
 - A group that holds a read tag takes another only while more than four are
   free. The tag unit counts the tags in use, so the check is one compare. A
-  lone group keeps 12 reads out, and with four slots no more than 15 tags
-  are ever in use.
+  lone group keeps 12 reads out. With sixteen jobs all 16 tags can be in
+  use, and a burst then waits for a free tag.
 - Reads issue by slot age, not from a queue. Each slot keeps a mask of the
   slots taken before it, written when its job is taken. The oldest slot that
   is canceled or has tag room issues, so a slot waiting for room does not
   hold back younger slots of other groups. Within a group, bursts still
   issue in job order.
+- The choice over the 16 jobs is registered, and the issue cycle checks the
+  chosen job again against the state of its own cycle. A job whose last
+  burst issues in the choice cycle is chosen once more and then idles a
+  cycle. With the choice in the issue cycle, that path missed 96 MHz by
+  0.62 ns in the netlist as written.
+- The transmit buffer holds sixteen 1 KiB slots. A job takes one slot for up
+  to 1 KiB of payload (a zero-length job too), an aligned pair for up to
+  2 KiB and an aligned quad for up to 4 KiB. The job table has one entry per
+  slot, and a job sits in the entry of its block's first slot. The buffer
+  address is the first slot followed by six zero bits, ORed with the payload
+  beat, and a free returns the whole block.
+- Each group's block size is registered from its SEG_LEN. Three registered
+  flags tell whether a free slot, pair or quad exists. They are formed from
+  the next state of the slot map, so they include the take and the frees of
+  the same cycle. The ready to the scheduler is the flag of the offered
+  job's size, or the slot flag while no job is offered. A job that does not
+  fit waits at the head, and no later job passes it.
+- A one-slot job takes the first free slot of the first quad with the
+  fewest free slots. A pair takes the first free pair whose partner pair is
+  in use, and otherwise the first pair of an empty quad. A quad takes the
+  first empty quad. Small blocks therefore fill quads that are already
+  broken up, and a quad job waits only for the sends already queued.
+- The setup cuts a job's length to its block. A SEG_LEN written while a job
+  of a disabled group waits at the head therefore never lets that job write
+  past its block, and such a job is stale and never sent.
+- Every free is registered before it reaches the slot table and the
+  allocation. A disable write reaches the frame transmitter's free within
+  its cycle, and the retirement choice spans sixteen jobs, so either would
+  otherwise run on into the free-block flags. A block, and a REPAIR's fetch
+  hold, clear one cycle after the free.
 - Retirement keeps job order within a group. A complete slot waits while an
   older slot of its group that is not stale is still fetching. Slots of
   other groups pass it, and so do slots of an old epoch, which are freed
@@ -536,10 +567,12 @@ Host DMA:
   acceptance until their entry leaves the response queue, one cycle after
   the B handshake. The scheduler holds GROUP_DISABLE_DONE clear while the
   count is not zero.
-- The source read path is split in two modules. ``sal_dma_read_tags`` holds
-  the tag table, the beat stage, the buffer write and the read counts of
-  each group. ``sal_dma_read`` keeps the slots and their setup, the slot
-  ages, the error report, retirement and the segment queue.
+- The source read path is split in three modules. ``sal_dma_read_alloc``
+  holds the slot map, the group sizes, the free-block flags and the packing
+  choice. ``sal_dma_read_tags`` holds the tag table, the beat stage, the
+  buffer write and the read counts of each group. ``sal_dma_read`` keeps the
+  job table and its setup, the job ages, the error report, retirement and
+  the segment queue.
 - The read and placement units take the group's bases and the masked ring
   index with the job, so the configuration select and the adds fall in
   different cycles. The setup cycle adds each 12-bit half of the index to

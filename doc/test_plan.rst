@@ -398,6 +398,21 @@ The test column names the unit tests that hit the point in the last run.
      - The scheduler offers a job that the DMA cannot take yet
      - R6
      - ``dma_source``
+   * - ``c_block_wait``
+     - dma
+     - A job waits for a block of its size while smaller blocks are free
+     - Budgets (transmit buffer)
+     - ``dma_source``
+   * - ``c_pair_in_broken_quad``
+     - dma
+     - A pair goes into a quad that is already in use
+     - Budgets (transmit buffer)
+     - ``dma_source``
+   * - ``c_sixteen_segments``
+     - dma
+     - Sixteen jobs hold the transmit buffer
+     - Budgets (transmit buffer)
+     - ``dma_source``
    * - ``c_drop_mac_status``
      - frame_rx
      - A frame is dropped for DROP_MAC_STATUS
@@ -674,7 +689,7 @@ and that receiver's completion record.
 
 A leaf loss spends most of its time in the suppression draw. The source
 stage matches the repair waiting behind the DATA already fetched into the
-four transmit-buffer slots, and a leaf's NACK waits behind full frames at
+transmit buffer, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial
 (98.2 µs) found its gap after 20.5 µs and spent 47.4 µs in suppression, so
 the margin at 4 groups is under 2 µs. The same test also runs in Verilator
