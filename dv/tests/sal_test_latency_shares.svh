@@ -41,11 +41,11 @@ task automatic test_latency_shares();
   model.final_check(1, 0);
 
   // From the NACK reaching the source to the end of the REPAIR on the wire, the repair may
-  // wait for the frames already fetched into the transmit buffer and the one on the wire,
-  // its own fetch within the host read budget of 2 us, and its own frame. Waiting for the
-  // light group's turn would add up to 15 frames.
+  // wait for the frames already fetched into the transmit buffer (one per 1 KiB slot, Budgets)
+  // and the one on the wire, its own fetch within the host read budget of 2 us, and its own
+  // frame. Waiting for the light group's turn would add up to 15 frames.
   wire_bytes = LATENCY_SHARES_LENGTH + HDR_BYTES + WIRE_OVERHEAD_BYTES;
-  frames = BUF_SLOTS + 2;
+  frames = TX_SLOTS + 2;
   frame_cycles = 64'(wire_bytes * LINE_COST_PER_BYTE / LINE_CREDIT_PER_CYCLE) + 64'd2;
   limit = 64'(frames) * frame_cycles + 64'(2 * CYCLES_PER_US);
   worst = 0;
