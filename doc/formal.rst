@@ -311,10 +311,15 @@ Released PSN
 and release logic. A scheduler model supplies the next PSN, which starts at
 START_PSN and steps by one while the window of the cumulative ACK allows.
 It asks for one pop at a time, offers a found REPAIR to a model of the host
-DMA until it is taken into one of four transmit-buffer slots, and stops
-showing the offer once its group is opened or closed. A slot taken from such
-an offer, or whose group is opened while it is busy, belongs to the old epoch
-and is left out of the check. ACKs and NACKs from the root have any value
+DMA until the DMA takes it, and stops showing the offer once its group is
+opened or closed. The DMA model drives all 16 fetch holds, one per 1 KiB
+transmit-buffer slot. It takes a job into the hold of any free slot that a
+free input names, so up to 16 jobs can be live at once, and it may free any
+slot in any cycle. A real job of two or four slots holds its PSN in the entry
+of its first slot and leaves the other entries empty, which is one of the
+cases the free choice includes. A slot taken from an offer of the old epoch,
+or whose group is opened while it is busy, belongs to the old epoch and is
+left out of the check. ACKs and NACKs from the root have any value
 except their flags, which are held at zero. PARTIAL and the LAST spacing
 (ACK_INTERVAL is held at 0 and the transmitter's DATA notices are tied off)
 only decide when a SYNC leaves, never a released PSN, and holding them keeps
@@ -343,7 +348,8 @@ The second task checks, to 16 cycles, that the released PSN of a group is
 not beyond a pop answer of the group in the cycle it is given, the offered
 REPAIR, or the REPAIR of any current-epoch slot. The covers reach an advance
 of the released PSN with a slot busy at cycle 8, an offered REPAIR at cycle
-10, and a slot whose PSN equals the released PSN at cycle 12.
+10, and a job in the last slot (15) whose PSN equals the released PSN at
+cycle 12.
 
 Assertions for the bound checkers
 ---------------------------------

@@ -5,24 +5,25 @@ module sal_release_formal
     parameter bit CHECK_CUMACK = 1'b1,
     parameter bit CHECK_HOLDS  = 1'b1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     idle,             // held during the init sweeps
-    input logic                     tick_us_in,
-    input gcfg_t                    gcfg_in,
-    input grp_ctl_t [   GROUPS-1:0] grp_ctl_in,
-    input logic                     enable_write_in,  // a GROUP_ENABLE write
-    input logic     [   GROUPS-1:0] enable_value_in,
-    input logic                     root_valid_in,
-    input ctl_evt_t                 root_in,
-    input logic     [   GROUPS-1:0] data_step_in,     // the scheduler sends new data
-    input logic     [   GROUPS-1:0] blocked_in,
-    input logic                     pop_valid_in,
-    input group_t                   pop_group_in,
-    input logic                     offer_take_in,    // the host DMA takes the offered job
-    input logic     [BUF_SLOTS-1:0] slot_free_in,     // a transmit-buffer slot is sent or dropped
-    input logic                     tx_ready_in,
-    input logic                     record_ready_in
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    idle,             // held during the init sweeps
+    input logic                    tick_us_in,
+    input gcfg_t                   gcfg_in,
+    input grp_ctl_t [  GROUPS-1:0] grp_ctl_in,
+    input logic                    enable_write_in,  // a GROUP_ENABLE write
+    input logic     [  GROUPS-1:0] enable_value_in,
+    input logic                    root_valid_in,
+    input ctl_evt_t                root_in,
+    input logic     [  GROUPS-1:0] data_step_in,     // the scheduler sends new data
+    input logic     [  GROUPS-1:0] blocked_in,
+    input logic                    pop_valid_in,
+    input group_t                  pop_group_in,
+    input logic                    offer_take_in,    // the host DMA takes the offered job
+    input tx_slot_t                offer_slot_in,    // into the hold entry of this slot
+    input logic     [TX_SLOTS-1:0] slot_free_in,     // a job is sent or dropped
+    input logic                    tx_ready_in,
+    input logic                    record_ready_in
 );
 
 
@@ -32,21 +33,22 @@ module sal_release_formal
   // STIMULUS
   // Frames and jobs name groups 0 and 1 only, so the state of the other
   // groups folds to constants and the model stays small.
-  logic                     tick_us;
-  gcfg_t                    gcfg;
-  grp_ctl_t [   GROUPS-1:0] grp_ctl;
-  logic                     enable_write;
-  logic     [   GROUPS-1:0] enable_value;
-  logic                     root_valid;
-  ctl_evt_t                 root;
-  logic     [   GROUPS-1:0] data_step;
-  logic     [   GROUPS-1:0] blocked;
-  logic                     pop_valid;
-  group_t                   pop_group;
-  logic                     offer_take;
-  logic     [BUF_SLOTS-1:0] slot_free;
-  logic                     tx_ready;
-  logic                     record_ready;
+  logic                    tick_us;
+  gcfg_t                   gcfg;
+  grp_ctl_t [  GROUPS-1:0] grp_ctl;
+  logic                    enable_write;
+  logic     [  GROUPS-1:0] enable_value;
+  logic                    root_valid;
+  ctl_evt_t                root;
+  logic     [  GROUPS-1:0] data_step;
+  logic     [  GROUPS-1:0] blocked;
+  logic                    pop_valid;
+  group_t                  pop_group;
+  logic                    offer_take;
+  tx_slot_t                offer_slot;
+  logic     [TX_SLOTS-1:0] slot_free;
+  logic                    tx_ready;
+  logic                    record_ready;
 
   function automatic group_t active_group(input group_t group);
     return group_t'(group[0]);
@@ -73,6 +75,7 @@ module sal_release_formal
     pop_valid             = pop_valid_in;
     pop_group             = active_group(pop_group_in);
     offer_take            = offer_take_in;
+    offer_slot            = offer_slot_in;
     slot_free             = slot_free_in;
     tx_ready              = tx_ready_in;
     record_ready          = record_ready_in;
@@ -92,6 +95,7 @@ module sal_release_formal
       pop_valid    = '0;
       pop_group    = '0;
       offer_take   = '0;
+      offer_slot   = '0;
       slot_free    = '0;
       tx_ready     = '0;
       record_ready = '0;
@@ -196,24 +200,27 @@ module sal_release_formal
       .repair_regs_irq         (irq)
   );
 
-  // SCHEDULER MODEL
+  // SCHEDULER AND DMA MODEL
   // The next PSN starts at START_PSN and steps by one while the window
   // allows. One pop is outstanding at a time, its answer is offered to the
-  // host DMA, and the offer stops showing once the group has an event.
-  logic                   pop_owed_q;
-  group_t                 pop_group_q;
-  logic                   offer_valid_q;
-  logic                   offer_current_q;
-  group_t                 offer_group_q;
-  psn_t                   offer_psn_q;
-  logic                   offer_load;
-  logic                   offer_accept;
-  logic   [BUF_SLOTS-1:0] slot_busy_q;
-  logic   [BUF_SLOTS-1:0] slot_stale_q;
-  group_t [BUF_SLOTS-1:0] slot_group_q;
-  psn_t   [BUF_SLOTS-1:0] slot_psn_q;
-  logic   [BUF_SLOTS-1:0] slot_take;
-  logic   [BUF_SLOTS-1:0] slot_release;
+  // host DMA, and the offer stops showing once the group has an event. The
+  // DMA takes the offer into the hold entry of any free slot the stimulus
+  // names. A real job of two or four slots leaves the entries of its other
+  // slots empty, which is one of the cases the free choice covers.
+  logic                  pop_owed_q;
+  group_t                pop_group_q;
+  logic                  offer_valid_q;
+  logic                  offer_current_q;
+  group_t                offer_group_q;
+  psn_t                  offer_psn_q;
+  logic                  offer_load;
+  logic                  offer_accept;
+  logic   [TX_SLOTS-1:0] slot_busy_q;
+  logic   [TX_SLOTS-1:0] slot_stale_q;
+  group_t [TX_SLOTS-1:0] slot_group_q;
+  psn_t   [TX_SLOTS-1:0] slot_psn_q;
+  logic   [TX_SLOTS-1:0] slot_take;
+  logic   [TX_SLOTS-1:0] slot_release;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_next
     logic step;
@@ -242,17 +249,9 @@ module sal_release_formal
   end
 
   assign offer_load   = pop_rsp_valid && pop_rsp_found;
-  assign offer_accept = offer_valid_q && offer_take && (slot_busy_q != '1);
-
-  always_comb begin
-    slot_take = '0;
-    for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
-      if (offer_accept && !slot_busy_q[slot]) begin
-        slot_take = BUF_SLOTS'(1) << slot;
-      end
-    end
-    slot_release = slot_free & slot_busy_q;
-  end
+  assign offer_accept = offer_valid_q && offer_take && !slot_busy_q[offer_slot];
+  assign slot_take    = offer_accept ? (TX_SLOTS'(1) << offer_slot) : '0;
+  assign slot_release = slot_free & slot_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +277,7 @@ module sal_release_formal
           offer_current_q <= 1'b0;
         end
       end
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < TX_SLOTS; slot++) begin
         if (slot_take[slot]) begin
           slot_busy_q[slot]  <= 1'b1;
           slot_stale_q[slot] <= !offer_current_q || group_event[offer_group_q];
@@ -299,7 +298,7 @@ module sal_release_formal
       offer_group_q <= pop_group_q;
       offer_psn_q   <= pop_rsp_psn;
     end
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (slot_take[slot]) begin
         slot_group_q[slot] <= offer_group_q;
         slot_psn_q[slot]   <= offer_psn_q;
@@ -311,8 +310,7 @@ module sal_release_formal
     sched_hold.valid = offer_valid_q && offer_current_q;
     sched_hold.group = offer_group_q;
     sched_hold.psn   = offer_psn_q;
-    busy             = '0;
-    for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
       busy[slot].valid = slot_busy_q[slot];
       busy[slot].group = slot_group_q[slot];
       busy[slot].psn   = slot_psn_q[slot];
@@ -382,7 +380,7 @@ module sal_release_formal
         if (sched_hold.valid && (sched_hold.group == group_t'(g))) begin
           assert (!psn_before(sched_hold.psn, released[g]));
         end
-        for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        for (int slot = 0; slot < TX_SLOTS; slot++) begin
           if (slot_busy_q[slot] && !slot_stale_q[slot] && (slot_group_q[slot] == group_t'(g))) begin
             assert (!psn_before(slot_psn_q[slot], released[g]));
           end
@@ -455,7 +453,8 @@ module sal_release_formal
     if (!idle_q) begin
       cover (offer_load);
       cover (u_repair.u_release.advance_s3 && (busy != '0));
-      cover (slot_busy_q[0] && (released[slot_group_q[0]] == slot_psn_q[0]));
+      cover (slot_busy_q[TX_SLOTS-1]
+          && (released[slot_group_q[TX_SLOTS-1]] == slot_psn_q[TX_SLOTS-1]));
     end
   end
 
