@@ -358,20 +358,21 @@ mutants:
 	  --results $(TEST_DIR) --timeout $(TEST_TIMEOUT) $(MUTANT_UNITS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # FORMAL
-# Every SymbiYosys task runs in its own folder, two at a time. A task that
-# fails, ends undecided or runs out of time counts as failed.
+# Every SymbiYosys task runs in its own folder, FORMAL_JOBS at a time. A task
+# that fails, ends undecided or runs out of time counts as failed.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 2700
-# The longest task goes first, so the other slot works through the rest
-FORMAL_TASKS := aggr-minimum window-prove cancel-bmc cancel-cover aggr-union aggr-cover \
-  release-cumack release-holds release-cover
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= $(NPROC)
+# Longest first, so that on two cores the other slot works through the rest
+FORMAL_TASKS := aggr-union release-holds aggr-minimum cancel-cover cancel-bmc release-cumack \
+  aggr-cover release-cover window-prove
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix /result,$(FORMAL_TASKS)))
 
 .PHONY: formal formal-run
 
 formal:
 	@rm -rf $(FORMAL_RESULTS)
-	@$(MAKE) -j2 -k formal-run || true
+	@$(MAKE) -j$(FORMAL_JOBS) -k formal-run || true
 	@passed=0; failed=0; \
 	for task in $(FORMAL_TASKS); do \
 	  result=$(FORMAL_DIR)/$$task/result; \
@@ -384,17 +385,19 @@ formal:
 
 formal-run: $(FORMAL_RESULTS)
 
+# The line gives wall-clock seconds and the CPU seconds of the task's tools
 $(FORMAL_DIR)/%/result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@task=$*; start=$$(date +%s); status=0; \
 	(cd formal && timeout --kill-after=30 $(FORMAL_TIMEOUT) \
 	  sby -f -d $(abspath $(FORMAL_DIR))/$$task $${task%%-*}.sby $${task#*-}) >$(FORMAL_DIR)/$$task.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(FORMAL_DIR)/$$task.log | tail -n 1); \
 	done_line=$$(grep -o 'DONE (.*)' $(FORMAL_DIR)/$$task.log | tail -n 1 || true); \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then done_line="time-out after $(FORMAL_TIMEOUT) s"; fi; \
 	mkdir -p $(FORMAL_DIR)/$$task; \
-	printf '%-5s %-15s %4d s  %s\n' $$verdict $$task $$seconds "$$done_line" >$@
+	printf '%-5s %-15s %4d s %4s s CPU  %s\n' $$verdict $$task $$seconds "$${cpu:--}" "$$done_line" >$@
 
 # GATE-LEVEL SIMULATION
 # make gls runs the reset bench on each build's netlist and one top-level test

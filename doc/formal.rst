@@ -4,10 +4,13 @@ Formal proofs
 We prove four properties of the design with SymbiYosys. Yosys reads the RTL
 and the harnesses with its built-in SystemVerilog frontend (``read_slang``).
 Every harness sits in ``formal/`` as a module ``sal_<name>_formal`` with one
-``.sby`` file, and ``make formal`` runs every task, two at a time, in
-``build/formal/<task>``. It prints one line per task and a
-``N passed, N failed`` summary, and it exits non-zero when a task fails, ends
-undecided or runs out of time (``FORMAL_TIMEOUT``, 2,700 s per task).
+``.sby`` file, and ``make formal`` runs every task in
+``build/formal/<task>``, as many at a time as ``FORMAL_JOBS`` (the number of
+cores unless set). It prints one line per task with its wall-clock and CPU
+seconds and a ``N passed, N failed`` summary, and it exits non-zero when a
+task fails, ends undecided or runs out of time (``FORMAL_TIMEOUT``, 900 s per
+task). CI runs ``make formal``, and on two cores the nine tasks must finish
+in about 10 minutes.
 
 The units are proved as written. Only the behavioural model behind the RAM
 wrapper is replaced (see RAM stand-in below). The harnesses drive the unit's
@@ -18,11 +21,11 @@ Results
 -------
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
-time, on an eight-core machine that other jobs kept at a load average of
-about 15 to 23. The run took 26 CPU-minutes, 13 of them ``aggr-minimum``,
-and every task passed. The last column names the concurrent assertion that
-carries the same property in simulation (see Assertions for the bound
-checkers).
+time (``FORMAL_JOBS=2``), on an eight-core machine that other jobs kept at a
+load average of about 4 to 12. The run took 4.6 minutes and 9.6
+CPU-minutes, and every task passed. The last column names the concurrent
+assertion that carries the same property in simulation (see Assertions for
+the bound checkers).
 
 .. list-table::
    :header-rows: 1
@@ -40,58 +43,58 @@ checkers).
      - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 7 s, pass
+     - 4 s, pass
      - ``a_data_in_window``, ``a_high_inside_window``,
        ``a_limit_follows_consumer``
    * - ``cancel-bmc``
      - a canceled range never produces a NACK
      - ``sal_cancel_formal``, groups 0 and 1, one watched range
-     - smtbmc yices
+     - ``abc dc2; bmc3``
      - bounded, 20 cycles
-     - 286 s, pass
+     - 60 s, pass
      - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 20 cycles
-     - 78 s, pass
+     - 50 s, pass
      - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
        behind the previous ACK
      - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
-     - smtbmc bitwuzla
+     - ``abc scorr; dc2; bmc3``
      - bounded, 12 cycles
-     - 786 s, pass
+     - 72 s, pass
      - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``, groups 0 and 1, eight children
-     - smtbmc yices
+     - smtbmc yices ``--nopresat``
      - bounded, 18 cycles
-     - 207 s, pass
+     - 107 s, pass
      - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 10 cycles
-     - 42 s, pass
+     - 34 s, pass
      - none
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
-     - ``sal_release_formal``, groups 0 and 1
+     - ``sal_release_formal``, groups 0 and 1, 16 fetch holds
      - smtbmc yices
      - full proof (3-induction)
-     - 55 s, pass
+     - 51 s, pass
      - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - same
-     - smtbmc yices
+     - ``abc dc2; bmc3``
      - bounded, 16 cycles
-     - 91 s, pass
+     - 150 s, pass
      - ``a_released_behind_pop``, ``a_released_behind_offer``,
        ``a_released_behind_fetch``
    * - ``release-cover``
@@ -107,8 +110,63 @@ bounded proof whose interesting events lie beyond its depth does not pass
 quietly. Four tasks are still bounded (``cancel-bmc``, ``aggr-minimum``,
 ``aggr-union`` and ``release-holds``). Run as proofs with ``abc pdr`` and
 the RAM stand-in, ``cancel-bmc`` and ``release-holds`` had proved none of
-their assertions after 15 minutes each. The aggregator section below says
-what we tried for the minimum.
+their assertions after 15 minutes each. With ``scorr`` ahead of it (see
+Engines), ``pdr`` proved only two row checks of the RAM stand-in in eight
+minutes of ``release-holds`` with 16 fetch holds. The aggregator section
+below says what we tried for the minimum.
+
+Engines
+-------
+
+Three of the four bounded tasks run ABC instead of an SMT solver. SymbiYosys
+hands ABC the model as an and-inverter graph, and ABC rewrites it (``dc2``)
+before it unrolls it with ``bmc3``. For ``aggr-minimum`` ABC first merges
+every register that an induction from the start state shows to be constant
+or equal to another (``scorr``). That cuts the registers from 9,775 to 2,755
+and the gates by two thirds, and the last cycle then takes well under a
+minute instead of almost 5 minutes with bitwuzla. ``cancel-bmc`` and
+``release-holds`` gain less from ``scorr`` than it costs, so they use
+``dc2`` alone. ``aggr-union`` stays with yices, which beat ABC there, and
+the covers and the induction keep smtbmc.
+
+The times below were taken with each task alone, at load averages of 3 to
+30, so they compare engines only roughly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Task
+     - Before
+     - Now
+   * - ``aggr-minimum``
+     - smtbmc bitwuzla, 473 s
+     - ``abc scorr; dc2; bmc3``, 109 s
+   * - ``cancel-bmc``
+     - smtbmc yices, 185 s
+     - ``abc dc2; bmc3``, 46 s
+   * - ``aggr-union``
+     - smtbmc yices, 137 s
+     - smtbmc yices ``--nopresat``, 116 s
+   * - ``release-holds``, 16 fetch holds
+     - smtbmc yices, over 5 minutes on cycle 12 alone
+     - ``abc dc2; bmc3``, 131 s
+
+Neither ``--nomem`` (bitwuzla, 482 s) nor yices helped ``aggr-minimum``, and
+bitwuzla was slower than yices on ``aggr-union``. With ``scorr``,
+``aggr-union`` took 232 s and ``release-holds`` 218 s, and the sweep of
+``cancel-bmc`` had not ended after 5 minutes. A failing ``bmc3`` task still
+writes its counterexample as a VCD file, which we checked with a
+deliberately wrong assertion.
+
+By default smtbmc checks before each cycle that the assumptions can still be
+met (``--presat``) and stops the task when they cannot. ``bmc3`` and
+``--nopresat`` have no such check, so a contradiction among the assumptions
+would let those tasks pass without checking anything. The cover tasks reach
+their events under the same assumptions. The aggregator and cancellation
+harnesses, unchanged since, passed that check over their full depths in
+their last runs under smtbmc, and the release harness with 16 fetch holds
+passed it to 16 cycles with its properties off.
 
 Start state
 -----------
@@ -276,19 +334,23 @@ below), so the depth covers a first report and a commit, or two reports in
 flight, but not the long drop and readmission sequences the simulation runs.
 
 A full proof is still open. With the RAM stand-in, ``abc pdr`` ran for eight
-minutes to frame 17 without proving any of the assertions. ``abc bmc3`` and
-``btormc`` were no faster than the SMT solvers past cycle 9, and yices, which
-was ahead of bitwuzla up to cycle 10, spent over 15 minutes on cycle 11, so
-the task keeps bitwuzla. Restricting every PSN input to 1,024 values above a
-free anchor, or giving stimulus to one group only, did not make the deeper
-cycles cheap either, and we dropped both. Before the child table was split,
-an induction over six cycles helped by facts on the send state, the stored
-ACK of each known child, the bounds of counted ACKs and the settled minimum
-of a quiet group passed its base case, but its last step was still open
-after 30 minutes. It needs further facts for the two minimum stages and for
-the groups without stimulus, whose state an induction leaves free, and we
-have not written them. The task therefore stays bounded at the depth it
-had.
+minutes to frame 17 without proving any of the assertions. On the model as
+written, ``abc bmc3`` and ``btormc`` were no faster than the SMT solvers
+past cycle 9, and yices, which was ahead of bitwuzla up to cycle 10, spent
+over 15 minutes on cycle 11. After ``scorr`` (see Engines) ``bmc3`` takes
+all 12 cycles in well under a minute. ``pdr`` after ``scorr`` proved the own
+value check of both groups for every depth, with the RAM row checks and the
+checks of the six children that never count, but after eight minutes the
+previous ACK and the counted children 0 and 1 were still open. Restricting
+every PSN input to 1,024 values above a free anchor, or giving stimulus to
+one group only, did not make the deeper cycles cheap either, and we dropped
+both. Before the child table was split, an induction over six cycles helped
+by facts on the send state, the stored ACK of each known child, the bounds
+of counted ACKs and the settled minimum of a quiet group passed its base
+case, but its last step was still open after 30 minutes. It needs further
+facts for the two minimum stages and for the groups without stimulus, whose
+state an induction leaves free, and we have not written them. The task
+therefore stays bounded at the depth it had.
 
 The aggregator takes the minimum from the child table and the own value
 once the table holds no event of the group, registers it, and commits no

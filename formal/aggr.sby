@@ -12,8 +12,8 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-minimum: smtbmc bitwuzla
-union: smtbmc yices
+minimum: abc scorr; dc2; bmc3
+union: smtbmc --nopresat yices
 cover: smtbmc yices
 
 [script]

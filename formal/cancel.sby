@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+bmc: abc dc2; bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -U SYNTHESIS --top sal_cancel_formal -f files.f

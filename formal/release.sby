@@ -12,7 +12,9 @@ cover: mode cover
 cover: depth 14
 
 [engines]
-smtbmc yices
+cumack: smtbmc yices
+holds: abc dc2; bmc3
+cover: smtbmc yices
 
 [script]
 cumack: read_slang -U SYNTHESIS --top sal_release_formal -G CHECK_HOLDS=0 -f files.f
