@@ -369,26 +369,27 @@ stages before the minimum is registered. The union holds to 18 cycles.
 Released PSN
 ------------
 
-``sal_release_formal`` runs ``sal_repair`` with its CONFIRM queue, tail timer
-and release logic. A scheduler model supplies the next PSN, which starts at
-START_PSN and steps by one while the window of the cumulative ACK allows.
-It asks for one pop at a time, offers a found REPAIR to a model of the host
-DMA until the DMA takes it, and stops showing the offer once its group is
-opened or closed. The DMA model drives all 16 fetch holds, one per 1 KiB
-transmit-buffer slot. It takes a job into the hold of any free slot that a
-free input names, so up to 16 jobs can be live at once, and it may free any
-slot in any cycle. A real job of two or four slots holds its PSN in the entry
-of its first slot and leaves the other entries empty, which is one of the
-cases the free choice includes. A slot taken from an offer of the old epoch,
-or whose group is opened while it is busy, belongs to the old epoch and is
-left out of the check. ACKs and NACKs from the root have any value
-except their flags, which are held at zero. PARTIAL and the LAST spacing
-(ACK_INTERVAL is held at 0 and the transmitter's DATA notices are tied off)
-only decide when a SYNC leaves, never a released PSN, and holding them keeps
-the model small enough for the bounded task. TAIL_INTERVAL is held at 1 µs
-for the same reason. The free blocked and DATA inputs then still start or
-withhold a probe at nearly any tick, and the control output may stall at
-any time, so the CONFIRM queue sees the same orders of SYNC and CONFIRM.
+``sal_release_formal`` runs ``sal_repair`` with its CONFIRM queue, tail
+timer and release logic. A scheduler model supplies the next PSN, which
+starts at START_PSN and steps by one while the window of the cumulative ACK
+allows. It asks for one pop at a time, offers a found REPAIR to a model of
+the host DMA until the DMA takes it, and stops showing the offer once its
+group is opened or closed. The DMA model drives all 16 fetch holds, one per
+1 KiB transmit-buffer slot. It takes a job into the hold of any free slot
+that a free input names, so up to 16 jobs can be live at once, and it may
+free any slot in any cycle. A real job of two or four slots holds its PSN in
+the entry of its first slot and leaves the other entries empty, which is one
+of the cases the free choice includes. A slot taken from an offer of the old
+epoch, or whose group is opened while it is busy, belongs to the old epoch
+and is left out of the check. The DMA may also stop group 0 or 1 with an AXI
+error in any cycle. ACKs and NACKs from the root have any value except their
+flags, which are held at zero. PARTIAL and the LAST spacing (ACK_INTERVAL is
+held at 0 and the transmitter's DATA notices are tied off) only decide when
+a SYNC leaves, never a released PSN, and holding them keeps the model small
+enough for the bounded task. TAIL_INTERVAL is held at 1 µs for the same
+reason. The free blocked and DATA inputs then still start or withhold a
+probe at nearly any tick, and the control output may stall at any time, so
+the CONFIRM queue sees the same orders of SYNC and CONFIRM.
 
 The first task proves ``!psn_before(cumack, released)`` for both groups by
 induction over three cycles, helped by these facts, which are proved with

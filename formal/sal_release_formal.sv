@@ -13,6 +13,8 @@ module sal_release_formal
     input grp_ctl_t [  GROUPS-1:0] grp_ctl_in,
     input logic                    enable_write_in,  // a GROUP_ENABLE write
     input logic     [  GROUPS-1:0] enable_value_in,
+    input logic                    error_valid_in,   // an AXI error stops a group
+    input group_t                  error_group_in,
     input logic                    root_valid_in,
     input ctl_evt_t                root_in,
     input logic     [  GROUPS-1:0] data_step_in,     // the scheduler sends new data
@@ -38,6 +40,8 @@ module sal_release_formal
   grp_ctl_t [  GROUPS-1:0] grp_ctl;
   logic                    enable_write;
   logic     [  GROUPS-1:0] enable_value;
+  logic                    error_valid;
+  group_t                  error_group;
   logic                    root_valid;
   ctl_evt_t                root;
   logic     [  GROUPS-1:0] data_step;
@@ -66,6 +70,8 @@ module sal_release_formal
     grp_ctl               = grp_ctl_in;
     enable_write          = enable_write_in;
     enable_value          = enable_value_in & GROUPS'((1 << ACTIVE) - 1);
+    error_valid           = error_valid_in;
+    error_group           = active_group(error_group_in);
     root_valid            = root_valid_in;
     root                  = root_in;
     root.group            = active_group(root_in.group);
@@ -88,6 +94,8 @@ module sal_release_formal
       grp_ctl      = '0;
       enable_write = '0;
       enable_value = '0;
+      error_valid  = '0;
+      error_group  = '0;
       root_valid   = '0;
       root         = '0;
       data_step    = '0;
@@ -168,6 +176,8 @@ module sal_release_formal
       .regs_repair_grp_ctl     (grp_ctl_live),
       .regs_repair_grp_open    (grp_open),
       .regs_repair_grp_close   (grp_close),
+      .dma_repair_error_valid  (error_valid),
+      .dma_repair_error_group  (error_group),
       .repair_init_done        (init_done),
       .rx_repair_ctl_valid     (root_valid),
       .rx_repair_ctl           (root),
