@@ -22,7 +22,7 @@ Results
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
 time (``FORMAL_JOBS=2``), on an eight-core machine that other jobs kept at a
-load average of about 4 to 12. The run took 4.6 minutes and 9.6
+load average of about 12 to 15. The run took 5.4 minutes and 10.3
 CPU-minutes, and every task passed. The last column names the concurrent
 assertion that carries the same property in simulation (see Assertions for
 the bound checkers).
@@ -43,7 +43,7 @@ the bound checkers).
      - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 4 s, pass
+     - 6 s, pass
      - ``a_data_in_window``, ``a_high_inside_window``,
        ``a_limit_follows_consumer``
    * - ``cancel-bmc``
@@ -51,14 +51,14 @@ the bound checkers).
      - ``sal_cancel_formal``, groups 0 and 1, one watched range
      - ``abc dc2; bmc3``
      - bounded, 20 cycles
-     - 60 s, pass
+     - 71 s, pass
      - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 20 cycles
-     - 50 s, pass
+     - 65 s, pass
      - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
@@ -66,14 +66,14 @@ the bound checkers).
      - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
      - ``abc scorr; dc2; bmc3``
      - bounded, 12 cycles
-     - 72 s, pass
+     - 86 s, pass
      - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``, groups 0 and 1, eight children
      - smtbmc yices ``--nopresat``
      - bounded, 18 cycles
-     - 107 s, pass
+     - 144 s, pass
      - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
@@ -87,14 +87,14 @@ the bound checkers).
      - ``sal_release_formal``, groups 0 and 1, 16 fetch holds
      - smtbmc yices
      - full proof (3-induction)
-     - 51 s, pass
+     - 48 s, pass
      - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - same
      - ``abc dc2; bmc3``
      - bounded, 16 cycles
-     - 150 s, pass
+     - 169 s, pass
      - ``a_released_behind_pop``, ``a_released_behind_offer``,
        ``a_released_behind_fetch``
    * - ``release-cover``
@@ -102,7 +102,7 @@ the bound checkers).
      - same
      - smtbmc yices
      - 14 cycles
-     - 24 s, pass
+     - 23 s, pass
      - none
 
 A cover task fails when any of its cover statements is not reached, so a
