@@ -30,7 +30,7 @@ require_sram = @test -n "$(SRAM_VERILOG)" \
 # CI STEPS
 # A build whose file list is not written yet is left out of ci, never out of lint or elab.
 PRESENT_BUILDS = $(foreach build,$(BUILDS),$(if $(wildcard $($(build)_LIST)),$(build)))
-CI_TARGETS = lint test coverage-check elab mutants
+CI_TARGETS = lint test coverage-check elab formal mutants
 
 # LINT SETTINGS
 VERILATOR ?= verilator
