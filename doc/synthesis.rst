@@ -74,13 +74,13 @@ figures was not checked on this tree.
      - Source build
      - Receiver build
    * - Cells
-     - 92,379
+     - 110,643
      - 166,150
    * - Registers
-     - 13,551
+     - 15,654
      - 28,262
    * - Area (um2)
-     - 2,815,295
+     - 3,070,720
      - 4,538,549
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -92,52 +92,48 @@ figures was not checked on this tree.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.052
+     - +0.051
      - +0.044
    * - Worst setup slack, netlist as written (ns)
-     - -0.6190
+     - +0.4003
      - -0.3355
    * - Total negative slack, netlist as written (ns)
-     - -26.480
+     - 0
      - -24.652
    * - Failing endpoints, netlist as written
-     - 85
+     - 0
      - 151
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
 and the buffering and sizing that the layout will do, and it is the figure
 that synthesis builds towards. The netlist as written is timed with an ideal
-clock, wire loads by fan-out and no repair, so every path that synthesis left
-for the layout to size shows up as failing there. Synthesis found no
+clock, wire loads by fan-out and no repair, so a path that synthesis left
+for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.052 ns and 0.044 ns.
-In the netlist as written the source misses by 0.6190 ns on 85 endpoints
-and the receiver by 0.3355 ns on 151. ``summary.txt`` groups them by
+Both builds meet 96 MHz in the layout estimate, by 0.051 ns and 0.044 ns.
+In the netlist as written the source meets the clock with 0.4003 ns to
+spare. Its worst path starts at a group's epoch in the scheduler
+(``sal_sched``) and runs through the stale flag of the job slots in the host
+DMA's read path (``sal_dma_read``) and the retirement choice into the slot
+number written to the segment queue
+(``u_host_dma.g_source.u_read.u_ready_queue``). The receiver misses by
+0.3355 ns on 151 endpoints. Every one of its failing paths starts at
+``apb_sal_penable`` and runs through the group close pulse of the register
+block into the aggregator (``sal_aggr``). ``summary.txt`` groups them by
 register word:
 
-- Source: 70 endpoints start at the job of a read slot in the host DMA
-  (``sal_dma_read``). The job of the slot that the age choice picks is
-  selected, and its group picks the entries of the read tag unit
-  (``sal_dma_read_tags``) that the issue updates. The paths end in the
-  per-group issue sequence counts (43, down to -0.6190 ns), the next-tag
-  flags (15, -0.5232 ns) and the in-flight counts (8, -0.2566 ns), and in
-  the slots' own issue-done flags (4, -0.0357 ns). The other 15 run from
-  ``apb_sal_penable`` into the entries of the repair engine's CONFIRM queue
-  (``sal_repair_ctl``, -0.3402 ns).
-- Receiver: every failing path starts at ``apb_sal_penable`` and runs
-  through the group close pulse of the register block into the aggregator
-  (``sal_aggr``). 135 end in its per-group state (down to -0.3355 ns) and 16
-  in its output register to the frame transmitter (-0.1801 ns), whose entry
-  a close withdraws.
+- 135 end in the aggregator's per-group state (down to -0.3355 ns).
+- 16 end in its output register to the frame transmitter (-0.1801 ns),
+  whose entry a close withdraws.
 
-These are paths that synthesis leaves to the layout's sizing, and the routed
-layout below meets the clock on both builds, with +0.737 ns and +0.378 ns
-to spare. Synthesis trades spare time for area, so the worst slack sits
-close to zero whenever a build meets the clock, and a change anywhere in a
-build can move its worst path to another unit.
+The receiver's paths are left to the layout's sizing, and the routed
+layout below meets the clock on both builds, with +1.080 ns and +0.936 ns
+to spare. Synthesis trades spare time for area, so the worst slack of the
+layout estimate sits close to zero whenever a build meets the clock, and a
+change anywhere in a build can move its worst path to another unit.
 
 Flops by unit
 -------------
@@ -161,19 +157,19 @@ that holds them (``registers.tsv`` of each build).
      - \
      - 5,619
    * - ``u_repair`` (``sal_repair``)
-     - 3,459
+     - 3,591
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
      - 3,108
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 1,765
+     - 3,698
      - 2,591
    * - ``u_sched`` (``sal_sched``)
-     - 1,251
+     - 1,283
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
-     - 1,229
+     - 1,235
      - 1,007
    * - ``u_wheel`` (``sal_wheel``)
      - \
@@ -182,7 +178,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 13,551
+     - 15,654
      - 28,262
 
 These units hold more than 2,000 flops:
@@ -210,6 +206,14 @@ These units hold more than 2,000 flops:
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
   eight events each (1,138 and 898), the header capture (382), the segment
   queue (235), the check stage (208) and the input beat (147).
+- ``u_host_dma`` (source): the sixteen job slots of the read path (2,240),
+  each with its job (34), its burst setup (60), its row of the age order
+  and its group (16 each) and its issue and return counts (5 each). The
+  read tag unit holds 855, of which 256 are tag fields, 274 the beat and
+  buffer-write stages and 208 the per-group in-flight, issue and return
+  counts. The release-record writer takes 228, the AR skid buffer 99, the
+  segment queue 77, the ring setup 73 and the block allocator
+  (``sal_dma_read_alloc``) 67.
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
   stage.
@@ -283,36 +287,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[2].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[3].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[9].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[12].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[13].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6190
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[15].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6178
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[1].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6178
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[4].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6178
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[5].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
-   * - -0.6178
-     - ``u_host_dma.g_source.u_read.g_slot[0].u_job.q[2]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_tags.g_group[7].u_issue_seq.q[3]`` (``sal_dma_read_tags``)
+   * - +0.4003
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[8].u_data.q[2]`` (``sal_fifo``)
+   * - +0.4044
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[1]`` (``sal_fifo``)
+   * - +0.4047
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[2]`` (``sal_fifo``)
+   * - +0.4060
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[0]`` (``sal_fifo``)
+   * - +0.4060
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[3]`` (``sal_fifo``)
+   * - +0.4077
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[12].u_data.q[2]`` (``sal_fifo``)
+   * - +0.4080
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[5].u_data.q[1]`` (``sal_fifo``)
+   * - +0.4083
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[5].u_data.q[2]`` (``sal_fifo``)
+   * - +0.4093
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[9].u_data.q[0]`` (``sal_fifo``)
+   * - +0.4093
+     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[9].u_data.q[1]`` (``sal_fifo``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -370,12 +374,13 @@ Notes
   the producer's, so no carry chain lies between the cumulative ACK and the
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
-- The read pointer of the DMA's ready queue reaches the tail unit's interval
-  scale through the frame transmitter's DATA report. This is the source's
-  path with the least slack in the layout estimate (+0.052 ns, into
-  ``u_repair.u_tail.g_group[11].u_scale``). In the receiver's estimate the
-  path with the least slack runs from ``apb_sal_pstrb[1]`` into the
-  aggregator's ``u_settle`` flops (+0.044 ns).
+- In the layout estimate, the source's path with the least slack runs from
+  ``apb_sal_pstrb[0]`` into the block summary of a group in the repair
+  engine (``u_repair.g_group[2].u_summary``, +0.051 ns), and paths from the
+  same input into the CONFIRM queue's entries follow from +0.055 ns. In the
+  receiver's estimate the path with the least slack runs from
+  ``apb_sal_pstrb[1]`` into the aggregator's ``u_settle`` flops
+  (+0.044 ns).
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -419,7 +424,7 @@ netlist it proves.
 Only a proof is a pass. A difference, no answer within the budget of
 3,600 s and a time-out all fail the build. ``make eqcheck-source`` and
 ``make eqcheck-receiver`` run one build, in ``build/eqcheck/<build>/synth/``.
-Both builds are proved whole, in one to two minutes each.
+Both builds are proved whole, in little more than a minute each.
 
 .. list-table::
    :header-rows: 1
@@ -431,8 +436,8 @@ Both builds are proved whole, in one to two minutes each.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 55
-     - 115
+     - 68
+     - 73
    * - Compare points
      - 2,853
      - 4,687
@@ -443,30 +448,64 @@ Both builds are proved whole, in one to two minutes each.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 13,551
+     - 15,654
      - 28,262
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
-the final netlist of the layout against the same reference, with the stages
-of the last ``make synth`` as hints. The netlist is named by
-``source_ROUTED_NETLIST`` or ``receiver_ROUTED_NETLIST``, which default to
+the final netlist of the layout equal, register by register, to the
+synthesized netlist that the layout started from. The Makefile first checks
+that this netlist is, byte for byte, the netlist of the last ``make synth``,
+so together with ``make eqcheck`` the proof takes the routed netlist back to
+the RTL. We do not prove the routed netlist against the RTL directly,
+because that proof had no verdict after 27 minutes on an earlier tree. The
+routed netlist is named by ``source_ROUTED_NETLIST`` or
+``receiver_ROUTED_NETLIST``, which default to
 ``build/layout/<build>/results/ihp-sg13g2/sal_<build>/base/6_final.v``, and
-the work folder is ``build/eqcheck/<build>/routed/``. No routed netlist has
-been proved, and neither routed proof was run on this tree. On an earlier
-tree the proof of the source's routed netlist was stopped before it reached
-a verdict, both with and without hints, so it is not known whether it ends
-within the budget of 3,600 s. Besides the buffers and delay cells that the
-layout adds, the source's layout holds 13,521 flops against the 13,551 of
-its synthesized netlist, so the flops do not pair one to one there. The
-receiver's layout keeps all 28,262.
+the work folder is ``build/eqcheck/<build>/routed/``. No hints are used.
+
+Both routed netlists were proved. The layout adds buffers and delay cells,
+and in the source it removed 30 flops that nothing reads (24 bits of
+``u_repair.u_ctl.u_entry`` and 6 of ``u_repair.u_ctl.u_out``). The proof
+allows them as unread registers and pairs the other 15,624. The receiver's
+layout keeps all 28,262 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make eqcheck-routed-<build>``)
+     - Source build
+     - Receiver build
+   * - Result
+     - equivalent (exit 0)
+     - equivalent (exit 0)
+   * - Run time, 3 threads (s)
+     - 4
+     - 10
+   * - Compare points
+     - 49,815
+     - 89,473
+   * - Of which outputs of the top
+     - 461
+     - 461
+   * - Of which macro input pins
+     - 2,392 (8 macros)
+     - 4,226 (15 macros)
+   * - Of which flop input pins
+     - 46,962
+     - 84,786
+   * - Flops paired
+     - 15,624 of 15,654
+     - 28,262 of 28,262
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
 of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
-same proof on the copy, which must end as not equivalent (exit 1). It was
-not run on this tree. On an earlier tree it ended as required, naming
-``sal_host_irq`` as the output that differs and the changed inverter as the
-suspect.
+same proof on the copy, which must end as not equivalent (exit 1).
+``make eqcheck-selftest-routed`` does the same to the output buffer of
+``sal_host_irq`` in the routed source netlist and runs the routed proof on
+it. Neither was run on this tree. On an earlier tree ``make
+eqcheck-selftest`` ended as required, naming ``sal_host_irq`` as the output
+that differs and the changed inverter as the suspect.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -526,13 +565,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.95 s
-     - 1.44 s
+     - 1.72 s
+     - 1.84 s
    * - ``top_stream`` on both netlists
      - passes, 102,220 checks and 1,925 capture checks
      - same run
    * - ``top_stream`` run time, compilation included
-     - 490 s, 283 CPU-seconds in user mode
+     - 193 s, 209 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
@@ -579,63 +618,65 @@ because it would otherwise remake every stage on each call. The flow then
 sees neither a new netlist nor a changed setting, so a newer netlist or a
 newer file in ``syn/`` removes the build's work folder and starts its
 layout afresh. A repeated ``make layout`` with nothing changed redoes only
-the GDS merge, which the stock flow always remakes (22 s for the source
-and 77 s for the receiver in the runs below).
+the GDS merge, which the stock flow always remakes. The merge took 43 s for
+the source and 31 s for the receiver in the runs below.
 
 Results
 ~~~~~~~
 
-Every figure comes from one run of ``make layout`` with ``NPROC`` at 8 on
-the netlists of the ``make synth`` run above. Slacks are taken after
-detailed routing, with parasitics extracted from the routed wires. Setup is reported at the slow corner
-(1.08 V, 125 C) and hold at the fast corner (1.32 V, -40 C for the cells,
--55 C for the macros), each by ``syn/corner_reports.tcl``, because the
-flow's own slack figures merge both corners.
+Every figure comes from one run of ``make layout-source`` and one of ``make
+layout-receiver`` on the netlists of the ``make synth`` run above. Both were
+started together with ``NPROC`` at 8, so they shared the eight cores.
+Slacks are taken after detailed routing, with parasitics extracted from the
+routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
+at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
+by ``syn/corner_reports.tcl``, because the flow's own slack figures merge
+both corners.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure (``make layout``)
+   * - Figure (``make layout-<build>``)
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.737
-     - +0.378
+     - +1.080
+     - +0.936
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.145
-     - +0.135
+     - +0.143
+     - +0.136
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, slow corner (ns)
-     - +1.93
-     - +2.73
+     - +3.76
+     - +4.39
    * - Die (um)
-     - 2,297.0 x 2,297.0
+     - 2,397.5 x 2,397.5
      - 3,048.3 x 3,048.3
    * - Die area (um2)
-     - 5,276,120
+     - 5,747,840
      - 9,292,010
    * - Core area (um2)
-     - 5,111,490
+     - 5,571,490
      - 9,065,640
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.6 %
+     - 57.5 %
      - 52.5 %
    * - Standard-cell share of the core outside the macros
-     - 41.1 %
+     - 42.9 %
      - 39.8 %
    * - Standard cells after layout, fillers left out
-     - 105,854
-     - 190,839
+     - 127,368
+     - 190,980
    * - Flops after layout
-     - 13,521
+     - 15,624
      - 28,262
    * - Macros
      - 8
@@ -647,28 +688,31 @@ flow's own slack figures merge both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 78.7
+     - 95.2
      - 141
    * - Power estimate, fast corner (mW)
-     - 122
+     - 147
      - 218
-   * - Run time of the flow (s)
-     - 231 on eight cores
-     - 437 on eight cores
+   * - Run time of the flow, both builds at once (s)
+     - 196
+     - 282
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
-RTL. The setup paths with the least slack in both builds start at
-``paddr``, which arrives 3.125 ns into the cycle, and run through the
-register block's decode into its read data flops (``u_regs.u_read_data``),
-and in the receiver also into its decode flops.
-In the source, paths from ``pwdata`` into the entries of the repair
-engine's CONFIRM queue follow from +1.052 ns, and in the receiver, paths
-from ``paddr`` into the statistics counters from +0.553 ns. Each of the 20
-worst setup paths of either build starts at an APB input. None starts at a
-flop or a macro, because the layout sizes and buffers the paths that
-synthesis left close to zero or failing. The reset tree is timed from clock
-tree synthesis on.
+RTL. In both builds the setup path with the least slack starts at
+``paddr``, which arrives 3.125 ns into the cycle, and runs through the
+register block's decode into its read data flops (``u_regs.u_read_data``).
+In the source, paths from ``mem_sal_awready`` into the spare entry of the
+release-record writer's AW skid buffer follow from +1.096 ns, and paths
+from ``pwdata`` and ``pstrb`` into the repair engine's CONFIRM queue, its
+pending-PSN macro and its release offsets from +1.142 ns. In the receiver, paths from ``penable`` into
+the group registers follow from +1.058 ns. Each of the 20 worst setup paths
+of either build starts at an input port, all at APB inputs but four from
+``mem_sal_awready`` in the source and one from ``mac_sal_tvalid`` in the
+receiver. None starts at a flop or a macro, because the layout sizes and
+buffers the paths that synthesis left close to zero or failing. The least
+hold slack of both builds is at a data input of an SRAM macro. The reset
+tree is timed from clock tree synthesis on.
 
 Settings
 ~~~~~~~~
@@ -716,8 +760,8 @@ Settings
    * - ``HOLD_SLACK_MARGIN``
      - 0.2
      - Hold is repaired to 0.2 ns, which leaves a margin for the routed
-       wires. After routing the least hold slack was +0.145 ns in the source
-       and +0.135 ns in the receiver.
+       wires. After routing the least hold slack was +0.143 ns in the source
+       and +0.136 ns in the receiver.
    * - ``TNS_END_PERCENT``
      - 100
      - Repairs every failing endpoint, not only the worst ones.
@@ -735,14 +779,13 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- Antenna violations were found on the global routes (4 in the source,
-  11 in the receiver) and cured with diodes, and none was left after
-  detailed routing.
-- The source's global route leaves a total overflow of 61 tracks, at most
-  two on one gcell edge, which detailed routing clears. The receiver's
-  global route ends with no overflow.
-- The macro placer took 19 s for the source's 8 macros and 84 s for the
-  receiver's 15, on eight cores.
+- The global routes held 4 antenna violations in the source and 10 in the
+  receiver, and detailed routing found 359 and 593. The router cured them
+  with jumpers and diodes (52 diodes in the source, 44 in the receiver),
+  and none was left after detailed routing.
+- Both global routes end with no overflow.
+- The macro placer took 18 s for the source's 8 macros and 66 s for the
+  receiver's 15, with both builds sharing eight cores.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
