@@ -159,17 +159,17 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 92,379 | 166,150 | `make synth` |
-| area, of which SRAM macros (µm²) | 2,815,295, 1,429,391 | 4,538,549, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.052 ns | +0.044 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -0.619 ns on 85 endpoints | -0.336 ns on 151 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.737 ns | +0.378 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.145 ns | +0.135 ns | `make layout` |
+| cells | 110,643 | 166,150 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,070,720, 1,429,391 | 4,538,549, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.051 ns | +0.044 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | +0.400 ns | -0.336 ns on 151 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.080 ns | +0.936 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.143 ns | +0.136 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,297.0 x 2,297.0 µm, 57.6 % | 3,048.3 x 3,048.3 µm, 52.5 % | `make layout` |
-| power estimate, vectorless, slow corner | 78.7 mW | 141 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 55 s | yes, 4,687 compare points, 115 s | `make eqcheck` |
-| routed netlist proved equal to the RTL | not proved (see Known issues) | not proved | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,397.5 x 2,397.5 µm, 57.5 % | 3,048.3 x 3,048.3 µm, 52.5 % | `make layout` |
+| power estimate, vectorless, slow corner | 95.2 mW | 141 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 68 s | yes, 4,687 compare points, 73 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 49,815 compare points, 4 s (30 unread flops removed by the layout) | yes, 89,473 compare points, 10 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,220 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
