@@ -250,9 +250,10 @@ and 21 minutes of wall time.
   not land. `top_repair_full` adds about 20 CPU-minutes in Verilator and 10
   in the simulator. Moving more of the environment's tasks into classes, as
   was done for the register access, is the next step.
-- `make formal` and `make model` are not part of CI. The nine proofs took
-  26 CPU-minutes in their last run, on a loaded machine. `aggr-minimum` (the upstream ACK never passes a
-  counted child or the own value and never moves back) is proved only to 12
+- `make model` is not part of CI. `make formal` is, and its large bounded
+  tasks run in an engine that does not check at every cycle that the
+  assumptions can still be met (`doc/formal.rst`, Engines). `aggr-minimum`
+  (the upstream ACK never passes a counted child or the own value and never moves back) is proved only to 12
   cycles, with two of the eight children and without NACKs, which covers
   little more than one report. `cancel-bmc`, `aggr-union` and
   `release-holds` are bounded proofs as well. The aggregator's proofs tie
@@ -262,13 +263,11 @@ and 21 minutes of wall time.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- In the netlist as written, synthesis misses 96 MHz by 0.619 ns on 85
-  endpoints of the source, on the host DMA's read issue (from a read slot
-  through the age choice into the tag table), and by 0.336 ns on 151
+- In the netlist as written, synthesis misses 96 MHz by 0.336 ns on 151
   endpoints of the receiver, from the APB enable input through the group
-  close pulse into the aggregator's per-group state. Both builds meet the
+  close pulse into the aggregator's per-group state. The receiver meets the
   clock in the layout estimate and after place and route (see Measured
-  results), but these paths were not moved into the RTL's own margin.
+  results), but this path was not moved into the RTL's own margin.
 - Segments under 1 KiB get at most four reads in flight, because the
   transmit buffer holds four segments of up to 4 KiB each. With every read
   answered after 2 µs, 256-byte DATA reach 43 % of the line rate, against
@@ -344,10 +343,10 @@ and 21 minutes of wall time.
   `sal_repair_checker` asserts (`doc/test_plan.rst`).
 - The layout's only design-rule check is the router's own. KLayout's DRC
   and LVS of the GDS were not run, the power figures are vectorless, and
-  each build was laid out with one seed. No routed netlist has been proved
-  equal to the RTL: a proof of the source's routed netlist from an earlier
-  tree had no verdict after 1,603 s when it was stopped, and the routed
-  netlists of this tree were not tried.
+  each build was laid out with one seed. The routed netlist is proved
+  against the synthesized netlist it was laid out from, and that netlist
+  against the RTL, rather than the routed netlist against the RTL in one
+  proof, which had no verdict after 27 minutes.
 - Gate-level simulation runs without timing and without the bound checkers
   and cover modules, which bind to RTL modules a flat netlist does not
   have. `top_stop_backpressure` reads an RTL flop and cannot run on
