@@ -33,8 +33,8 @@ ID register of both builds reads version 1.
 ## Use
 
 The test command is `make ci`, which runs lint, the unit and top-level
-tests, the coverage check, the synthesis elaboration checks and the
-mutants. `.ci/run` installs the Debian packages it needs and calls it.
+tests, the coverage check, the synthesis elaboration checks, the formal
+proofs and the mutants. `.ci/run` installs the Debian packages it needs and calls it.
 
 | Target | What it does |
 | --- | --- |
@@ -46,10 +46,10 @@ mutants. `.ci/run` installs the Debian packages it needs and calls it.
 | `make gls` | the netlists of `make synth` from unknown state: the reset bench on each build and `top_stream` on both (outside CI, `doc/synthesis.rst`) |
 | `make layout` | place and route of both builds from the netlists of `make synth`, then their figures (outside CI); `make layout-source` and `make layout-receiver` run one |
 | `make eqcheck` | proof that the netlist of `make synth` equals the RTL, for both builds (outside CI, `doc/synthesis.rst`) |
-| `make eqcheck-routed-<build>` | the same proof for the final netlist of the layout of `source` or `receiver` (outside CI) |
-| `make eqcheck-selftest` | the proof of the source netlist with a planted fault, which must fail (outside CI) |
+| `make eqcheck-routed-<build>` | proof, register by register, that the final netlist of the layout of `source` or `receiver` equals the netlist of `make synth` it was laid out from (outside CI) |
+| `make eqcheck-selftest` | the proof of the source netlist with a planted fault, which must fail (outside CI); `make eqcheck-selftest-routed` does the same for the routed source netlist |
 | `make model` | the Murphi models with rumur (outside CI) |
-| `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI) |
+| `make formal` | the SymbiYosys proofs of `doc/formal.rst` |
 | `make coverage` | every test that Verilator runs, then the line and branch coverage of `rtl/` and the cover points |
 | `make coverage-report` | that report from the runs already in `build/test/verilator/` |
 | `make coverage-check` | the same report, failing below 90 % of lines or of branches or on a cover point never hit |
