@@ -128,8 +128,9 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
   fewest reads in flight, repairs ahead of share order, parking, group epochs
   and the block-aligned 512-PSN window. Token-bucket pacer.
 - Host DMA with 16 reads of 256 bytes in flight (ARID = group), at most 12
-  of them for one group, into a 16 KiB transmit buffer of four segment
-  slots, with each group's segments offered in job order. Placement writes
+  of them for one group, into a 16 KiB transmit buffer of sixteen 1 KiB
+  slots, where a segment takes one, two or four aligned slots by its length,
+  with each group's segments offered in job order. Placement writes
   with completion records on one AWID, and release records. A write answered
   in error stops its group and gets no OK record. A disabled or stopped
   group's frames, CONFIRMs, SYNCs, release records and placements that have
