@@ -414,7 +414,7 @@ Aggregator
 - A child ACK that is not at or before *h* + 1 when it arrives is judged only
   after the tracker has taken every segment the node queued before it. Until
   then it waits, the child ACKs and NACKs behind it wait in arrival order,
-  and the node's own ACKs and NACKs are still taken. At most four segments
+  and the node's own ACKs and NACKs are still taken. At most 16 segments
   can be queued ahead of it (one per receive-buffer slot), so the wait is
   nil while placement keeps up and otherwise lasts until host memory has
   taken those segments' writes. Child frames that arrive while the control
@@ -1138,7 +1138,7 @@ Errors and their outcome
      - Outcome
    * - received frame fails validation
      - dropped whole, one counter, in the order of the counter table
-   * - DATA with no free receive-buffer slot
+   * - DATA or REPAIR that finds no free receive-buffer block of its size
      - dropped, DROP_NO_BUFFER
    * - duplicate or old segment
      - discarded, DUPLICATE
@@ -1262,10 +1262,15 @@ Budgets and default timing
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
+   * - receive buffer
+     - 16 KiB in 16 slots of 1 KiB. A DATA or REPAIR of up to 1, 2 or 4 KiB
+       of payload takes one, two or four aligned slots when its fourth beat
+       arrives, and is dropped (DROP_NO_BUFFER) if no free block of that size
+       exists then
    * - segments received
      - with host memory that answers at once, segments of 64 payload bytes
-       or more are taken back to back at the line rate. Shorter ones are
-       partly dropped (DROP_NO_BUFFER)
+       or more are taken back to back at the line rate, in any mix of
+       lengths. Shorter ones are partly dropped (DROP_NO_BUFFER)
    * - MAC stalled
      - while the MAC holds ``tready`` low, control frames that need an
        upstream frame queue and can be dropped (DROP_NO_BUFFER)
