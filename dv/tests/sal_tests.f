@@ -56,6 +56,7 @@ dv/checkers/sal_wheel_cover_bind.sv
 dv/tb/sal_tb_pkg.sv
 dv/tb/sal_tb_apb_if.sv
 dv/tb/sal_tb_apb.sv
+dv/tb/sal_tb_software.sv
 dv/tb/sal_tb_mac.sv
 dv/tb/sal_tb_mem.sv
 dv/tb/sal_tb_env.sv
