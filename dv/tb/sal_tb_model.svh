@@ -853,43 +853,60 @@ class sal_tb_model;
   endfunction
 
   // Highest ACK offset that the subtree of node may report, over its live members or,
-  // with every set, over all of them
+  // with every set, over all of them. The subtree is walked from a list rather than by
+  // recursion, because a recursive method called from a clocked process makes the
+  // ordering of the NBA region in Verilator grow past the memory of the machine.
   function int unsigned ack_bound(input int unsigned node, input int unsigned group, input bit every);
     int unsigned bound;
     int unsigned limit;
+    int unsigned pending[$];
     bound = 32'hFFFF_FFFF;
-    if (based[node][group]) begin
-      bound = off(group, complete_up_to(node, group));
-      limit = off(group, consumer[node][group]) + entries(node, group) - WINDOW_PSNS;
-      if (limit < bound) bound = limit;
-    end
-    for (int unsigned n = 1; n < nodes; n++) begin
-      if (parent[n][group] == int'(node) && member[n][group] && (live[n][group] || every)) begin
-        limit = ack_bound(n, group, every);
+    pending.push_back(node);
+    while (pending.size() != 0) begin
+      int unsigned member_node;
+      member_node = pending.pop_front();
+      if (based[member_node][group]) begin
+        limit = off(group, complete_up_to(member_node, group));
+        if (limit < bound) bound = limit;
+        limit = off(group, consumer[member_node][group]) + entries(member_node, group) - WINDOW_PSNS;
         if (limit < bound) bound = limit;
       end
-    end
-    if (virtual_parent[group] == int'(node)) begin
-      for (int c = 0; c < VIRTUAL_CHILDREN; c++) begin
-        if (virtual_used[group][c]) begin
-          limit = virtual_known[group][c] ? off(group, virtual_ack[group][c]) : 0;
-          if (limit < bound) bound = limit;
+      for (int unsigned n = 1; n < nodes; n++) begin
+        if (parent[n][group] == int'(member_node) && member[n][group] && (live[n][group] || every)) begin
+          pending.push_back(n);
+        end
+      end
+      if (virtual_parent[group] == int'(member_node)) begin
+        for (int c = 0; c < VIRTUAL_CHILDREN; c++) begin
+          if (virtual_used[group][c]) begin
+            limit = virtual_known[group][c] ? off(group, virtual_ack[group][c]) : 0;
+            if (limit < bound) bound = limit;
+          end
         end
       end
     end
     return bound;
   endfunction
 
+  // Walked from a list for the same reason as ack_bound
   function bit subtree_missing(input int unsigned node, input int unsigned group, input psn_t psn);
-    longint unsigned key;
-    key = key_node(node, group, psn);
-    if (!based[node][group] || !record_status.exists(key) || record_cycle[key] + NACK_GRACE_CYCLES > cycle) begin
-      return 1'b1;
+    int unsigned pending[$];
+    pending.push_back(node);
+    while (pending.size() != 0) begin
+      int unsigned member_node;
+      longint unsigned key;
+      member_node = pending.pop_front();
+      key = key_node(member_node, group, psn);
+      if (!based[member_node][group] || !record_status.exists(key) ||
+          record_cycle[key] + NACK_GRACE_CYCLES > cycle) begin
+        return 1'b1;
+      end
+      if (virtual_parent[group] == int'(member_node)) return 1'b1;
+      for (int unsigned n = 1; n < nodes; n++) begin
+        if (parent[n][group] == int'(member_node) && member[n][group]) pending.push_back(n);
+      end
     end
-    for (int unsigned n = 1; n < nodes; n++) begin
-      if (parent[n][group] == int'(node) && member[n][group] && subtree_missing(n, group, psn)) return 1'b1;
-    end
-    return virtual_parent[group] == int'(node);
+    return 1'b0;
   endfunction
 
   // FRAMES DELIVERED TO A NODE
