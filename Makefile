@@ -62,12 +62,13 @@ VERILATOR_TEST_FLAGS = --binary --timing --assert -Wall --x-initial unique --x-a
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The top-level bench holds 21 identical receivers, so the receiver is a
 # hierarchical block (lint/hierarchical.vlt), verilated and compiled once. Its
-# C++ is optimized for the long runs.
+# C++ is optimized for the long runs. Without optimization its build took 3
+# CPU-minutes less and top_repair_loss ran 6.5 times as long.
 VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hierarchical.vlt \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-# With every test included, the model around the receivers verilates for about
-# 14 minutes on one thread. A bench named in VERILATOR_SKIPPED runs in the
-# simulator only.
+# The environment's tasks are calls to the software model's class, which
+# Verilator compiles once, so the bench builds in about 7 CPU-minutes. A bench
+# named in VERILATOR_SKIPPED runs in the simulator only.
 VERILATOR_SKIPPED ?=
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
