@@ -217,6 +217,7 @@ module sal_tb_mem
         mem.reads.push_back(burst);
         if (mem.reads.size() > READS_MAX) fail($sformatf("node %0d has over 16 reads open", NODE));
         if (mem.reads.size() > mem.peak_reads) mem.peak_reads = mem.reads.size();
+        mem.note_read_id(int'(arid));
       end
 
       // READ DATA, in order per ID and interleaved across IDs

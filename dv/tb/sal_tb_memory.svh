@@ -146,4 +146,30 @@ class sal_tb_memory;
     id_latency_low[id] = latency_low;
     id_latency_high[id] = latency_high;
   endfunction
+
+  // READS IN FLIGHT OF ONE ARID
+  // Peaks by ARID, taken as each read address is accepted. A test clears them
+  // to measure a stretch of its own.
+  int unsigned peak_reads_of[int unsigned];
+
+  function int unsigned reads_of(input int unsigned id);
+    int unsigned open;
+    open = 0;
+    foreach (reads[i]) if (reads[i].id == id) open++;
+    return open;
+  endfunction
+
+  function void note_read_id(input int unsigned id);
+    int unsigned open;
+    open = reads_of(id);
+    if (!peak_reads_of.exists(id) || open > peak_reads_of[id]) peak_reads_of[id] = open;
+  endfunction
+
+  function int unsigned peak_of(input int unsigned id);
+    return peak_reads_of.exists(id) ? peak_reads_of[id] : 0;
+  endfunction
+
+  function void clear_read_peaks();
+    peak_reads_of.delete();
+  endfunction
 endclass
