@@ -56,6 +56,8 @@
 `include "sal_test_read_depth.svh"
 `include "sal_test_data_order.svh"
 `include "sal_test_doorbell_last.svh"
+`include "sal_test_buffer_mix.svh"
+`include "sal_test_buffer_repair.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -112,6 +114,8 @@ task automatic run_test(input string name);
     "read_depth": fork test_read_depth(); join_none
     "data_order": fork test_data_order(); join_none
     "doorbell_last": fork test_doorbell_last(); join_none
+    "buffer_mix": fork test_buffer_mix(); join_none
+    "buffer_repair": fork test_buffer_repair(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
