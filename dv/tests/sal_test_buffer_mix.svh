@@ -189,18 +189,20 @@ task automatic test_buffer_mix();
   end
 
   // SLOTS OF THE STRETCH
-  // A first read can wait for read tags, at most twice a read's latency and
-  // the R beats of 16 reads. An empty segment can wait for a full buffer to
-  // drain at the pacer's rate, behind a frame still being read.
+  // A segment given its slot waits for its buffer slots, at most until a full
+  // buffer and the frame on the wire have left at the pacer's rate. Its first
+  // read can then wait for read tags, at most twice a read's latency and the
+  // R beats of 16 reads. An empty segment is seen only when its frame leaves,
+  // after the buffer ahead of it has drained once more.
   read_wait = 64'd2 * (64'(BUFFER_MIX_LATENCY_HIGH) + 64'(READS_MAX) * 64'(BURST_BEATS));
   drain_wait = (64'(TX_SLOTS) * 64'd1024 + 64'(SEG_BYTES_MAX) +
                 (64'(TX_SLOTS) + 64'd1) * (64'(HDR_BYTES) + 64'(WIRE_OVERHEAD_BYTES))) * 64'd256 /
-               64'(BUFFER_MIX_PACE) + read_wait;
+               64'(BUFFER_MIX_PACE);
   total_low = 0;
   total_high = 0;
   total_seen = 0;
   foreach (groups[i]) begin
-    wait_of[i] = lengths[i] == 0 ? drain_wait : read_wait;
+    wait_of[i] = (lengths[i] == 0 ? 64'd2 : 64'd1) * drain_wait + read_wait;
     seen[i] = buffer_mix_seen(seen_cycle[i], end_cycle) - buffer_mix_seen(seen_cycle[i], begin_cycle) +
               repaired[i];
     slots_low[i] = buffer_mix_seen(seen_cycle[i], end_cycle) -
