@@ -19,15 +19,16 @@ endfunction
 // repair job takes the next slot, but it is taken only after the job ahead of
 // it, which can be a full segment waiting for four aligned slots. That job
 // waits at most for the 16 KiB in the buffer and the frame on the wire to
-// leave, needs two read latencies for its 16 reads at 12 per group, and its
-// frame can leave ahead of the repair. The repair then waits for its own read
-// and frame, with a CONFIRM on either side of it.
+// leave, needs two read latencies and its 256 beats for its 16 reads at 12
+// per group, and its frame can leave ahead of the repair. The repair then
+// waits for its own read and frame, with a CONFIRM on either side of it.
 function automatic longint unsigned buffer_repair_limit();
   longint unsigned limit;
   limit = 64'(TX_SLOTS) * buffer_repair_frame_cycles(1024);
   limit += buffer_repair_frame_cycles(SEG_BYTES_MAX);
-  limit += 64'd2 * 64'(BUFFER_REPAIR_LATENCY) + buffer_repair_frame_cycles(SEG_BYTES_MAX);
-  limit += 64'(BUFFER_REPAIR_LATENCY) + buffer_repair_frame_cycles(BUFFER_REPAIR_SHORT_LENGTH);
+  limit += 64'd2 * 64'(BUFFER_REPAIR_LATENCY) + 64'(SEG_BEATS_MAX) + buffer_repair_frame_cycles(SEG_BYTES_MAX);
+  limit += 64'(BUFFER_REPAIR_LATENCY) + 64'(BUFFER_REPAIR_SHORT_LENGTH) / 64'(KEEP_W) +
+           buffer_repair_frame_cycles(BUFFER_REPAIR_SHORT_LENGTH);
   limit += 64'd2 * buffer_repair_frame_cycles(0);
   return limit;
 endfunction
