@@ -46,9 +46,11 @@ task automatic test_read_depth();
               64'(LINE_COST_PER_BYTE) / 64'(LINE_CREDIT_PER_CYCLE);
   $display("read_depth: %0d DATA in %0d cycles, %0d at the line rate, peak %0d reads in flight",
            READ_DEPTH_MEASURED, span, line_span, peak);
-  check(peak == READ_DEPTH_READS,
-        $sformatf("group %0d held at most %0d reads in flight with work queued, expected %0d", READ_DEPTH_GROUP,
-                  peak, READ_DEPTH_READS));
+  // With the buffer full the frames on the wire, not the reads, set the pace,
+  // so fewer than 12 reads can cover the latency in the measured stretch.
+  check(peak_filling == READ_DEPTH_READS,
+        $sformatf("group %0d held at most %0d reads in flight while its fetch filled, expected %0d",
+                  READ_DEPTH_GROUP, peak_filling, READ_DEPTH_READS));
   check(span * READ_DEPTH_PERCENT <= line_span * 100,
         $sformatf("%0d DATA of %0d bytes took %0d cycles, the line carries them in %0d (%0d %% of the line rate)",
                   READ_DEPTH_MEASURED, READ_DEPTH_LENGTH, span, line_span, line_span * 100 / span));

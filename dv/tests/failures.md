@@ -248,16 +248,21 @@ withdrawn (review row D4, specification updated).
 Outcome: a group that holds a read tag takes another only while more than
 four are free, and reads issue by slot age (review row D7).
 
-## F15. Segments of 256 bytes get four reads in flight, so DATA falls short of the line rate (`top_read_depth`, open)
+## F15. Segments of 256 bytes get four reads in flight, so DATA falls short of the line rate (`top_read_depth`, settled)
 
 - Stimulus: one group, PARK_LIMIT 0, PACE_RATE 0xFFFF, 256-byte segments
   posted well ahead and acknowledged at once, every read answered after 192
   cycles.
-- Expected: 16 reads in flight and DATA at the line rate (specification,
-  "Budgets and default timing"). The test asks for 95 % of it.
+- Expected: the 12 reads one group may hold while the fetch fills, and DATA
+  at the line rate (specification, "Budgets and default timing"). The test
+  asks for 95 % of it.
 - Seen: at most 4 reads in flight, and 1,500 DATA take 91,665 cycles where
-  the line carries them in 39,628 (43 % of the line rate). This stays open in
-  this release, since the transmit buffer keeps four slots.
+  the line carries them in 39,628 (43 % of the line rate).
+
+Outcome: the transmit buffer has sixteen 1 KiB slots and a segment takes one,
+two or four of them by its length. The group reaches 12 reads while the
+buffer fills, holds 8 once the frames on the wire set the pace, and the 1,500
+DATA take 39,629 cycles.
 
 ## F16. Two DATA of a group leave out of PSN order (`top_data_order`, settled)
 
