@@ -70,6 +70,10 @@ VERILATOR_BENCH_FLAGS_dv-tests-sal_tests.sal_tb_top := --hierarchical lint/hiera
 # Verilator compiles once, so the bench builds in about 7 CPU-minutes. A bench
 # named in VERILATOR_SKIPPED runs in the simulator only.
 VERILATOR_SKIPPED ?=
+# The two repair-latency measurements run in the simulator only. In Verilator
+# they took 13 and 14 CPU-minutes against 8 and 9 in the simulator, and the
+# coverage of the other Verilator runs stays the same without them.
+VERILATOR_SKIPPED_TESTS ?= top_repair top_repair_full
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
 # TEST_PLUSARGS go to every test run.
@@ -154,8 +158,10 @@ endif
 
 TEST_SELECTED = $(if $(TESTS),$(filter $(TESTS),$(TEST_NAMES)),$(TEST_NAMES))
 BENCH_SELECTED = $(sort $(foreach test,$(TEST_SELECTED),$(TEST_BENCH_$(test))))
-VERILATOR_BENCHES = $(filter-out $(VERILATOR_SKIPPED),$(BENCH_SELECTED))
-VERILATOR_TESTS = $(foreach test,$(TEST_SELECTED),$(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
+VERILATOR_BENCHES = $(filter-out $(VERILATOR_SKIPPED),\
+  $(sort $(foreach test,$(filter-out $(VERILATOR_SKIPPED_TESTS),$(TEST_SELECTED)),$(TEST_BENCH_$(test)))))
+VERILATOR_TESTS = $(foreach test,$(filter-out $(VERILATOR_SKIPPED_TESTS),$(TEST_SELECTED)),\
+  $(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
 BENCH_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach bench,$(VERILATOR_BENCHES),$(BENCH_DIR)/verilator/$(bench)/result))
 TEST_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach test,$(VERILATOR_TESTS),$(TEST_DIR)/verilator/$(test)/result)) \
   $(if $(filter simulator,$(SIMULATORS)),$(foreach test,$(TEST_SELECTED),$(TEST_DIR)/simulator/$(test)/result))
@@ -178,7 +184,7 @@ test-lint-run:
 test-summary:
 	@for test in $(filter-out $(TEST_NAMES),$(TESTS)); do echo "FAIL  no test named $$test in $(TEST_LISTS)"; done
 	@$(if $(filter verilator,$(SIMULATORS)),$(if $(filter-out $(VERILATOR_TESTS),$(TEST_SELECTED)),\
-	  echo "NOT RUN in Verilator (top-level bench, see README): $(filter-out $(VERILATOR_TESTS),$(TEST_SELECTED))";))true
+	  echo "NOT RUN in Verilator (see README): $(filter-out $(VERILATOR_TESTS),$(TEST_SELECTED))";))true
 	@scripts/tests summary $(TEST_DIR)/summary.txt $(TEST_RESULTS)
 	@test -z "$(filter-out $(TEST_NAMES),$(TESTS))"
 
