@@ -66,24 +66,31 @@ parallel up to `NPROC`. Each test has `TEST_TIMEOUT` seconds (1,800) of
 wall-clock time, and its log, capture and timing sit in
 `build/test/<simulator>/<name>/`.
 
-Verilator compiles the unit benches without C++ optimization, because the
-tracker and repair benches each hold their tests in one function of about
-50 MB. The top-level bench is built once with every test and all 21
-receivers, and each test picks its receivers with `setup()`. Its build
-differs from the unit benches' in four ways:
+Every Verilator bench leaves loops of more than 100 statements rolled
+(`--unroll-stmts 100`). Unrolled, the tracker bench became 150 MB of C++ and
+its compiler took 6.4 GB per file. The unit benches are compiled without C++
+optimization and build in under a minute each. The top-level bench is built
+once with every test and all 21 receivers, and each test picks its receivers
+with `setup()`. Its build differs from the unit benches' in four ways:
 
 - The receiver is a hierarchical block, verilated and compiled once for all
   its instances (`lint/hierarchical.vlt`).
-- The register access of the software model is a method of the class in
-  `dv/tb/sal_tb_apb.sv`, because Verilator copies a module's task into every
-  call.
+- The environment's tasks are thin wrappers around methods of the software
+  model's class (`dv/tb/sal_tb_software.sv`, with the register access in
+  `dv/tb/sal_tb_apb.sv`), because Verilator copies a module's task into
+  every call. The methods hold no `fork` or delay, which the hierarchical
+  build refuses, and nothing that a clocked process reaches is recursive,
+  which made Verilator's scheduling of the bench grow past 13 GB.
 - Every test runs in a forked process of its own, so it becomes a C++
-  function of its own, and loops of more than 100 statements stay rolled
-  (`--unroll-stmts 100`).
-- Its C++ is compiled with `-O1`, since its largest file is 3 MB.
+  function of its own.
+- Its C++ is compiled with `-O1`. Without it the build takes 3 CPU-minutes
+  less and `top_repair_loss` runs 6.5 times as long.
 
-In the last CI run the build took 44 minutes of wall time and 52
-CPU-minutes, on eight cores that other jobs shared.
+The bench builds in about 7 CPU-minutes. `top_repair` and
+`top_repair_full`, the two repair-latency measurements, run in the simulator
+only (`VERILATOR_SKIPPED_TESTS`). In Verilator they took 13 and 14
+CPU-minutes against 8 and 9 in the simulator, and the line, branch and cover
+point figures of the other Verilator runs were the same without them.
 
 A bench named in `VERILATOR_SKIPPED` runs in the simulator only. The list
 is empty by default.
