@@ -692,5 +692,5 @@ stage matches the repair waiting behind the DATA already fetched into the
 transmit buffer, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial
 (98.2 µs) found its gap after 20.5 µs and spent 47.4 µs in suppression, so
-the margin at 4 groups is under 2 µs. The same test also runs in Verilator
-in ``make ci``, inside the 30 minutes each test is given.
+the margin at 4 groups is under 2 µs. ``make ci`` runs the test in the
+simulator only, as it does ``top_repair``.

@@ -39,7 +39,7 @@ proofs and the mutants. `.ci/run` installs the Debian packages it needs and call
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and on every common module |
-| `make test` | every unit and top-level test in Verilator and in the simulator, from a random start state; `TESTS="name ..."` picks tests, `SEED=n` overrides every test's own seed |
+| `make test` | every unit and top-level test in Verilator and in the simulator (`top_repair` and `top_repair_full` in the simulator only), from a random start state; `TESTS="name ..."` picks tests, `SEED=n` overrides every test's own seed |
 | `make elab` | synthesis elaboration of both builds, refusing latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line faults of `dv/mutants.tsv` of the units in `MUTANT_UNITS`, each applied to a copy and run against its unit test (`doc/mutants.rst`) |
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
