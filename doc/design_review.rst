@@ -12,7 +12,8 @@ The last column names the test, assertion or run that covers the row. A name
 marked "planned" does not exist yet, and the row is open until it does. For
 the top-level tests of rows S1 to P5 it also gives the result on the
 current RTL. Every test of the column runs in Verilator and in the
-simulator in ``make test``. A test that fails is listed in the known issues
+simulator in ``make test``, but for ``top_repair`` and ``top_repair_full``,
+which run in the simulator only. A test that fails is listed in the known issues
 with its case in the failure notes.
 
 .. list-table::
