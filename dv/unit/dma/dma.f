@@ -9,6 +9,7 @@ rtl/common/sal_skid.sv
 rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
 rtl/shared/sal_dma_read_tags.sv
+rtl/shared/sal_slot_alloc.sv
 rtl/shared/sal_dma_read_alloc.sv
 rtl/shared/sal_dma_read.sv
 rtl/shared/sal_dma_release.sv
