@@ -183,14 +183,15 @@ module sal_tracker_checker
 
   // ARRIVAL ORDER
   // A control event stamped with more segments than were taken has those
-  // segments still queued, never more than half the stamp's range.
+  // segments still queued, at most one per receive-buffer slot.
   seg_seq_t ctl_segs_ahead;
 
   assign ctl_segs_ahead = rx_track_ctl.seg_seq - seg_taken;
 
   a_ctl_segments_queued :
   assert property (@(posedge clk) disable iff (!checks_on)
-      rx_track_ctl_valid && (ctl_segs_ahead != '0) |-> rx_track_seg_valid && !ctl_segs_ahead[SEG_SEQ_W-1]);
+      rx_track_ctl_valid && (ctl_segs_ahead != '0)
+      |-> rx_track_seg_valid && (ctl_segs_ahead <= seg_seq_t'(BUF_SLOTS)));
 
   // Checked at issue as well as when taken, because a head that starts a
   // sweep acts before it leaves its queue.

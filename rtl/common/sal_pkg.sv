@@ -39,10 +39,17 @@ package sal_pkg;
   localparam int unsigned READS_MAX = 16;
   localparam int unsigned WRITES_MAX = 16;
   localparam int unsigned INFLIGHT_W = 5;
-  localparam int unsigned BUF_SLOTS = 4;
-  localparam int unsigned BUF_SLOT_W = 2;
-  localparam int unsigned BUF_WORDS = BUF_SLOTS * SEG_BEATS_MAX;
+  localparam int unsigned BUF_WORDS = 1024;
   localparam int unsigned BUF_ADDR_W = 10;
+  localparam int unsigned BUF_SLOTS = 16;  // 1 KiB receive-buffer slots
+  localparam int unsigned BUF_SLOT_W = 4;
+  localparam int unsigned BUF_SLOT_BEATS = BUF_WORDS / BUF_SLOTS;
+  localparam int unsigned BUF_SLOT_BEAT_W = 6;
+  localparam int unsigned BUF_SLOT_BYTES = BUF_SLOT_BEATS * KEEP_W;
+  localparam int unsigned BUF_SIZE_W = 2;  // log2 of the slots of a block
+  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_ONE = 2'd0;
+  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_PAIR = 2'd1;
+  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_QUAD = 2'd2;
   localparam int unsigned TX_SLOTS = 16;  // 1 KiB transmit-buffer slots
   localparam int unsigned TX_SLOT_W = 4;
   localparam int unsigned TX_SLOT_BEATS = BUF_WORDS / TX_SLOTS;
@@ -85,6 +92,7 @@ package sal_pkg;
   typedef logic [47:0] mac_t;
   typedef logic [31:0] ip_t;
   typedef logic [BUF_SLOT_W-1:0] buf_slot_t;
+  typedef logic [BUF_SIZE_W-1:0] buf_size_t;
   typedef logic [TX_SLOT_W-1:0] tx_slot_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [SEG_SEQ_W-1:0] seg_seq_t;

@@ -123,7 +123,7 @@ module sal_dma_wdata
   );
 
   assign dma_buf_rd_en = beat_step && !head_record;
-  assign dma_buf_rd_addr = {head_slot, head_burst, beat_q};
+  assign dma_buf_rd_addr = {head_slot, BUF_SLOT_BEAT_W'(0)} | BUF_ADDR_W'({head_burst, beat_q});
   assign wdata_free_valid = (dma_buf_rd_en && beat_final && head_seg_last) || (head_valid && head_free);
   assign wdata_free_slot = head_slot;
 

@@ -39,7 +39,7 @@ module sal_frame_rx
   localparam bit RECEIVER = BUILD == BUILD_RECEIVER;
   localparam int unsigned BEAT_W = 9;
   localparam int unsigned BYTES_W = 13;
-  localparam int unsigned SLOT_BEAT_W = BUF_ADDR_W - BUF_SLOT_W;
+  localparam int unsigned PAYLOAD_BEAT_W = $clog2(SEG_BEATS_MAX);
   localparam int unsigned CHECK_REASONS = 12;
   localparam int unsigned REASONS = CHECK_REASONS + 4;
   localparam int unsigned REASON_W = $clog2(REASONS);
@@ -128,11 +128,13 @@ module sal_frame_rx
   logic                                      alloc_try;
   logic                                      alloc;
   buf_slot_t                                 alloc_slot;
+  buf_size_t                                 alloc_size;
   logic                                      has_slot_q;
   buf_slot_t                                 slot_q;
+  buf_size_t                                 slot_size_q;
   logic                                      has_slot_cur;
   buf_slot_t                                 slot_cur;
-  logic      [    BUF_SLOTS-1:0]             slot_free;
+  logic      [    BUF_SLOTS-1:0]             slot_used;
 
   tail_t                                     tail_s1_d;
   tail_t                                     tail_s1_q;
@@ -280,51 +282,105 @@ module sal_frame_rx
       .check_rx_down       (check_down)
   );
 
-  // RECEIVE BUFFER SLOT
-  // A DATA or REPAIR frame takes its slot at the fourth beat, where the
-  // opcode is already captured and before the first payload beat.
+  // RECEIVE BUFFER BLOCK
+  // A DATA or REPAIR frame takes a block of one, two or four aligned slots at
+  // the fourth beat, where the opcode is already captured and before the first
+  // payload beat. The size comes from the IP total length of the second beat.
+  // A free names the block's first slot, and the size kept for that slot
+  // returns the whole block.
   assign alloc_try = RECEIVER && hdr_full
       && ((opcode_e'(hdr_q[2][OPCODE_BIT+:8]) == OP_DATA)
       || (opcode_e'(hdr_q[2][OPCODE_BIT+:8]) == OP_REPAIR));
 
   if (RECEIVER) begin : g_slots
-    logic [BUF_SLOTS-1:0] free_q;
-    logic [BUF_SLOTS-1:0] free_d;
-    logic [BUF_SLOTS-1:0] alloc_onehot;
-    logic [BUF_SLOTS-1:0] return_onehot;
+    localparam int unsigned SIZES = 3;
+    localparam int unsigned PAIR_SLOTS = 2;
+    localparam int unsigned ETH_HDR_BYTES = 14;
+    localparam int unsigned IP_TOTAL_BYTE = ETH_HDR_BYTES + 2 - KEEP_W;  // in the second beat
+    localparam logic [15:0] PAYLOAD_OFFSET = 16'(HDR_BYTES - ETH_HDR_BYTES);
+    localparam logic [15:0] ONE_TOTAL_MAX = PAYLOAD_OFFSET + 16'(BUF_SLOT_BYTES);
+    localparam logic [15:0] PAIR_TOTAL_MAX = PAYLOAD_OFFSET + 16'(PAIR_SLOTS * BUF_SLOT_BYTES);
+
+    logic      [         15:0]                 ip_total_len;
+    buf_size_t                                 size_d;
+    buf_size_t                                 size_q;
+    logic      [    SIZES-1:0]                 fits;
+    logic      [BUF_SLOTS-1:0]                 entry_free;
+    logic      [BUF_SLOTS-1:0][BUF_SIZE_W-1:0] entry_size;
+
+    // BLOCK SIZE
+    // Registered from the second beat while the third arrives, so the fourth
+    // beat only selects a flag. A bad length field picks some size and the
+    // frame is dropped by the length checks.
+    assign ip_total_len = {hdr_q[1][8*IP_TOTAL_BYTE+:8], hdr_q[1][8*(IP_TOTAL_BYTE+1)+:8]};
 
     always_comb begin
-      alloc_slot = '0;
-      for (int slot = BUF_SLOTS - 1; slot >= 0; slot--) begin
-        if (free_q[slot]) begin
-          alloc_slot = buf_slot_t'(slot);
-        end
+      if (ip_total_len > PAIR_TOTAL_MAX) begin
+        size_d = BUF_SIZE_QUAD;
+      end else if (ip_total_len > ONE_TOTAL_MAX) begin
+        size_d = BUF_SIZE_PAIR;
+      end else begin
+        size_d = BUF_SIZE_ONE;
       end
     end
 
-    assign alloc = alloc_try && (free_q != '0);
-    assign alloc_onehot = alloc ? (BUF_SLOTS'(1) << alloc_slot) : '0;
-    assign return_onehot = (track_rx_free_valid ? (BUF_SLOTS'(1) << track_rx_free_slot) : '0)
-        | (dma_rx_free_valid ? (BUF_SLOTS'(1) << dma_rx_free_slot) : '0)
-        | (drop_slot ? (BUF_SLOTS'(1) << tail_s3_q.slot) : '0);
-    assign free_d = (free_q & ~alloc_onehot) | return_onehot;
-
     sal_reg #(
-        .WIDTH      (BUF_SLOTS),
-        .RESET_VALUE('1)
-    ) u_free (
+        .WIDTH(BUF_SIZE_W)
+    ) u_size (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (alloc || (return_onehot != '0)),
-        .d    (free_d),
-        .q    (free_q)
+        .en   (in_valid_q && (beat_cur == BEAT_W'(2)) && (size_d != size_q)),
+        .d    (size_d),
+        .q    (size_q)
     );
 
-    assign slot_free = free_q;
+    // RETURN
+    // The three frees of a cycle name distinct blocks, all in use.
+    always_comb begin
+      entry_free = '0;
+      if (track_rx_free_valid) begin
+        entry_free[track_rx_free_slot] = 1'b1;
+      end
+      if (dma_rx_free_valid) begin
+        entry_free[dma_rx_free_slot] = 1'b1;
+      end
+      if (drop_slot) begin
+        entry_free[tail_s3_q.slot] = 1'b1;
+      end
+    end
+
+    sal_slot_alloc #(
+        .SLOTS (BUF_SLOTS),
+        .SIZE_W(BUF_SIZE_W)
+    ) u_slots (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .take      (alloc),
+        .take_size (size_q),
+        .take_slot (alloc_slot),
+        .fits      (fits),
+        .entry_free(entry_free),
+        .entry_size(entry_size),
+        .slot_used (slot_used)
+    );
+
+    always_comb begin
+      case (size_q)
+        BUF_SIZE_PAIR: alloc = alloc_try && fits[BUF_SIZE_PAIR];
+        BUF_SIZE_QUAD: alloc = alloc_try && fits[BUF_SIZE_QUAD];
+        default:       alloc = alloc_try && fits[BUF_SIZE_ONE];
+      endcase
+    end
+
+    assign alloc_size = size_q;
+
+    logic unused_entry_size;
+    assign unused_entry_size = ^entry_size;
   end else begin : g_no_slots
     assign alloc = 1'b0;
     assign alloc_slot = '0;
-    assign slot_free = '0;
+    assign alloc_size = '0;
+    assign slot_used = '0;
   end
 
   sal_reg u_has_slot (
@@ -336,21 +392,28 @@ module sal_frame_rx
   );
 
   sal_reg_nr #(
-      .WIDTH(BUF_SLOT_W)
+      .WIDTH(BUF_SLOT_W + BUF_SIZE_W)
   ) u_slot (
       .clk(clk),
       .en (alloc),
-      .d  (alloc_slot),
-      .q  (slot_q)
+      .d  ({alloc_slot, alloc_size}),
+      .q  ({slot_q, slot_size_q})
   );
 
   assign has_slot_cur = alloc || has_slot_q;
   assign slot_cur = alloc ? alloc_slot : slot_q;
 
   // PAYLOAD WRITE
+  logic [PAYLOAD_BEAT_W-1:0] payload_beat;
+  logic                      payload_in_block;
+
+  // Beats past the block are not written. Such a frame has a wrong length
+  // field and is dropped.
+  assign payload_beat = PAYLOAD_BEAT_W'(beat_cur - BEAT_W'(HDR_BEATS));
+  assign payload_in_block = (payload_beat >> (4'(BUF_SLOT_BEAT_W) + 4'(slot_size_q))) == '0;
   assign rx_buf_wr_en = RECEIVER && in_valid_q && has_slot_q && (beat_cur > LAST_HDR_BEAT)
-      && (beat_cur < PAYLOAD_END);
-  assign rx_buf_wr_addr = {slot_q, SLOT_BEAT_W'(beat_cur - BEAT_W'(HDR_BEATS))};
+      && (beat_cur < PAYLOAD_END) && payload_in_block;
+  assign rx_buf_wr_addr = {slot_q, BUF_SLOT_BEAT_W'(0)} | BUF_ADDR_W'(payload_beat);
   assign rx_buf_wr_data = in_beat_q.data;
 
   // FRAME END
@@ -471,7 +534,7 @@ module sal_frame_rx
     ctl_d.epoch = check_epoch;
     ctl_d.seg_seq = seg_pushed_q;
   end
-  logic                   up_push_ready;
+  logic up_push_ready;
 
   sal_fifo #(
       .WIDTH($bits(ctl_evt_t)),
@@ -523,7 +586,7 @@ module sal_frame_rx
 
     assign down_full = down_count == CTL_COUNT_W'(CTL_DEPTH);
 
-    // One entry per buffer slot, so a committed segment always finds room.
+    // One entry per slot, so a committed segment always finds room.
     sal_fifo #(
         .WIDTH($bits(rx_seg_t)),
         .DEPTH(SEG_DEPTH)
@@ -601,7 +664,7 @@ module sal_frame_rx
 
   logic unused_signals;
   assign unused_signals = ^{
-    up_push_ready, slot_free, check_len, check_down, tail_s3_q.bytes, down_queue_ready, seg_queue_ready
+    up_push_ready, slot_used, check_len, check_down, tail_s3_q.bytes, down_queue_ready, seg_queue_ready
   };
 
 endmodule

@@ -380,10 +380,18 @@ module tb_sal_dma_receiver;
     return 1'b0;
   endfunction
 
+  // Slots of the block a segment of this length takes
+  function automatic int block_slots(input int len);
+    if (len > 2 * BUF_SLOT_BYTES) return 4;
+    if (len > BUF_SLOT_BYTES) return 2;
+    return 1;
+  endfunction
+
   function automatic place_job make_job();
     place_job made;
     group_t   group;
     int       free_slot;
+    int       block;
 
     group = group_t'($urandom_range(groups_used - 1));
     if (group_closed[group] || cycle < reopened_at[group] + 4) begin
@@ -405,16 +413,6 @@ module tb_sal_dma_receiver;
     end
 
     if (made.ok) begin
-      free_slot = -1;
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
-        if (slot_owner[slot] == null && free_slot < 0) begin
-          free_slot = slot;
-        end
-      end
-      if (free_slot < 0) begin
-        return null;
-      end
-      made.slot   = buf_slot_t'(free_slot);
       made.opcode = chance(50) ? OP_DATA : OP_REPAIR;
       if (use_fixed_len) begin
         made.len = fixed_len;
@@ -425,13 +423,41 @@ module tb_sal_dma_receiver;
       end
       made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
 
-      // The frame receiver fills the whole slot, so stray reads show up
-      made.words  = new[SEG_BEATS_MAX];
+      // A block of one, two or four aligned slots by length, at a random free place
+      block = block_slots(made.len);
+      free_slot = -1;
+      for (
+          int first = $urandom_range(BUF_SLOTS - 1) & ~(block - 1)
+          ,
+          tries = 0;
+          tries < BUF_SLOTS / block;
+          first = (first + block) % BUF_SLOTS, tries++
+      ) begin
+        bit taken;
+        taken = 1'b0;
+        for (int offset = 0; offset < block; offset++) begin
+          taken |= slot_owner[first+offset] != null;
+        end
+        if (!taken && free_slot < 0) begin
+          free_slot = first;
+        end
+      end
+      if (free_slot < 0) begin
+        return null;
+      end
+      made.slot  = buf_slot_t'(free_slot);
+
+      // The frame receiver fills the whole block, so stray reads show up
+      made.words = new[SEG_BEATS_MAX];
       for (int word = 0; word < SEG_BEATS_MAX; word++) begin
         made.words[word] = random_word();
-        rx_buffer[{made.slot, 8'(word)}] = made.words[word];
+        if (word < block * BUF_SLOT_BEATS) begin
+          rx_buffer[free_slot*BUF_SLOT_BEATS+word] = made.words[word];
+        end
       end
-      slot_owner[made.slot] = made;
+      for (int offset = 0; offset < block; offset++) begin
+        slot_owner[free_slot+offset] = made;
+      end
     end else begin
       made.slot = buf_slot_t'($urandom);
       made.opcode = opcode_e'(8'($urandom));
@@ -508,8 +534,10 @@ module tb_sal_dma_receiver;
       owner = slot_owner[buf_rd_addr[BUF_ADDR_W-1-:BUF_SLOT_W]];
       check(owner != null && owner.accepted, $sformatf(
             "buffer read at %h of a slot no job holds", buf_rd_addr));
-      check(int'(buf_rd_addr[7:0]) < ((owner == null) ? 0 : (owner.len + KEEP_W - 1) / KEEP_W),
-            $sformatf("buffer read at %h past the payload", buf_rd_addr));
+      check(
+          (owner == null) || (int'(buf_rd_addr) - int'(owner.slot) * BUF_SLOT_BEATS
+            < (owner.len + KEEP_W - 1) / KEEP_W),
+          $sformatf("buffer read at %h past the payload", buf_rd_addr));
       if (owner != null) begin
         owner.words_read++;
       end
@@ -521,8 +549,8 @@ module tb_sal_dma_receiver;
     if (rx_free_valid) begin
       place_job owner;
       owner = slot_owner[rx_free_slot];
-      check(owner != null && owner.accepted, $sformatf("slot %0d returned with no job", rx_free_slot
-            ));
+      check(owner != null && owner.accepted && (owner.slot == rx_free_slot), $sformatf(
+            "slot %0d returned with no job whose block starts there", rx_free_slot));
       if (owner != null) begin
         check(
             owner.words_read == (owner.no_payload ? owner.beats_seen : (owner.len + KEEP_W - 1) / KEEP_W),
@@ -534,9 +562,9 @@ module tb_sal_dma_receiver;
             break;
           end
         end
-        slot_owner[owner.slot] = null;
-        for (int word = 0; word < SEG_BEATS_MAX; word++) begin
-          rx_buffer[{owner.slot, 8'(word)}] = random_word();
+        for (int word = 0; word < block_slots(owner.len) * BUF_SLOT_BEATS; word++) begin
+          slot_owner[int'(owner.slot)+word/BUF_SLOT_BEATS] = null;
+          rx_buffer[int'(owner.slot)*BUF_SLOT_BEATS+word]  = random_word();
         end
       end
     end

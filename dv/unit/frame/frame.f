@@ -10,6 +10,7 @@ rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
 rtl/shared/sal_pacer.sv
 rtl/shared/sal_frame_tx.sv
+rtl/shared/sal_slot_alloc.sv
 rtl/shared/sal_frame_rx_check.sv
 rtl/shared/sal_frame_rx.sv
 dv/checkers/sal_fifo_checker.sv

@@ -430,7 +430,7 @@ module tb_frame_loop (
               && (rcv_seg.len == item.len),
             "segment at the receiver differs");
         for (int i = 0; i < item.payload.size(); i++) begin
-          if (rx_buffer[{rcv_seg.slot, 8'(i/16)}][8*(i%16)+:8] != item.payload[i]) begin
+          if (rx_buffer[int'(rcv_seg.slot)*BUF_SLOT_BEATS+i/16][8*(i%16)+:8] != item.payload[i]) begin
             check(1'b0, $sformatf("payload byte %0d differs", i));
             break;
           end

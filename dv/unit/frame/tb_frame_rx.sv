@@ -57,7 +57,10 @@ module tb_frame_rx #(
     bytes_t   payload;
     bit       counted;
     int       stat;
-    bit       allocates;  // may take a receive-buffer slot
+    bit       allocates;  // may take a receive-buffer block
+    bit       cut;  // cut by a reset
+    int       block_first;  // first slot of the block taken, or -1
+    int       block_span;
     bit       holds_up;
     bit       holds_down;
   endclass
@@ -67,6 +70,11 @@ module tb_frame_rx #(
     int        due;
     bit        dma_port;
   } slot_return_t;
+
+  typedef struct {
+    int due;
+    int first;
+  } drop_free_t;
 
   // DUT PORTS
   logic                          clk = 1'b0;
@@ -124,8 +132,12 @@ module tb_frame_rx #(
   bit                            hold_down;
   int                            ready_percent;
   int                            return_delay_max;
-  int                            seg_inflight;
-  int                            seg_held;
+  bit                            slot_used        [BUF_SLOTS];
+  int                            slot_block       [BUF_SLOTS];  // slots of the block from its first
+  drop_free_t                    drop_frees       [        $];
+  int                            release_slots    [        $];  // freed while the others are held
+  int                            slots_peak;
+  int                            block_takes      [        3];  // by log2 of the block's slots
   int                            segments_passed;  // stamped on the control events behind them
   int                            up_inflight;
   int                            up_held;
@@ -472,13 +484,10 @@ module tb_frame_rx #(
   endfunction
 
   // FRAME START DECISION
-  // A frame starts only when its outcome is certain: a slot or queue entry
-  // is either surely free or surely taken by frames already accepted.
+  // A frame starts only when its outcome is certain: a control queue entry
+  // is either surely free or surely taken by frames already accepted. The
+  // buffer model decides a segment's block at its fourth beat.
   function automatic bit outcome_known(rx_frame frame);
-    if (frame.allocates && (seg_inflight + seg_held >= BUF_SLOTS)
-        && !(hold_slots && seg_held == BUF_SLOTS)) begin
-      return 1'b0;
-    end
     if (frame.holds_up && (up_inflight + up_held >= CTL_QUEUE)
         && !(hold_up && up_held == CTL_QUEUE)) begin
       return 1'b0;
@@ -497,9 +506,15 @@ module tb_frame_rx #(
       frames_ignored++;
       return;
     end
+    frame.block_first = -1;
+    frame.block_span = 0;
+    if (frame.allocates) begin
+      // Decided at the fourth beat, when the block is taken
+      expected_stats.push_back(frame);
+      return;
+    end
     if (frame.reason == REASON_PASS) begin
-      if (((frame.kind == KIND_SEGMENT) && (seg_held == BUF_SLOTS))
-          || ((frame.kind == KIND_UP) && (up_held == CTL_QUEUE))
+      if (((frame.kind == KIND_UP) && (up_held == CTL_QUEUE))
           || ((frame.kind == KIND_DOWN) && (down_held == CTL_QUEUE))) begin
         frame.reason = int'(ST_DROP_NO_BUFFER);
       end
@@ -519,7 +534,6 @@ module tb_frame_rx #(
     end else begin
       frame.stat = frame.reason;
     end
-    if (frame.allocates) seg_inflight++;
     if (frame.holds_up) up_inflight++;
     if (frame.holds_down) down_inflight++;
     expected_stats.push_back(frame);
@@ -531,14 +545,113 @@ module tb_frame_rx #(
     expected_up = {};
     expected_down = {};
     returns = {};
-    seg_inflight = 0;
-    seg_held = 0;
+    foreach (slot_used[slot]) slot_used[slot] = 1'b0;
+    drop_frees = {};
+    release_slots = {};
+    if (sending != null) sending.cut = 1'b1;
     segments_passed = 0;
     up_inflight = 0;
     up_held = 0;
     down_inflight = 0;
     down_held = 0;
     synced = 1'b0;
+  endfunction
+
+  // RECEIVE BUFFER MODEL
+  // Blocks are modelled by the packing rule: one slot goes to the first free
+  // slot of the first quad with the fewest free slots, a pair to the first
+  // free pair whose partner pair is in use and otherwise the first free pair,
+  // and four slots to the first empty quad.
+  function automatic void free_block(input int first);
+    check(slot_used[first] && (slot_block[first] > 0), $sformatf(
+          "block at slot %0d freed while not taken", first));
+    for (int slot = first; slot < first + slot_block[first]; slot++) slot_used[slot] = 1'b0;
+  endfunction
+
+  function automatic bit run_free(input int first, input int slots);
+    for (int slot = first; slot < first + slots; slot++) begin
+      if (slot_used[slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int pick_block(input int slots);
+    int best_count;
+    int best_quad;
+    int count;
+    case (slots)
+      1: begin
+        best_count = 5;
+        best_quad  = -1;
+        for (int quad = 0; quad < BUF_SLOTS / 4; quad++) begin
+          count = 0;
+          for (int slot = 4 * quad; slot < 4 * quad + 4; slot++) count += !slot_used[slot];
+          if ((count > 0) && (count < best_count)) begin
+            best_count = count;
+            best_quad  = quad;
+          end
+        end
+        if (best_quad < 0) return -1;
+        for (int slot = 4 * best_quad; slot < 4 * best_quad + 4; slot++) begin
+          if (!slot_used[slot]) return slot;
+        end
+      end
+      2: begin
+        for (int first = 0; first < BUF_SLOTS; first += 2) begin
+          if (run_free(first, 2) && !run_free(first ^ 2, 2)) return first;
+        end
+        for (int first = 0; first < BUF_SLOTS; first += 2) begin
+          if (run_free(first, 2)) return first;
+        end
+      end
+      default: begin
+        for (int first = 0; first < BUF_SLOTS; first += 4) begin
+          if (run_free(first, 4)) return first;
+        end
+      end
+    endcase
+    return -1;
+  endfunction
+
+  // The fourth beat of a DATA or REPAIR frame takes a block sized by the IP
+  // total length, after every free that reaches the buffer map by then.
+  function automatic void take_block(rx_frame frame);
+    int payload_bytes;
+    int first;
+    int used;
+    for (int i = 0; i < drop_frees.size(); i++) begin
+      if (drop_frees[i].due <= int'(cycle)) begin
+        free_block(drop_frees[i].first);
+        drop_frees.delete(i);
+        i--;
+      end
+    end
+    payload_bytes = int'({frame.beats[1].data[7:0], frame.beats[1].data[15:8]}) - 50;
+    frame.block_span = (payload_bytes > 2 * BUF_SLOT_BYTES) ? 4 :
+        (payload_bytes > BUF_SLOT_BYTES) ? 2 : 1;
+    first = pick_block(frame.block_span);
+    frame.block_first = first;
+    if (first >= 0) begin
+      for (int slot = first; slot < first + frame.block_span; slot++) slot_used[slot] = 1'b1;
+      slot_block[first] = frame.block_span;
+      block_takes[$clog2(frame.block_span)]++;
+      used = 0;
+      foreach (slot_used[slot]) used += slot_used[slot];
+      if (used > slots_peak) slots_peak = used;
+    end
+
+    if ((frame.reason == REASON_PASS) && (first < 0)) begin
+      frame.reason = int'(ST_DROP_NO_BUFFER);
+    end
+    if (frame.reason == REASON_PASS) begin
+      frame.stat = int'(ST_RX_DATA) + frame.opcode - 1;
+      frame.evt.epoch = track_epoch[frame.evt.group];
+      frame.evt.seg_seq = seg_seq_t'(segments_passed);
+      expected_segs.push_back(frame);
+      segments_passed++;
+    end else begin
+      frame.stat = frame.reason;
+    end
   endfunction
 
   // MAC DRIVER
@@ -562,6 +675,16 @@ module tb_frame_rx #(
         start_frame(sending, ready);
       end else begin
         stall_cycles++;
+      end
+    end
+    if ((sending != null) && sending.counted && !sending.cut && sending.allocates) begin
+      if (beat_index == 3) begin
+        take_block(sending);
+      end
+      // A dropped frame's block returns when its decision is made
+      if ((beat_index == sending.beats.size() - 1) && (sending.block_first >= 0)
+          && (sending.reason != REASON_PASS)) begin
+        drop_frees.push_back('{due: int'(cycle) + 4, first: sending.block_first});
       end
     end
     if (sending != null) begin
@@ -596,12 +719,11 @@ module tb_frame_rx #(
     frame = expected_stats.pop_front();
     check(index == frame.stat, $sformatf(
           "frame counted as %0d, expected %0d (%0d beats)", index, frame.stat, frame.beats.size()));
-    if (frame.allocates) seg_inflight--;
     if (frame.holds_up) up_inflight--;
     if (frame.holds_down) down_inflight--;
     if (frame.reason == REASON_PASS) begin
       case (frame.kind)
-        KIND_SEGMENT: seg_held++;
+        KIND_SEGMENT: ;
         KIND_UP: up_held++;
         default: down_held++;
       endcase
@@ -625,8 +747,10 @@ module tb_frame_rx #(
               && (seg.group == frame.evt.group) && (seg.psn == frame.evt.psn)
               && (seg.len == frame.len) && (seg.epoch == track_epoch[frame.evt.group]),
             "segment record differs");
+        check(int'(seg.slot) == frame.block_first, $sformatf(
+              "segment in the block at slot %0d, expected %0d", seg.slot, frame.block_first));
         for (int i = 0; i < frame.payload.size(); i++) begin
-          if (rx_buffer[{seg.slot, 8'(i/16)}][8*(i%16)+:8] != frame.payload[i]) begin
+          if (rx_buffer[int'(seg.slot)*BUF_SLOT_BEATS+i/16][8*(i%16)+:8] != frame.payload[i]) begin
             check(1'b0, $sformatf("payload byte %0d of PSN %h differs", i, seg.psn));
             break;
           end
@@ -665,24 +789,23 @@ module tb_frame_rx #(
     dma_used   = 1'b0;
     track_free_valid <= 1'b0;
     dma_free_valid   <= 1'b0;
-    if (!hold_slots) begin
-      for (int i = 0; i < returns.size(); i++) begin
-        if (returns[i].due <= int'(cycle)) begin
-          if (!returns[i].dma_port && !track_used) begin
-            track_free_valid <= 1'b1;
-            track_free_slot  <= returns[i].slot;
-            track_used = 1'b1;
-            returns.delete(i);
-            seg_held--;
-            i--;
-          end else if (returns[i].dma_port && !dma_used) begin
-            dma_free_valid <= 1'b1;
-            dma_free_slot  <= returns[i].slot;
-            dma_used = 1'b1;
-            returns.delete(i);
-            seg_held--;
-            i--;
-          end
+    for (int i = 0; i < returns.size(); i++) begin
+      if ((returns[i].due <= int'(cycle))
+          && (!hold_slots || (int'(returns[i].slot) inside {release_slots}))) begin
+        if (!returns[i].dma_port && !track_used) begin
+          track_free_valid <= 1'b1;
+          track_free_slot  <= returns[i].slot;
+          track_used = 1'b1;
+          free_block(int'(returns[i].slot));
+          returns.delete(i);
+          i--;
+        end else if (returns[i].dma_port && !dma_used) begin
+          dma_free_valid <= 1'b1;
+          dma_free_slot  <= returns[i].slot;
+          dma_used = 1'b1;
+          free_block(int'(returns[i].slot));
+          returns.delete(i);
+          i--;
         end
       end
     end
@@ -738,6 +861,36 @@ module tb_frame_rx #(
     repeat (8) @(posedge clk);
   endtask
 
+  // Every frame sent is counted and every segment taken
+  task automatic wait_decided();
+    while ((stimulus.size() > 0) || (sending != null) || (expected_stats.size() > 0)
+           || (expected_segs.size() > 0)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // DATA whose IP total length names 64 payload bytes over a longer payload
+  function automatic rx_frame short_field_frame(input int len);
+    rx_frame frame;
+    frame = make_frame(1, BREAK_NONE, BREAK_NONE, len);
+    frame.beats[1].data[15:0] = {8'(16'd114), 8'(16'd114 >> 8)};
+    classify(frame);
+    check(frame.reason != REASON_PASS, "a frame with a short length field passes the model");
+    return frame;
+  endfunction
+
+  // Mostly short segments with full ones among them
+  function automatic int mixed_len();
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom_range(BUF_SLOT_BYTES, 64);
+      1: return $urandom_range(2 * BUF_SLOT_BYTES, BUF_SLOT_BYTES + 1);
+      2: return $urandom_range(SEG_BYTES_MAX, 2 * BUF_SLOT_BYTES + 1);
+      default: return $urandom_range(256, 64);
+    endcase
+  endfunction
+
   task automatic send_random(input int count);
     for (int i = 0; i < count; i++) stimulus.push_back(random_frame());
     wait_drained();
@@ -746,6 +899,7 @@ module tb_frame_rx #(
   // TEST SEQUENCE
   initial begin
     int unsigned ignored_before;
+    int unsigned no_buffer_before;
     wait (run);
     passed = 0;
     failed = 0;
@@ -824,6 +978,79 @@ module tb_frame_rx #(
     wait_drained();
     check(stall_cycles == 0, $sformatf(
           "back-to-back control frames stalled %0d cycles", stall_cycles));
+
+    // DATA and REPAIR of mixed lengths back to back, with quick and slow
+    // returns, so blocks of every size are taken, packed and freed
+    if (RECEIVER) begin
+      phase("mixed segment lengths at the line rate");
+      gap_max = 0;
+      ready_percent = 100;
+      slots_peak = 0;
+      foreach (block_takes[size]) block_takes[size] = 0;
+      for (int round = 0; round < 2; round++) begin
+        return_delay_max = (round == 0) ? 20 : 600;
+        for (int i = 0; i < 300; i++) begin
+          stimulus.push_back(make_frame(1 + $urandom_range(1), BREAK_NONE, BREAK_NONE, mixed_len()
+                             ));
+        end
+        wait_drained();
+      end
+      check(block_takes[0] > 0 && block_takes[1] > 0 && block_takes[2] > 0, $sformatf(
+            "blocks taken: %0d of one slot, %0d of two, %0d of four",
+            block_takes[0],
+            block_takes[1],
+            block_takes[2]
+            ));
+      check(slots_peak == BUF_SLOTS, $sformatf("at most %0d slots were in use", slots_peak));
+
+      // Eight pairs fill the buffer, and freeing one pair of each quad leaves
+      // eight free slots but no free quad
+      phase("full segment with no free quad");
+      hold_slots = 1'b1;
+      return_delay_max = 0;
+      for (int i = 0; i < BUF_SLOTS / 2; i++) begin
+        stimulus.push_back(
+            make_frame(
+            1, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES + 1 + $urandom_range(BUF_SLOT_BYTES - 1)));
+      end
+      wait_decided();
+      release_slots = {0, 4, 8, 12};
+      while (returns.size() > BUF_SLOTS / 4) @(posedge clk);
+      release_slots = {};
+      no_buffer_before = stat_seen[ST_DROP_NO_BUFFER];
+      stimulus.push_back(make_frame(
+                         1,
+                         BREAK_NONE,
+                         BREAK_NONE,
+                         2 * BUF_SLOT_BYTES + 1 + $urandom_range(
+                             SEG_BYTES_MAX - 2 * BUF_SLOT_BYTES - 1)
+                         ));
+      wait_decided();
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
+            "a full segment was not dropped with no free quad");
+      stimulus.push_back(make_frame(2, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES + 1));
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, 1));
+      wait_decided();
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
+            "a pair or a single slot was dropped with free pairs left");
+      hold_slots = 1'b0;
+      wait_drained();
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, SEG_BYTES_MAX));
+      wait_drained();
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
+            "a full segment was dropped with the buffer empty");
+
+      // A frame whose IP total length claims one slot but that carries three
+      // takes one slot, between two held segments whose payload must survive
+      phase("payload longer than its length field");
+      hold_slots = 1'b1;
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES));
+      stimulus.push_back(short_field_frame(3 * BUF_SLOT_BYTES));
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES));
+      wait_decided();
+      hold_slots = 1'b0;
+      wait_drained();
+    end
 
     // Full queues: DATA with every slot taken, control frames with a full queue
     phase("full queues");

@@ -936,7 +936,10 @@ module tb_sal_tracker;
     s.group      = group_t'(g);
     s.psn        = psn_t'(psn);
     s.len        = len_t'($urandom_range(0, 4096));
+    // First slot of a block of one, two or four slots by length
     s.slot       = buf_slot_t'($urandom_range(0, BUF_SLOTS - 1));
+    if (s.len > len_t'(2 * BUF_SLOT_BYTES)) s.slot &= ~buf_slot_t'(3);
+    else if (s.len > len_t'(BUF_SLOT_BYTES)) s.slot &= ~buf_slot_t'(1);
     s.flags.last = last;
     s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
