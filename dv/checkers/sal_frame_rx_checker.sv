@@ -52,10 +52,13 @@ module sal_frame_rx_checker
 
   // RECEIVE BUFFER BLOCKS
   // A model of the slot map, kept from the takes and the frees, holds the
-  // first slot of the block that owns each slot.
+  // first slot of the block that owns each slot. A freed block stays in the
+  // map for one more cycle, while its free is registered.
   if (BUILD == BUILD_RECEIVER) begin : g_slots
     logic      [BUF_SLOTS-1:0] model_used;
     buf_slot_t [BUF_SLOTS-1:0] model_first;
+    logic      [BUF_SLOTS-1:0] freed;
+    logic      [BUF_SLOTS-1:0] freed_q;
     logic      [BUF_SLOTS-1:0] alloc_block;
     logic                      alloc_block_free;
     buf_slot_t                 write_at;
@@ -71,7 +74,16 @@ module sal_frame_rx_checker
       for (int offset = 0; offset < (1 << alloc_size); offset++) begin
         alloc_block[alloc_slot+buf_slot_t'(offset)] = 1'b1;
       end
-      alloc_block_free = (alloc_block & model_used) == '0;
+      alloc_block_free = (alloc_block & (model_used | freed_q)) == '0;
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
+        freed[slot] = model_used[slot]
+            && ((track_rx_free_valid && (model_first[slot] == track_rx_free_slot))
+            || (dma_rx_free_valid && (model_first[slot] == dma_rx_free_slot))
+            || (drop_slot && (model_first[slot] == drop_slot_index)));
+      end
     end
 
     assign write_at = rx_buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W];
@@ -80,11 +92,11 @@ module sal_frame_rx_checker
       if (!rst_n) begin
         model_used  <= '0;
         model_first <= '0;
+        freed_q     <= '0;
       end else begin
+        freed_q <= freed;
         for (int slot = 0; slot < BUF_SLOTS; slot++) begin
-          if ((track_rx_free_valid && (model_first[slot] == track_rx_free_slot))
-              || (dma_rx_free_valid && (model_first[slot] == dma_rx_free_slot))
-              || (drop_slot && (model_first[slot] == drop_slot_index))) begin
+          if (freed[slot]) begin
             model_used[slot] <= 1'b0;
           end
           if (alloc && alloc_block[slot]) begin
@@ -96,7 +108,7 @@ module sal_frame_rx_checker
     end
 
     a_map_matches_model :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_used == model_used);
+    assert property (@(posedge clk) disable iff (!rst_n) slot_used == (model_used | freed_q));
 
     a_alloc_size_known :
     assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_size <= BUF_SIZE_QUAD);

@@ -294,6 +294,7 @@ module sal_frame_rx
 
   if (RECEIVER) begin : g_slots
     localparam int unsigned SIZES = 3;
+    localparam int unsigned FREES = 3;  // tracker, placement, drop
     localparam int unsigned PAIR_SLOTS = 2;
     localparam int unsigned ETH_HDR_BYTES = 14;
     localparam int unsigned IP_TOTAL_BYTE = ETH_HDR_BYTES + 2 - KEEP_W;  // in the second beat
@@ -305,6 +306,10 @@ module sal_frame_rx
     buf_size_t                                 size_d;
     buf_size_t                                 size_q;
     logic      [    SIZES-1:0]                 fits;
+    logic      [    FREES-1:0]                 free_valid;
+    logic      [    FREES-1:0]                 free_valid_q;
+    buf_slot_t [    FREES-1:0]                 free_slot;
+    buf_slot_t [    FREES-1:0]                 free_slot_q;
     logic      [BUF_SLOTS-1:0]                 entry_free;
     logic      [BUF_SLOTS-1:0][BUF_SIZE_W-1:0] entry_size;
 
@@ -335,17 +340,40 @@ module sal_frame_rx
     );
 
     // RETURN
+    // Every free is registered before the slot map, because the tracker's
+    // drop choice and the frame decision would otherwise run on into the
+    // free-block flags. A block is taken again two cycles after its free.
     // The three frees of a cycle name distinct blocks, all in use.
     always_comb begin
+      free_valid = {drop_slot, dma_rx_free_valid, track_rx_free_valid};
+      free_slot  = {tail_s3_q.slot, dma_rx_free_slot, track_rx_free_slot};
+    end
+
+    sal_reg #(
+        .WIDTH(FREES)
+    ) u_free_valid (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   ((free_valid != '0) || (free_valid_q != '0)),
+        .d    (free_valid),
+        .q    (free_valid_q)
+    );
+
+    sal_reg_nr #(
+        .WIDTH(FREES * BUF_SLOT_W)
+    ) u_free_slot (
+        .clk(clk),
+        .en (free_valid != '0),
+        .d  (free_slot),
+        .q  (free_slot_q)
+    );
+
+    always_comb begin
       entry_free = '0;
-      if (track_rx_free_valid) begin
-        entry_free[track_rx_free_slot] = 1'b1;
-      end
-      if (dma_rx_free_valid) begin
-        entry_free[dma_rx_free_slot] = 1'b1;
-      end
-      if (drop_slot) begin
-        entry_free[tail_s3_q.slot] = 1'b1;
+      for (int port = 0; port < FREES; port++) begin
+        if (free_valid_q[port]) begin
+          entry_free[free_slot_q[port]] = 1'b1;
+        end
       end
     end
 

@@ -74,7 +74,7 @@ module tb_frame_rx #(
   typedef struct {
     int due;
     int first;
-  } drop_free_t;
+  } block_free_t;
 
   // DUT PORTS
   logic                          clk = 1'b0;
@@ -134,7 +134,7 @@ module tb_frame_rx #(
   int                            return_delay_max;
   bit                            slot_used        [BUF_SLOTS];
   int                            slot_block       [BUF_SLOTS];  // slots of the block from its first
-  drop_free_t                    drop_frees       [        $];
+  block_free_t                   block_frees      [        $];
   int                            release_slots    [        $];  // freed while the others are held
   int                            slots_peak;
   int                            block_takes      [        3];  // by log2 of the block's slots
@@ -546,7 +546,7 @@ module tb_frame_rx #(
     expected_down = {};
     returns = {};
     foreach (slot_used[slot]) slot_used[slot] = 1'b0;
-    drop_frees = {};
+    block_frees = {};
     release_slots = {};
     if (sending != null) sending.cut = 1'b1;
     segments_passed = 0;
@@ -614,15 +614,17 @@ module tb_frame_rx #(
   endfunction
 
   // The fourth beat of a DATA or REPAIR frame takes a block sized by the IP
-  // total length, after every free that reaches the buffer map by then.
+  // total length, after every free that reaches the buffer map by then. A
+  // free is registered before the map, so a block returned on a port in one
+  // cycle serves a fourth beat driven in the next.
   function automatic void take_block(rx_frame frame);
     int payload_bytes;
     int first;
     int used;
-    for (int i = 0; i < drop_frees.size(); i++) begin
-      if (drop_frees[i].due <= int'(cycle)) begin
-        free_block(drop_frees[i].first);
-        drop_frees.delete(i);
+    for (int i = 0; i < block_frees.size(); i++) begin
+      if (block_frees[i].due <= int'(cycle)) begin
+        free_block(block_frees[i].first);
+        block_frees.delete(i);
         i--;
       end
     end
@@ -684,7 +686,7 @@ module tb_frame_rx #(
       // A dropped frame's block returns when its decision is made
       if ((beat_index == sending.beats.size() - 1) && (sending.block_first >= 0)
           && (sending.reason != REASON_PASS)) begin
-        drop_frees.push_back('{due: int'(cycle) + 4, first: sending.block_first});
+        block_frees.push_back('{due: int'(cycle) + 5, first: sending.block_first});
       end
     end
     if (sending != null) begin
@@ -796,14 +798,14 @@ module tb_frame_rx #(
           track_free_valid <= 1'b1;
           track_free_slot  <= returns[i].slot;
           track_used = 1'b1;
-          free_block(int'(returns[i].slot));
+          block_frees.push_back('{due: int'(cycle) + 1, first: int'(returns[i].slot)});
           returns.delete(i);
           i--;
         end else if (returns[i].dma_port && !dma_used) begin
           dma_free_valid <= 1'b1;
           dma_free_slot  <= returns[i].slot;
           dma_used = 1'b1;
-          free_block(int'(returns[i].slot));
+          block_frees.push_back('{due: int'(cycle) + 1, first: int'(returns[i].slot)});
           returns.delete(i);
           i--;
         end
