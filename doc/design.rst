@@ -62,8 +62,8 @@ Receiver-aggregator build
                       +--> sal_frame_tx --> MAC (ACK, NACK to the parent)
 
 The frame receiver validates every frame at line rate with no back pressure
-on the MAC. Payload goes into one of four receive-buffer slots as it
-arrives, and the segment is handed to the tracker only at ``tlast`` with
+on the MAC. Payload goes into a receive-buffer block of one, two or four
+1 KiB slots as it arrives, and the segment is handed to the tracker only at ``tlast`` with
 good status. Control frames use their own queues and never wait for payload
 room.
 
@@ -169,7 +169,7 @@ halve its throughput.
      - Popped by the tracker's control ready, dropped by count as above.
    * - frame engine
      - ``u_frame_rx.u_seg_queue``
-     - 4
+     - 16
      - Popped by the tracker's segment ready. One entry per receive-buffer
        slot, so a committed segment always finds room.
    * - frame engine
@@ -267,8 +267,20 @@ Frame engine:
   header is built after the current one is sent. Frames with three or more
   payload beats follow with no gap.
 - Flags and bitmap are cleaned per opcode on transmit. A received frame's
-  byte count is the sum of its ``tkeep`` bits. A DATA or REPAIR frame takes
-  its receive-buffer slot at its fourth beat.
+  byte count is the sum of its ``tkeep`` bits.
+- The receive buffer holds sixteen 1 KiB slots and uses the transmit
+  buffer's packing rules through ``sal_slot_alloc``. The frame receiver
+  registers a DATA or REPAIR frame's block size from the IP total length in
+  its second beat. It takes the block at the fourth beat if the registered
+  flag for that size is set, and otherwise drops the frame
+  (DROP_NO_BUFFER). Payload beats are written at the first slot followed by
+  six zero bits, ORed with the payload beat. No beat past the block is
+  written, so a frame whose length field is too short writes only its own
+  block before the length check drops it. The segment carries the block's
+  first slot. A free from the tracker, from placement or from the
+  receiver's own drop returns the whole block. Each free is registered
+  before it reaches the slot map, so a freed block can be taken two cycles
+  later.
 - After reset the receiver starts on a frame only after an idle cycle or a
   ``tlast``, so the tail of a frame cut by reset is never counted.
 
@@ -568,8 +580,9 @@ Host DMA:
   the B handshake. The scheduler holds GROUP_DISABLE_DONE clear while the
   count is not zero.
 - The source read path is split in three modules. ``sal_dma_read_alloc``
-  holds the slot map, the group sizes, the free-block flags and the packing
-  choice. ``sal_dma_read_tags`` holds the tag table, the beat stage, the
+  holds the group sizes and the head's ready. The slot map, the free-block
+  flags and the packing choice are in ``sal_slot_alloc``, which also serves
+  the receive buffer. ``sal_dma_read_tags`` holds the tag table, the beat stage, the
   buffer write and the read counts of each group. ``sal_dma_read`` keeps the
   job table and its setup, the job ages, the error report, retirement and
   the segment queue.
