@@ -40,6 +40,7 @@ UNITS = {
                "rtl/source/sal_repair_classify.sv": "repair_random", "rtl/source/sal_repair_search.sv": "repair_random"},
     "dma": {"rtl/shared/sal_host_dma.sv": "dma_source", "rtl/shared/sal_dma_read.sv": "dma_source",
             "rtl/shared/sal_dma_read_tags.sv": "dma_source", "rtl/shared/sal_dma_read_alloc.sv": "dma_source",
+            "rtl/shared/sal_slot_alloc.sv": "dma_source",
             "rtl/shared/sal_dma_release.sv": "dma_source", "rtl/shared/sal_dma_place.sv": "dma_receiver",
             "rtl/shared/sal_dma_wdata.sv": "dma_receiver"},
     "tracker": {f"rtl/receiver/sal_tracker{part}.sv": "tracker"
