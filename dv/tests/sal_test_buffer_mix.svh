@@ -71,9 +71,8 @@ endtask
 
 // Groups of 4,096, 64, 256, 1,000, 1,500 and 0 bytes share the transmit buffer.
 // Parking is off, so every group stays eligible, and the pacer at half the
-// line keeps the buffer full. The pacer also spaces the frames enough for the
-// receiver, which at the line rate drops short segments that follow full ones
-// for want of a buffer slot, and their repairs would go ahead of share order.
+// line keeps the buffer full. The run has no loss, so no repair goes ahead of
+// share order.
 //
 // The share rule counts slots as the scheduler gives them, which the bench
 // sees only when the segment's first read is taken, or for an empty segment

@@ -68,10 +68,11 @@ task automatic stream_shares();
     if (deviation_x16 < 0) deviation_x16 = -deviation_x16;
     $display("shares: group %0d weight %0d got %0d of %0d slots, expected %0d.%02d", g, weight[g], count[g],
              STREAM_MEASURED, expected_x16 / 16, (expected_x16 % 16) * 100 / 16);
-    // One slot per group is the rule; the buffer slots are added because the wire
-    // shows segments in the order their fetches complete, not in pick order.
-    check(deviation_x16 <= int'(16 * (1 + BUF_SLOTS)),
-          $sformatf("group %0d share off by more than %0d slots", g, 1 + BUF_SLOTS));
+    // The rule allows two slots per group and this run is held to one. The full
+    // segments that the transmit buffer holds (one per quad) are added, because
+    // the wire shows segments in the order their fetches complete, not in pick order.
+    check(deviation_x16 <= int'(16 * (1 + TX_SLOTS / 4)),
+          $sformatf("group %0d share off by more than %0d slots", g, 1 + TX_SLOTS / 4));
   end
 endtask
 

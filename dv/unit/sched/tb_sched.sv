@@ -338,7 +338,7 @@ module tb_sched #(
     int expect_epoch;
     tx_job_t offered;
     served = -1;
-    while (gcfg.park_limit == 0 && dma_jobs.size() >= BUF_SLOTS) begin
+    while (gcfg.park_limit == 0 && dma_jobs.size() >= TX_SLOTS) begin
       dma_done_any();
       step();
     end
@@ -783,7 +783,7 @@ module tb_sched #(
   task automatic event_in_pick();
     int g;
     int served;
-    while (dma_jobs.size() >= BUF_SLOTS) begin
+    while (dma_jobs.size() >= TX_SLOTS) begin
       dma_done_any();
       step();
     end
@@ -820,9 +820,9 @@ module tb_sched #(
         step();
       end
       slots = $urandom_range(4, 1);
-      for (int slot = 0; slot < slots && dma_jobs.size() < BUF_SLOTS; slot++) begin
+      for (int slot = 0; slot < slots && dma_jobs.size() < TX_SLOTS; slot++) begin
         serve_slot(served, chance(15) ? $urandom_range(4, 1) : 0,
-                   (slot < slots - 1) && (dma_jobs.size() + 1 < BUF_SLOTS));
+                   (slot < slots - 1) && (dma_jobs.size() + 1 < TX_SLOTS));
         if (served < 0) break;
       end
       job_ready = 1'b0;
