@@ -264,7 +264,8 @@ Source
   lies in [c, n], so an ACK equal to *c*, though counted as ACK_OLD, can clear
   it. Enabling the group clears it.
 - The released PSN is the lesser of the cumulative ACK and the PSN of every
-  REPAIR that is being fetched or waits in the transmit buffer. Software may
+  REPAIR that the scheduler offers to the host DMA, that is being fetched or
+  that waits in the transmit buffer. Software may
   reuse ring slots before the released PSN only. When it advances while the
   group is enabled, the release record is written and the completion
   interrupt is raised.
@@ -545,8 +546,9 @@ in order and groups overtake one another. Writes use AWID 0, so B responses
 return in order. The W beats of a burst follow its AW in issue order. At most
 16 reads and 16 writes are in flight. A group that already has a read in
 flight issues another only while more than four reads are free, so one group
-has at most 12 reads (3 KiB) in flight, and a group with none can always
-start one.
+has at most 12 reads (3 KiB) in flight. A group with none can start one
+whenever a read is free. Several groups that each hold one can take the
+last four, so a group with none can wait for a read to return.
 
 Host memory
 -----------
@@ -1110,8 +1112,10 @@ cycle after the ``pready`` of the write that clears its enable bit, or than
 the cycle after a read error takes effect. Writes already on the AXI bus
 complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
-flight and its queued jobs have left the host DMA, which can take as long as
-the reads of other groups queued ahead of them. At the source the writes
+flight and its queued jobs have left the host DMA. That can take as long as
+the reads of other groups queued ahead of them, and a job that the scheduler
+offered before the disable still waits for a free block of its size, so
+behind a stalled MAC that full transmit buffer holds the bit clear. At the source the writes
 include the group's release record. A record that the DMA took no later than
 the cycle of the disable's ``pready`` is written, and GROUP_DISABLE_DONE
 stays clear until two cycles after its B response. A record not yet taken is
@@ -1208,7 +1212,10 @@ Requests that meet
      - new data is eligible from the cycle after ``pready``
    * - APB write to an enabled group's configuration with frames in flight
      - frames that the transmitter accepted before the write's ``pready``
-       keep the old values; later frames take the new ones
+       keep the old values; later frames take the new ones. SEG_LEN is the
+       exception: a segment's length and block are fixed when the host DMA
+       takes its job, so jobs taken before the write and up to two cycles
+       after it keep the old length or are cut to their block
    * - group disable with jobs queued or reads in flight
      - jobs discarded, reads drained, nothing of the old epoch sent
    * - disable or AXI error stop with a CONFIRM or SYNC of the group waiting
@@ -1257,16 +1264,18 @@ Budgets and default timing
        order, each once its slots are free, so up to 16 segments of 1 KiB or
        less are fetched or wait ahead of the MAC
    * - segments sent
-     - with every host read answered after 2 µs, one group's segments of 256
-       payload bytes or more leave at the line rate
+     - with every host read answered after 2 µs and parking off (PARK_LIMIT
+       0), one group's segments of 256 payload bytes or more leave at the
+       line rate
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
    * - receive buffer
-     - 16 KiB in 16 slots of 1 KiB. A DATA or REPAIR of up to 1, 2 or 4 KiB
-       of payload takes one, two or four aligned slots when its fourth beat
-       arrives, and is dropped (DROP_NO_BUFFER) if no free block of that size
-       exists then
+     - 16 KiB in 16 slots of 1 KiB. A DATA or REPAIR whose IP total length
+       gives up to 1, 2 or 4 KiB of payload takes one, two or four aligned
+       slots when its fourth beat arrives, and is dropped (DROP_NO_BUFFER)
+       if no free block of that size exists then. No beat is written past
+       the block
    * - segments received
      - with host memory that answers at once, segments of 64 payload bytes
        or more are taken back to back at the line rate, in any mix of
