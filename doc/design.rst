@@ -797,8 +797,8 @@ Aggregator:
   segment queued before it has not been counted by the tracker. The frame
   receiver stamps each control event with its count of segments queued, and
   the ACK waits while its stamp lies between the tracker's count of
-  segments taken and the frame receiver's count of segments queued. Fewer
-  than 16 segments are ever queued but not taken, so a 5-bit count orders
+  segments taken and the frame receiver's count of segments queued. At most
+  16 segments are ever queued but not taken, so a 5-bit count orders
   them, and an ACK whose stamp is older than every queued segment never
   waits.
 

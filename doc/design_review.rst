@@ -423,10 +423,10 @@ after it.
        transmit buffer holds four segments, so DATA of 256 bytes reach
        about 40 % of the line rate with 2 µs of memory latency.
      - medium
-     - Not fixed: it needs a transmit buffer of smaller slots, which changes
-       the scheduler, the host DMA, the transmitter and the repair engine
-       (Known issues).
-     - ``top_read_depth``: fails, listed as a known issue
+     - The transmit buffer holds sixteen 1 KiB slots, and a segment takes
+       one, two or four aligned slots by its length. The change had its own
+       review (below).
+     - ``dma_source``; ``top_read_depth``
    * - D9
      - Two complete slots of one group were retired lowest slot first, so
        two DATA of the group left out of PSN order.
@@ -477,3 +477,100 @@ after it.
      - Every input is driven by ``sg13g2_buf_4`` and every output carries
        four of its input pins.
      - ``make synth``, ``make layout``
+
+Review of the buffer change
+---------------------------
+
+The change of both buffers from four 4 KiB slots to sixteen 1 KiB slots was
+reviewed from the requirements, the specification and the design notes
+alone, before sign-off. The reviewer worked the cases below through the
+plan. The plan was already built when the review came back, so the last
+column also names what covers the row on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Slow groups hold one-slot jobs in every quad (PARK_LIMIT 2, four
+       groups whose reads take 50 µs, picks interleaved with a fast group),
+       so a 4 KiB job finds no free quad although twelve slots are free.
+       It waits at the head for the slow reads, and every job behind it
+       waits too, repairs included.
+     - high
+     - Not fixed. Small blocks pack into quads already in use, which keeps
+       quads free unless slow jobs land in all four. A job holding a list
+       of any free slots would remove the case and was not built (Known
+       issues). With four 4 KiB slots, four slow jobs stopped every group
+       in the same way.
+     - none; listed in the known issues
+   * - B2
+     - The frame receiver's segment queue held four entries while sixteen
+       segments can hold receive blocks, so a fifth good segment behind a
+       sweep would be refused and its block lost.
+     - high
+     - The segment queue holds 16 entries, one per slot.
+     - ``a_no_push_when_full`` of the FIFO checker; ``frame_rx_receiver``;
+       ``top_rx_mix``
+   * - B3
+     - A frame whose length field claims less than its payload takes a
+       small block and writes the rest of its payload into the next
+       blocks.
+     - high
+     - The block size comes from the IP total length, and no beat is
+       written past the block.
+     - ``a_write_in_block``; ``frame_rx_receiver`` (a 3 KiB frame that
+       claims 64 bytes)
+   * - B4
+     - A REPAIR waiting for its block is neither fetched nor in the buffer,
+       so the plan's released PSN could pass it.
+     - high
+     - Already held by design: the scheduler's offered REPAIR is one of the
+       release terms. The specification now says so.
+     - ``release-holds`` (formal); ``a_released_behind_fetch``
+   * - B5
+     - 64-byte segments right behind a 4 KiB segment find no receive block
+       while the full segment's 256 write beats go out ahead of theirs, so
+       "any mix of lengths" fails below 256 bytes.
+     - medium
+     - Checked by ``top_rx_mix``; the outcome is in the known issues.
+     - ``top_rx_mix``
+   * - B6
+     - The line-rate figure for short segments holds only with parking
+       off, since a lone group parks at PARK_LIMIT jobs waiting for data.
+     - medium
+     - The figure now names PARK_LIMIT 0.
+     - ``top_read_depth`` (PARK_LIMIT 0)
+   * - B7
+     - A job of a disabled group that waits at the head for its block keeps
+       GROUP_DISABLE_DONE clear behind a stalled MAC, and then takes a block
+       only to be dropped as stale.
+     - medium
+     - Not fixed. The specification states the wait (Known issues).
+     - none; listed in the known issues
+   * - B8
+     - With sixteen jobs, four groups holding one read each can take the
+       last four reads, so "a group with none can always start one" is false.
+     - medium
+     - The specification now says a group with none starts one whenever a
+       read is free.
+     - ``top_buffer_mix`` (12 per group, 16 in all)
+   * - B9
+     - A SEG_LEN write to an enabled group cannot apply to a job already
+       sitting in a smaller block, so the rule for configuration writes was
+       ambiguous.
+     - medium
+     - The specification fixes SEG_LEN when the host DMA takes the job.
+     - none; the specification's rule
+   * - B10
+     - Text still counted four receive slots and fewer than 16 queued
+       segments.
+     - low
+     - Corrected.
+     - none
+
