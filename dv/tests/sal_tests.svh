@@ -58,6 +58,7 @@
 `include "sal_test_doorbell_last.svh"
 `include "sal_test_buffer_mix.svh"
 `include "sal_test_buffer_repair.svh"
+`include "sal_test_rx_mix.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -116,6 +117,7 @@ task automatic run_test(input string name);
     "doorbell_last": fork test_doorbell_last(); join_none
     "buffer_mix": fork test_buffer_mix(); join_none
     "buffer_repair": fork test_buffer_repair(); join_none
+    "rx_mix": fork test_rx_mix(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
