@@ -5,7 +5,7 @@ localparam int unsigned RX_MIX_GROUPS = 6;
 localparam int unsigned RX_MIX_SEGMENTS = 200;  // per group
 localparam int unsigned RX_MIX_SHORT = 256;     // payload bytes of a short segment at most
 localparam int unsigned RX_MIX_PAIRS = 100;     // full DATA followed by short DATA of another group
-localparam int unsigned RX_MIX_SLACK = 2;       // cycles of MAC credit rounding
+localparam longint unsigned RX_MIX_SLACK = 2;   // cycles of MAC credit rounding
 
 // Cycles a frame takes on the 10 Gb/s line
 function automatic longint unsigned rx_mix_wire_cycles(input sal_tb_frame frame);
