@@ -288,3 +288,20 @@ fetching (review row D9).
 Outcome: the assertion was wrong and now compares with the producer PSN of
 the scheduler's decide cycle (review row D13).
 
+
+## F18. Short DATA behind full ones are dropped for want of a receive-buffer slot (`top_rx_mix`)
+
+- Stimulus: six groups of 4,096, 256, 4,096, 64, 1,500 and 1,000 payload
+  bytes, 200 segments each, to two receivers in a chain. PACE_RATE 0xFFFF,
+  PARK_LIMIT 0, no loss, and host memory at every node ready at once with no
+  latency. Of the 1,200 DATA, 1,105 follow the one before within their own
+  time on the line, and 187 of those are a short DATA of one group right
+  behind a full DATA of another.
+- Expected: segments of 64 payload bytes or more are taken back to back at
+  the line rate in any mix of lengths (specification, "Budgets and default
+  timing", segments received). Every DATA is taken, with no DROP_NO_BUFFER
+  and no REPAIR.
+- Seen: with the test's seed both receivers count 44 DROP_NO_BUFFER, take
+  1,157 DATA and 43 REPAIR, and complete 43 PSNs by repair. The source sends
+  44 REPAIR. One REPAIR is itself dropped and sent again. Seeds 7 and 12345
+  give 35 to 46 drops. Every PSN still completes once and none as LOST.
