@@ -516,7 +516,7 @@ column also names what covers the row on the RTL.
      - high
      - The segment queue holds 16 entries, one per slot.
      - ``a_no_push_when_full`` of the FIFO checker; ``frame_rx_receiver``;
-       ``top_rx_mix``
+       ``top_rx_mix``, ``top_rx_run``
    * - B3
      - A frame whose length field claims less than its payload takes a
        small block and writes the rest of its payload into the next
@@ -538,8 +538,10 @@ column also names what covers the row on the RTL.
        while the full segment's 256 write beats go out ahead of theirs, so
        "any mix of lengths" fails below 256 bytes.
      - medium
-     - Checked by ``top_rx_mix``; the outcome is in the known issues.
-     - ``top_rx_mix``
+     - Confirmed: one full and one 64-byte group at shares 1 and 15 lost 24
+       of 400 segments, 128 bytes 3, 256 bytes none. The specification now
+       promises a mix from 256 bytes and a single length from 64 bytes.
+     - ``top_rx_mix``; ``top_rx_run`` (runs of 256 bytes)
    * - B6
      - The line-rate figure for short segments holds only with parking
        off, since a lone group parks at PARK_LIMIT jobs waiting for data.

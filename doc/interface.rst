@@ -1277,9 +1277,11 @@ Budgets and default timing
        if no free block of that size exists then. No beat is written past
        the block
    * - segments received
-     - with host memory that answers at once, segments of 64 payload bytes
-       or more are taken back to back at the line rate, in any mix of
-       lengths. Shorter ones are partly dropped (DROP_NO_BUFFER)
+     - with host memory that answers at once, segments of one length of 64
+       payload bytes or more, and segments of 256 bytes or more in any mix
+       of lengths, are taken back to back at the line rate. Shorter ones are
+       partly dropped (DROP_NO_BUFFER), and so are segments of 64 to 255
+       bytes that arrive while a full segment's placement holds its block
    * - MAC stalled
      - while the MAC holds ``tready`` low, control frames that need an
        upstream frame queue and can be dropped (DROP_NO_BUFFER)

@@ -1,10 +1,8 @@
-// Segments of 64 to 4,096 bytes from six groups reach two receivers back to
-// back at the line rate. Host memory answers at once, so every segment must
-// be taken as DATA, with no DROP_NO_BUFFER and no REPAIR.
-localparam int unsigned RX_MIX_GROUPS = 6;
+// Segments of several groups and lengths reach two receivers back to back at
+// the line rate. Host memory answers at once, so every segment must be taken
+// as DATA, with no DROP_NO_BUFFER and no REPAIR (Budgets, segments received).
 localparam int unsigned RX_MIX_SEGMENTS = 200;  // per group
 localparam int unsigned RX_MIX_SHORT = 256;     // payload bytes of a short segment at most
-localparam int unsigned RX_MIX_PAIRS = 100;     // full DATA followed by short DATA of another group
 localparam longint unsigned RX_MIX_SLACK = 2;   // cycles of MAC credit rounding
 
 // Cycles a frame takes on the 10 Gb/s line
@@ -12,23 +10,20 @@ function automatic longint unsigned rx_mix_wire_cycles(input sal_tb_frame frame)
   return (64'(frame.size()) + 64'(WIRE_OVERHEAD_BYTES)) * 64'(LINE_COST_PER_BYTE) / 64'(LINE_CREDIT_PER_CYCLE);
 endfunction
 
-task automatic test_rx_mix();
-  int unsigned groups[RX_MIX_GROUPS];
-  int unsigned lengths[RX_MIX_GROUPS];
+// Full groups sit just below short ones in group number, so the scheduler's
+// ties put a short segment of another group right after a full one. At least
+// min_pairs such pairs must reach the wire.
+task automatic rx_mix_run(input int unsigned groups[], input int unsigned lengths[], input int unsigned shares[],
+                          input int unsigned min_pairs, input longint unsigned seed);
   int unsigned segment_length[int unsigned];
-  psn_t first[RX_MIX_GROUPS];
+  psn_t first[];
   sal_tb_frame previous;
   int unsigned pairs;
   int unsigned adjacent;
   int unsigned data_frames;
   int unsigned total;
 
-  // Full groups sit just below short ones in group number, so the scheduler's
-  // ties put a short segment of another group right after a full one.
-  groups  = '{1, 3, 6, 8, 11, 14};
-  lengths = '{4096, 256, 4096, 64, 1500, 1000};
-
-  setup(2, 64'd1_000_000, 64'd6464);
+  setup(2, 64'd1_000_000, seed);
   start();
   network.log_on = 1'b1;
   for (int n = 0; n < 3; n++) memory[n].set_backpressure(100, 0, 0);
@@ -38,10 +33,11 @@ task automatic test_rx_mix();
 
   // GROUPS
   total = 0;
+  first = new[groups.size()];
   foreach (groups[i]) begin
     first[i] = psn_t'(random.next32());
     segment_length[groups[i]] = lengths[i];
-    open_group(groups[i], first[i], lengths[i], 1);
+    open_group(groups[i], first[i], lengths[i], shares[i]);
     total += RX_MIX_SEGMENTS;
   end
   foreach (groups[i]) stream(groups[i], RX_MIX_SEGMENTS);
@@ -73,9 +69,9 @@ task automatic test_rx_mix();
   end
   $display("rx_mix: %0d DATA sent, %0d back to back, %0d full followed directly by short", data_frames, adjacent,
            pairs);
-  check(pairs >= RX_MIX_PAIRS,
+  check(pairs >= min_pairs,
         $sformatf("rx_mix: %0d full DATA were followed directly by a short DATA of another group, at least %0d wanted",
-                  pairs, RX_MIX_PAIRS));
+                  pairs, min_pairs));
   check(data_frames == total && model.sent[0][OPC_DATA] == total,
         $sformatf("rx_mix: the source sent %0d DATA (%0d logged), %0d were streamed", model.sent[0][OPC_DATA],
                   data_frames, total));
@@ -107,4 +103,15 @@ task automatic test_rx_mix();
   expect_clean(1);
   expect_clean(2);
   finish();
+endtask
+
+// Six groups of 256 to 4,096 bytes at equal shares
+task automatic test_rx_mix();
+  rx_mix_run('{1, 3, 6, 8, 11, 14}, '{4096, 256, 4096, 512, 1500, 1000}, '{1, 1, 1, 1, 1, 1}, 100, 64'd6464);
+endtask
+
+// Runs of about 15 segments of 256 bytes behind each full segment, the
+// shortest that the specification takes in a mix
+task automatic test_rx_run();
+  rx_mix_run('{1, 3}, '{4096, 256}, '{1, 15}, 10, 64'd6565);
 endtask

@@ -118,6 +118,7 @@ task automatic run_test(input string name);
     "buffer_mix": fork test_buffer_mix(); join_none
     "buffer_repair": fork test_buffer_repair(); join_none
     "rx_mix": fork test_rx_mix(); join_none
+    "rx_run": fork test_rx_run(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
