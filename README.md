@@ -276,13 +276,24 @@ and 21 minutes of wall time.
   close pulse into the aggregator's per-group state. The receiver meets the
   clock in the layout estimate and after place and route (see Measured
   results), but this path was not moved into the RTL's own margin.
-- Segments under 1 KiB get at most four reads in flight, because the
-  transmit buffer holds four segments of up to 4 KiB each. With every read
-  answered after 2 µs, 256-byte DATA reach 43 % of the line rate, against
-  the requirement's 16 reads of 256 bytes in flight, and `top_read_depth`
-  fails (it is listed in `dv/known_issues.list`). A buffer of smaller slots
-  would change the scheduler, the host DMA, the transmitter and the repair
-  engine, and was not attempted in this release.
+- Transmit-buffer blocks are aligned, so jobs of slow groups can break up
+  every quad. With four one-slot jobs whose reads take 50 µs spread over the
+  four quads, a 4 KiB job finds no free quad although twelve slots are
+  free. It waits at the head for the slow reads, and every job behind it
+  waits too, repairs included (review row B1). Small blocks go into the
+  quad with the fewest free slots, which keeps quads whole unless slow jobs
+  land in all four. A job that holds a list of any free slots would remove
+  the case and was not built. With the earlier four 4 KiB slots, four slow
+  jobs stopped every group in the same way.
+- A job that the scheduler offered before its group's disable or read error
+  still waits at the head for a block of its size, so behind a stalled MAC
+  it holds GROUP_DISABLE_DONE clear and the jobs behind it, and then takes a
+  block only to be dropped as stale (review row B7). The specification
+  states the wait.
+- A run of segments under 256 bytes right behind a full segment can find no
+  receive block while the full segment's placement holds its quad: one full
+  and one 64-byte group at shares 1 and 15 lost 24 of 400 segments to
+  DROP_NO_BUFFER, which the repairs then recover (review row B5).
 - A group that already holds a read tag takes another only while more than
   four are free. A group that starts while another group holds 12 tags for
   slow reads therefore has one read in flight at a time until the other's
