@@ -167,19 +167,19 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 110,643 | 166,150 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,070,720, 1,429,391 | 4,538,549, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.051 ns | +0.044 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | +0.400 ns | -0.336 ns on 151 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.080 ns | +0.936 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.143 ns | +0.136 ns | `make layout` |
+| cells | 110,643 | 168,885 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,070,720, 1,429,391 | 4,597,927, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.051 ns | +0.061 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | +0.400 ns | -0.540 ns on 161 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.913 ns | +1.038 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.174 ns | +0.129 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,397.5 x 2,397.5 µm, 57.5 % | 3,048.3 x 3,048.3 µm, 52.5 % | `make layout` |
-| power estimate, vectorless, slow corner | 95.2 mW | 141 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 68 s | yes, 4,687 compare points, 73 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 49,815 compare points, 4 s (30 unread flops removed by the layout) | yes, 89,473 compare points, 10 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,397.5 x 2,397.5 µm, 57.6 % | 3,067.9 x 3,067.9 µm, 52.3 % | `make layout` |
+| power estimate, vectorless, slow corner | 95.8 mW | 146 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 35 s | yes, 4,687 compare points, 59 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 49,815 compare points, 2 s (30 unread flops removed by the layout) | yes, 91,909 compare points, 6 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
-| `top_stream` on both synthesized netlists, started from unknown state | passes, 102,220 checks | | `make gls` |
+| `top_stream` on both synthesized netlists, started from unknown state | passes, 102,186 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (185 repairs for 182 PSNs), 95 % upper bound 1.033 | | `make test TESTS=top_repair_loss` |
@@ -271,7 +271,7 @@ and 21 minutes of wall time.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- In the netlist as written, synthesis misses 96 MHz by 0.336 ns on 151
+- In the netlist as written, synthesis misses 96 MHz by 0.540 ns on 161
   endpoints of the receiver, from the APB enable input through the group
   close pulse into the aggregator's per-group state. The receiver meets the
   clock in the layout estimate and after place and route (see Measured
