@@ -308,19 +308,6 @@ module tb_frame_loop (
     if (buf_rd_en) buf_rd_data <= tx_buffer[buf_rd_addr];
   end
 
-  // First slot of a free aligned block, or -1
-  function automatic int free_block(input int slots);
-    for (int first = 0; first < TX_SLOTS; first += slots) begin
-      bit all_free;
-      all_free = 1'b1;
-      for (int s = first; s < first + slots; s++) begin
-        all_free &= !slot_busy[s];
-      end
-      if (all_free) return first;
-    end
-    return -1;
-  endfunction
-
   task automatic source_side();
     delivery item;
     int slot;
@@ -361,7 +348,7 @@ module tb_frame_loop (
       if (next_len < 0) begin
         next_len = ($urandom_range(3) == 0) ? SEG_BYTES_MAX : $urandom_range(300);
       end
-      slot = free_block(block_slots(next_len));
+      slot = free_block(slot_busy, block_slots(next_len));
       if (slot >= 0) begin
         tx_seg_t request;
         for (int w = 0; w < block_slots(next_len) * TX_SLOT_BEATS; w++) begin

@@ -13,6 +13,19 @@ package tb_frame_pkg;
     return 1;
   endfunction
 
+  // First slot of a free aligned block of the transmit buffer, or -1
+  function automatic int free_block(input bit busy[TX_SLOTS], input int slots);
+    for (int first = 0; first < TX_SLOTS; first += slots) begin
+      bit all_free;
+      all_free = 1'b1;
+      for (int s = first; s < first + slots; s++) begin
+        all_free &= !busy[s];
+      end
+      if (all_free) return first;
+    end
+    return -1;
+  endfunction
+
   // Header fields as they appear on the wire, one variable per field.
   typedef struct {
     logic [47:0] dst_mac;

@@ -246,19 +246,6 @@ module tb_frame_tx #(
     end
   end
 
-  // First slot of a free aligned block, or -1
-  function automatic int free_block(input int slots);
-    for (int first = 0; first < TX_SLOTS; first += slots) begin
-      bit all_free;
-      all_free = 1'b1;
-      for (int s = first; s < first + slots; s++) begin
-        all_free &= !slot_busy[s];
-      end
-      if (all_free) return first;
-    end
-    return -1;
-  endfunction
-
   function automatic bit no_slot_busy();
     foreach (slot_busy[s]) begin
       if (slot_busy[s]) return 1'b0;
@@ -351,7 +338,7 @@ module tb_frame_tx #(
       end
 
       if ((!seg_valid || seg_ready) && (seg_requests.size() > 0)) begin
-        slot = free_block(block_slots(seg_requests[0].len));
+        slot = free_block(slot_busy, block_slots(seg_requests[0].len));
         if (seg_wait > 0) begin
           seg_wait--;
         end else if (slot >= 0) begin
