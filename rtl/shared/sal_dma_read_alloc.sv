@@ -33,8 +33,8 @@ module sal_dma_read_alloc
 
   // SIZE OF EACH GROUP
   // Every group's block size is registered from its SEG_LEN, so the head's
-  // ready is a select of two bits and a flag. SEG_LEN does not change while
-  // the group is enabled.
+  // ready is a select of two bits and a flag. A SEG_LEN write reaches the size
+  // a cycle after the length, and the setup cuts such a job to its block.
   size_t [GROUPS-1:0] group_size_q;
 
   function automatic size_t size_of(input len_t len);
