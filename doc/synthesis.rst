@@ -75,13 +75,13 @@ figures was not checked on this tree.
      - Receiver build
    * - Cells
      - 110,643
-     - 166,150
+     - 168,885
    * - Registers
      - 15,654
-     - 28,262
+     - 29,074
    * - Area (um2)
      - 3,070,720
-     - 4,538,549
+     - 4,597,927
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -93,16 +93,16 @@ figures was not checked on this tree.
      - 0
    * - Worst setup slack, layout estimate (ns)
      - +0.051
-     - +0.044
+     - +0.061
    * - Worst setup slack, netlist as written (ns)
      - +0.4003
-     - -0.3355
+     - -0.5397
    * - Total negative slack, netlist as written (ns)
      - 0
-     - -24.652
+     - -32.1205
    * - Failing endpoints, netlist as written
      - 0
-     - 151
+     - 161
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -113,24 +113,21 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.051 ns and 0.044 ns.
+Both builds meet 96 MHz in the layout estimate, by 0.051 ns and 0.061 ns.
 In the netlist as written the source meets the clock with 0.4003 ns to
 spare. Its worst path starts at a group's epoch in the scheduler
 (``sal_sched``) and runs through the stale flag of the job slots in the host
 DMA's read path (``sal_dma_read``) and the retirement choice into the slot
 number written to the segment queue
 (``u_host_dma.g_source.u_read.u_ready_queue``). The receiver misses by
-0.3355 ns on 151 endpoints. Every one of its failing paths starts at
+0.5397 ns on 161 endpoints. Every one of its failing paths starts at
 ``apb_sal_penable`` and runs through the group close pulse of the register
-block into the aggregator (``sal_aggr``). ``summary.txt`` groups them by
-register word:
-
-- 135 end in the aggregator's per-group state (down to -0.3355 ns).
-- 16 end in its output register to the frame transmitter (-0.1801 ns),
-  whose entry a close withdraws.
+block into the aggregator's per-group state (``u_aggr.g_state[*].u_state``
+in ``sal_aggr``), and ``summary.txt`` puts all of them in one group. They
+end in the state words of 12 of the 16 groups.
 
 The receiver's paths are left to the layout's sizing, and the routed
-layout below meets the clock on both builds, with +1.080 ns and +0.936 ns
+layout below meets the clock on both builds, with +0.913 ns and +1.038 ns
 to spare. Synthesis trades spare time for area, so the worst slack of the
 layout estimate sits close to zero whenever a build meets the clock, and a
 change anywhere in a build can move its worst path to another unit.
@@ -152,7 +149,7 @@ that holds them (``registers.tsv`` of each build).
      - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,793
+     - 8,805
    * - ``u_aggr`` (``sal_aggr``)
      - \
      - 5,619
@@ -161,10 +158,10 @@ that holds them (``registers.tsv`` of each build).
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
-     - 3,108
+     - 3,888
    * - ``u_host_dma`` (``sal_host_dma``)
      - 3,698
-     - 2,591
+     - 2,611
    * - ``u_sched`` (``sal_sched``)
      - 1,283
      - \
@@ -179,7 +176,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
    * - Total
      - 15,654
-     - 28,262
+     - 29,074
 
 These units hold more than 2,000 flops:
 
@@ -193,7 +190,7 @@ These units hold more than 2,000 flops:
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
-  pipeline stages (1,985, of which 139, 559, 791 and 496 in stages 1 to 4),
+  pipeline stages (1,987, of which 141, 561, 790 and 495 in stages 1 to 4),
   and the done, placement, LOST and NACK queues.
 - ``u_aggr``: the per-group ACK state (1,200) and child-table state
   (1,184), the minimum's two stages (676), the registered subtree minimum
@@ -204,8 +201,11 @@ These units hold more than 2,000 flops:
   PSN (400) and cumulative ACK (384) of every group, the pipeline stages,
   and the two age flops of each of the 128 held-PSN entries (256).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
-  eight events each (1,138 and 898), the header capture (382), the segment
-  queue (235), the check stage (208) and the input beat (147).
+  eight events each (1,138 and 898), the segment queue with one entry for
+  each of the sixteen buffer slots (957), the header capture (382), the
+  check stage (208), the input beat (147), the slot map
+  (``sal_slot_alloc``, 35), the three registered frees ahead of it (15) and
+  the block size taken from the IP length (2).
 - ``u_host_dma`` (source): the sixteen job slots of the read path (2,240),
   each with its job (34), its burst setup (60), its row of the age order
   and its group (16 each) and its issue and return counts (5 each). The
@@ -213,7 +213,8 @@ These units hold more than 2,000 flops:
   buffer-write stages and 208 the per-group in-flight, issue and return
   counts. The release-record writer takes 228, the AR skid buffer 99, the
   segment queue 77, the ring setup 73 and the block allocator
-  (``sal_dma_read_alloc``) 67.
+  (``sal_dma_read_alloc``) 67, of which 35 are in its slot map
+  (``sal_slot_alloc``) and 32 hold the group sizes.
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
   stage.
@@ -324,36 +325,36 @@ given by the macro's wrapper.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.3355
+   * - -0.5397
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[29]`` (``sal_aggr``)
-   * - -0.3323
+     - ``u_aggr.g_state[3].u_state.q[30]`` (``sal_aggr``)
+   * - -0.5393
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[30]`` (``sal_aggr``)
-   * - -0.3318
+     - ``u_aggr.g_state[3].u_state.q[33]`` (``sal_aggr``)
+   * - -0.5016
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[31]`` (``sal_aggr``)
-   * - -0.3292
+     - ``u_aggr.g_state[3].u_state.q[28]`` (``sal_aggr``)
+   * - -0.4987
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[28]`` (``sal_aggr``)
-   * - -0.3254
+     - ``u_aggr.g_state[7].u_state.q[28]`` (``sal_aggr``)
+   * - -0.4937
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[32]`` (``sal_aggr``)
-   * - -0.3254
+     - ``u_aggr.g_state[3].u_state.q[26]`` (``sal_aggr``)
+   * - -0.4850
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[34]`` (``sal_aggr``)
-   * - -0.3225
+     - ``u_aggr.g_state[3].u_state.q[41]`` (``sal_aggr``)
+   * - -0.4635
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[49]`` (``sal_aggr``)
-   * - -0.3175
+     - ``u_aggr.g_state[7].u_state.q[35]`` (``sal_aggr``)
+   * - -0.4573
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[4].u_state.q[42]`` (``sal_aggr``)
-   * - -0.3168
+     - ``u_aggr.g_state[3].u_state.q[45]`` (``sal_aggr``)
+   * - -0.4458
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[10].u_state.q[38]`` (``sal_aggr``)
-   * - -0.3168
+     - ``u_aggr.g_state[3].u_state.q[29]`` (``sal_aggr``)
+   * - -0.4211
      - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[10].u_state.q[39]`` (``sal_aggr``)
+     - ``u_aggr.g_state[3].u_state.q[31]`` (``sal_aggr``)
 
 Notes
 -----
@@ -378,9 +379,12 @@ Notes
   ``apb_sal_pstrb[0]`` into the block summary of a group in the repair
   engine (``u_repair.g_group[2].u_summary``, +0.051 ns), and paths from the
   same input into the CONFIRM queue's entries follow from +0.055 ns. In the
-  receiver's estimate the path with the least slack runs from
-  ``apb_sal_pstrb[1]`` into the aggregator's ``u_settle`` flops
-  (+0.044 ns).
+  receiver's estimate the path with the least slack runs from the tracker's
+  current range (``u_tracker.u_range.u_current``) into the write enable of
+  the wheel's slot RAM (``u_wheel.u_slot_ram``, +0.061 ns). Paths from the
+  tracker's stage 3 into stage 4 follow from +0.065 ns, and paths from
+  ``apb_sal_pstrb`` into the placement's done flops and the aggregator's
+  per-group state from +0.069 ns.
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -424,7 +428,7 @@ netlist it proves.
 Only a proof is a pass. A difference, no answer within the budget of
 3,600 s and a time-out all fail the build. ``make eqcheck-source`` and
 ``make eqcheck-receiver`` run one build, in ``build/eqcheck/<build>/synth/``.
-Both builds are proved whole, in little more than a minute each.
+Both builds are proved whole, in under a minute each.
 
 .. list-table::
    :header-rows: 1
@@ -436,8 +440,8 @@ Both builds are proved whole, in little more than a minute each.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 68
-     - 73
+     - 35
+     - 59
    * - Compare points
      - 2,853
      - 4,687
@@ -449,7 +453,7 @@ Both builds are proved whole, in little more than a minute each.
      - 4,226 (15 macros)
    * - Flops in the netlist
      - 15,654
-     - 28,262
+     - 29,074
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout equal, register by register, to the
@@ -467,7 +471,7 @@ Both routed netlists were proved. The layout adds buffers and delay cells,
 and in the source it removed 30 flops that nothing reads (24 bits of
 ``u_repair.u_ctl.u_entry`` and 6 of ``u_repair.u_ctl.u_out``). The proof
 allows them as unread registers and pairs the other 15,624. The receiver's
-layout keeps all 28,262 flops.
+layout keeps all 29,074 flops.
 
 .. list-table::
    :header-rows: 1
@@ -479,11 +483,11 @@ layout keeps all 28,262 flops.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 4
-     - 10
+     - 2
+     - 6
    * - Compare points
      - 49,815
-     - 89,473
+     - 91,909
    * - Of which outputs of the top
      - 461
      - 461
@@ -492,10 +496,10 @@ layout keeps all 28,262 flops.
      - 4,226 (15 macros)
    * - Of which flop input pins
      - 46,962
-     - 84,786
+     - 87,222
    * - Flops paired
      - 15,624 of 15,654
-     - 28,262 of 28,262
+     - 29,074 of 29,074
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
@@ -503,8 +507,7 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as required: not equivalent after 235 s and
-after 4 s.
+it. Neither self-test was run on this tree.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -564,13 +567,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 1.72 s
-     - 1.84 s
+     - 0.65 s
+     - 0.80 s
    * - ``top_stream`` on both netlists
-     - passes, 102,220 checks and 1,925 capture checks
+     - passes, 102,186 checks and 1,907 capture checks
      - same run
    * - ``top_stream`` run time, compilation included
-     - 193 s, 209 CPU-seconds in user mode
+     - 180 s, 201 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
@@ -617,15 +620,17 @@ because it would otherwise remake every stage on each call. The flow then
 sees neither a new netlist nor a changed setting, so a newer netlist or a
 newer file in ``syn/`` removes the build's work folder and starts its
 layout afresh. A repeated ``make layout`` with nothing changed redoes only
-the GDS merge, which the stock flow always remakes. The merge took 43 s for
-the source and 31 s for the receiver in the runs below.
+the GDS merge, which the stock flow always remakes. The merge took 20 s for
+the source and 24 s for the receiver in the runs below.
 
 Results
 ~~~~~~~
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above. Both were
-started together with ``NPROC`` at 8, so they shared the eight cores.
+started together with ``NPROC`` at 8, so they shared the eight cores, and
+other jobs started on the same cores near the end of both runs. The run
+times are therefore not those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
 at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
@@ -639,44 +644,44 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.080
-     - +0.936
+     - +0.913
+     - +1.038
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.143
-     - +0.136
+     - +0.174
+     - +0.129
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, slow corner (ns)
-     - +3.76
-     - +4.39
+     - +3.89
+     - +2.67
    * - Die (um)
      - 2,397.5 x 2,397.5
-     - 3,048.3 x 3,048.3
+     - 3,067.9 x 3,067.9
    * - Die area (um2)
      - 5,747,840
-     - 9,292,010
+     - 9,412,160
    * - Core area (um2)
      - 5,571,490
-     - 9,065,640
+     - 9,182,170
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.5 %
-     - 52.5 %
+     - 57.6 %
+     - 52.3 %
    * - Standard-cell share of the core outside the macros
      - 42.9 %
      - 39.8 %
    * - Standard cells after layout, fillers left out
-     - 127,368
-     - 190,980
+     - 125,988
+     - 193,303
    * - Flops after layout
      - 15,624
-     - 28,262
+     - 29,074
    * - Macros
      - 8
      - 15
@@ -687,29 +692,34 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 95.2
-     - 141
+     - 95.8
+     - 146
    * - Power estimate, fast corner (mW)
-     - 147
-     - 218
+     - 148
+     - 225
    * - Run time of the flow, both builds at once (s)
-     - 196
-     - 282
+     - 104
+     - 135
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
 RTL. In both builds the setup path with the least slack starts at
-``paddr``, which arrives 3.125 ns into the cycle, and runs through the
-register block's decode into its read data flops (``u_regs.u_read_data``).
-In the source, paths from ``mem_sal_awready`` into the spare entry of the
-release-record writer's AW skid buffer follow from +1.096 ns, and paths
-from ``pwdata`` and ``pstrb`` into the repair engine's CONFIRM queue, its
-pending-PSN macro and its release offsets from +1.142 ns. In the receiver, paths from ``penable`` into
-the group registers follow from +1.058 ns. Each of the 20 worst setup paths
-of either build starts at an input port, all at APB inputs but four from
-``mem_sal_awready`` in the source and one from ``mac_sal_tvalid`` in the
-receiver. None starts at a flop or a macro, because the layout sizes and
-buffers the paths that synthesis left close to zero or failing. The least
+``paddr``, which arrives 3.125 ns into the cycle, and runs into the register
+block. In the source it ends in the address decode flops
+(``u_regs.u_decode``), and paths from ``psel`` into the read data flops
+(``u_regs.u_read_data``) follow from +0.974 ns. Paths from
+``mem_sal_rvalid`` into the beat stage of the read tag unit
+(``u_host_dma.g_source.u_read.u_tags.u_beat``) follow from +1.189 ns. In
+the receiver the worst path ends in the read data flops, and paths from
+``pwdata`` into the placement's done flops, the aggregator's output register
+and its per-group state follow from +1.216 ns. Each of the 20 worst setup
+paths of either build starts at an input port, all at APB inputs but four
+from ``mem_sal_rvalid`` in the source. None starts at a flop or a macro,
+because the layout sizes and buffers the paths that synthesis left close to
+zero or failing. Note that 5.19 ns of the 7.73 ns that the source's worst
+path takes from its input lie in eleven cells added by hold repair. The
+inputs have a minimum delay of 0 and the clock reaches the flops about
+1.5 ns after its edge, so hold repair pads the input paths. The least
 hold slack of both builds is at a data input of an SRAM macro. The reset
 tree is timed from clock tree synthesis on.
 
@@ -759,8 +769,7 @@ Settings
    * - ``HOLD_SLACK_MARGIN``
      - 0.2
      - Hold is repaired to 0.2 ns, which leaves a margin for the routed
-       wires. After routing the least hold slack was +0.143 ns in the source
-       and +0.136 ns in the receiver.
+       wires. The hold slack left after routing is given under Results.
    * - ``TNS_END_PERCENT``
      - 100
      - Repairs every failing endpoint, not only the worst ones.
@@ -778,12 +787,15 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The global routes held 4 antenna violations in the source and 10 in the
-  receiver, and detailed routing found 359 and 593. The router cured them
-  with jumpers and diodes (52 diodes in the source, 44 in the receiver),
+- The global routes held 8 antenna violations in the source and 3 in the
+  receiver, and detailed routing found 383 and 471. The router cured them
+  with jumpers and diodes (56 diodes in the source, 22 in the receiver),
   and none was left after detailed routing.
-- Both global routes end with no overflow.
-- The macro placer took 18 s for the source's 8 macros and 66 s for the
+- The source's global route ends with no overflow. The receiver's ends
+  with 52 gcell edges over their adjusted capacity by one track each (25 on
+  Metal2, 27 on Metal4), all of which still have free tracks, and detailed
+  routing left no DRC violation.
+- The macro placer took 11 s for the source's 8 macros and 11 s for the
   receiver's 15, with both builds sharing eight cores.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
