@@ -14,7 +14,7 @@ endfunction
 // ties put a short segment of another group right after a full one. At least
 // min_pairs such pairs must reach the wire.
 task automatic rx_mix_run(input int unsigned groups[], input int unsigned lengths[], input int unsigned shares[],
-                          input int unsigned min_pairs, input longint unsigned seed);
+                          input int unsigned min_pairs, input longint unsigned run_seed);
   int unsigned segment_length[int unsigned];
   psn_t first[];
   sal_tb_frame previous;
@@ -23,7 +23,7 @@ task automatic rx_mix_run(input int unsigned groups[], input int unsigned length
   int unsigned data_frames;
   int unsigned total;
 
-  setup(2, 64'd1_000_000, seed);
+  setup(2, 64'd1_000_000, run_seed);
   start();
   network.log_on = 1'b1;
   for (int n = 0; n < 3; n++) memory[n].set_backpressure(100, 0, 0);
