@@ -49,8 +49,8 @@ Results
 -------
 
 The figures below come from ``make ci`` on a clean clone, over the 36 unit
-tests and the 52 top-level tests in Verilator that passed. The 53rd,
-``top_read_depth``, fails as a known issue and is not merged.
+tests and the 55 top-level tests that run in Verilator, all of which passed.
+``top_repair`` and ``top_repair_full`` run in the simulator only.
 
 .. list-table::
    :header-rows: 1
@@ -59,13 +59,13 @@ tests and the 52 top-level tests in Verilator that passed. The 53rd,
      - Result
      - Target
    * - RTL lines
-     - 1,782 of 1,849 (96.4 %)
+     - 1,855 of 1,925 (96.4 %)
      - 90 %
    * - RTL branches
-     - 6,630 of 6,939 (95.5 %)
+     - 7,071 of 7,401 (95.5 %)
      - 90 %
    * - Cover points
-     - 95 of 96 hit, 1 waived
+     - 98 of 99 hit, 1 waived
      - every point hit or waived
 
 One point is waived:
@@ -663,34 +663,33 @@ and that receiver's completion record.
      - Upstream
      - At one leaf
    * - gap found
-     - 13.6, 20.8
-     - 13.6, 20.5
+     - 13.6, 20.7
+     - 13.6, 20.4
    * - suppression and NACK out
-     - 5.3, 15.9
-     - 29.8, 47.4
+     - 5.2, 16.1
+     - 29.4, 47.3
    * - NACK climb to the source
-     - 1.0, 9.0
-     - 7.2, 9.3
+     - 1.0, 8.9
+     - 7.6, 9.3
    * - source queue and fetch
-     - 12.0, 16.8
-     - 11.4, 14.9
+     - 12.1, 17.3
+     - 11.4, 17.0
    * - REPAIR on the source's line
      - 3.3, 3.3
      - 3.3, 3.3
    * - downstream
-     - 3.9, 4.6
+     - 3.8, 4.5
      - 3.7, 3.7
    * - placement
      - 3.3, 3.3
      - 3.1, 3.3
    * - loss to record
-     - 44.5, 57.7 (longest 57.8)
-     - 71.2, 95.1 (longest 98.2)
+     - 44.4, 57.8 (longest 57.8)
+     - 71.0, 94.9 (longest 95.1)
 
 A leaf loss spends most of its time in the suppression draw. The source
 stage matches the repair waiting behind the DATA already fetched into the
 transmit buffer, and a leaf's NACK waits behind full frames at
-the ports of its aggregator and of the root. The longest leaf trial
-(98.2 µs) found its gap after 20.5 µs and spent 47.4 µs in suppression, so
-the margin at 4 groups is under 2 µs. ``make ci`` runs the test in the
+the ports of its aggregator and of the root. The longest leaf trial took
+95.1 µs, so the margin at 4 groups is under 5 µs. ``make ci`` runs the test in the
 simulator only, as it does ``top_repair``.

@@ -182,19 +182,19 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,186 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
-| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (185 repairs for 182 PSNs), 95 % upper bound 1.033 | | `make test TESTS=top_repair_loss` |
+| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (191 repairs for 188 PSNs), 95 % upper bound 1.029 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
-| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 22.0 µs upstream and 56.3 µs at one receiver, medians 12.1 µs and 31.6 µs | | `make test TESTS=top_repair` |
-| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.7 µs upstream and 95.1 µs at one leaf, medians 44.5 µs and 71.2 µs, longest 98.2 µs | | `make test TESTS=top_repair_full` |
+| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.2 µs at one receiver, medians 12.3 µs and 31.7 µs | | `make test TESTS=top_repair` |
+| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.8 µs upstream and 94.9 µs at one leaf, medians 44.4 µs and 71.0 µs, longest 95.1 µs | | `make test TESTS=top_repair_full` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,800 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.049 % | 0.024 % | `make test TESTS=top_idle` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.043 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.049 %, no RAM access | 0.024 %, no RAM access | `make test TESTS=top_idle_readmit` |
-| ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 15,168 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,782 of 1,849), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.5 % (6,630 of 6,939) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 95 of 96, 1 waived with its reason | | `make test coverage-check` |
+| the same after a leaf was dropped and admitted again | 0.043 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,855 of 1,925), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.5 % (7,071 of 7,401) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 98 of 99, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, eight cores shared with other jobs (aim half an hour) | 69 min, 233 CPU-minutes; two cores not run | | `.ci/run` (`make ci`) |
 
