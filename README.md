@@ -109,15 +109,14 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-On a clean clone with eight cores, which other jobs shared for part of the
-run, `.ci/run` took 69 minutes from start to end and 233 CPU-minutes.
-`make test` ran 178 tests, 89 in each simulator, of which 176 passed and
-the two runs of `top_read_depth` failed as a known issue. Its builds took
-81 CPU-minutes, 52 of them the top-level bench in Verilator (44 minutes of
-wall time), and its runs 144 CPU-minutes: 96 in Verilator and 48 in the
-simulator. The longest path is the top-level build followed by
-`top_repair_full` in Verilator (about 20 minutes). `make mutants` then ran
-its 27 rows. `.ci/run` was not run on two cores (Known issues).
+`.ci/run` passed on two clean clones of the same commit run side by side,
+one held to two cores (`taskset -c 0,1`) and one to the other six. On two
+cores it took 65 minutes and 118 CPU-minutes, on six 23 minutes and 128
+CPU-minutes. `make test` ran 184 tests, 91 in Verilator and 93 in the
+simulator, and all passed. On two cores its bench builds took 16
+CPU-minutes, 7 of them the top-level bench, and its runs 88 CPU-minutes: 52
+in Verilator and 36 in the simulator. `make formal` passed its nine tasks
+and `make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -196,12 +195,13 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | RTL branches taken, same runs (target 90 %) | 95.5 % (7,071 of 7,401) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 98 of 99, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, eight cores shared with other jobs (aim half an hour) | 69 min, 233 CPU-minutes; two cores not run | | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 65 min on two cores, 23 min on six, 118 and 128 CPU-minutes | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
 `make ci`, one seed each, with the network's hop delay at 1 µs. The same
-tests also pass in Verilator. The idle and ACK-load figures are
+tests also pass in Verilator, but for `top_repair` and `top_repair_full`,
+which run in the simulator only. The idle and ACK-load figures are
 single measurements. The goodput and repair tests are sized to show their
 targets with 95 % confidence, and each fails when its bound misses the
 target:
@@ -243,21 +243,12 @@ sent, with a lower bound of 88.3 %, so its margin depends on the seed. The
 repair count was 1.019 with an upper bound of 1.037, and the repair trials
 again had no miss.
 
-In the simulator, `top_repair_full` takes about 19 CPU-minutes, `top_repair`
-12, `top_repair_loss` 6.5 and `top_goodput` 3, each including its
-compilation. `top_repair_full` also passed in Verilator, in 20 CPU-minutes
-and 21 minutes of wall time.
+In the simulator, `top_repair` takes about 8 CPU-minutes, `top_repair_full`
+8, `top_repair_loss` 3.5 and `top_goodput` 1.7, each including its
+compilation.
 
 ## Known issues
 
-- CI time. `.ci/run` took 69 minutes on eight cores, against an aim of
-  half an hour, and was not run on two cores. From its 233 CPU-minutes, and
-  the 44 minutes that the top-level bench spends verilating on one thread,
-  we expect about two hours on two cores, which is past the 75-minute aim
-  and at CI's two-hour limit, so a submission from a two-core machine may
-  not land. `top_repair_full` adds about 20 CPU-minutes in Verilator and 10
-  in the simulator. Moving more of the environment's tasks into classes, as
-  was done for the register access, is the next step.
 - `make model` is not part of CI. `make formal` is, and its large bounded
   tasks run in an engine that does not check at every cycle that the
   assumptions can still be met (`doc/formal.rst`, Engines). `aggr-minimum`
