@@ -506,8 +506,7 @@ column also names what covers the row on the RTL.
      - Not fixed. Small blocks pack into quads already in use, which keeps
        quads free unless slow jobs land in all four. A job holding a list
        of any free slots would remove the case and was not built (Known
-       issues). With four 4 KiB slots, four slow jobs stopped every group
-       in the same way.
+       issues).
      - none; listed in the known issues
    * - B2
      - The frame receiver's segment queue held four entries while sixteen

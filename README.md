@@ -274,8 +274,7 @@ compilation.
   waits too, repairs included (review row B1). Small blocks go into the
   quad with the fewest free slots, which keeps quads whole unless slow jobs
   land in all four. A job that holds a list of any free slots would remove
-  the case and was not built. With the earlier four 4 KiB slots, four slow
-  jobs stopped every group in the same way.
+  the case and was not built.
 - A job that the scheduler offered before its group's disable or read error
   still waits at the head for a block of its size, so behind a stalled MAC
   it holds GROUP_DISABLE_DONE clear and the jobs behind it, and then takes a
