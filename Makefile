@@ -158,10 +158,9 @@ endif
 
 TEST_SELECTED = $(if $(TESTS),$(filter $(TESTS),$(TEST_NAMES)),$(TEST_NAMES))
 BENCH_SELECTED = $(sort $(foreach test,$(TEST_SELECTED),$(TEST_BENCH_$(test))))
-VERILATOR_BENCHES = $(filter-out $(VERILATOR_SKIPPED),\
-  $(sort $(foreach test,$(filter-out $(VERILATOR_SKIPPED_TESTS),$(TEST_SELECTED)),$(TEST_BENCH_$(test)))))
-VERILATOR_TESTS = $(foreach test,$(filter-out $(VERILATOR_SKIPPED_TESTS),$(TEST_SELECTED)),\
-  $(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
+VERILATOR_CANDIDATES = $(filter-out $(VERILATOR_SKIPPED_TESTS),$(TEST_SELECTED))
+VERILATOR_BENCHES = $(filter-out $(VERILATOR_SKIPPED),$(sort $(foreach test,$(VERILATOR_CANDIDATES),$(TEST_BENCH_$(test)))))
+VERILATOR_TESTS = $(foreach test,$(VERILATOR_CANDIDATES),$(if $(filter $(TEST_BENCH_$(test)),$(VERILATOR_BENCHES)),$(test)))
 BENCH_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach bench,$(VERILATOR_BENCHES),$(BENCH_DIR)/verilator/$(bench)/result))
 TEST_RESULTS = $(if $(filter verilator,$(SIMULATORS)),$(foreach test,$(VERILATOR_TESTS),$(TEST_DIR)/verilator/$(test)/result)) \
   $(if $(filter simulator,$(SIMULATORS)),$(foreach test,$(TEST_SELECTED),$(TEST_DIR)/simulator/$(test)/result))
