@@ -12,6 +12,7 @@ rtl/shared/sal_regs.sv
 rtl/shared/sal_dma_place.sv
 rtl/shared/sal_dma_read_tags.sv
 rtl/shared/sal_slot_alloc.sv
+rtl/shared/sal_slot_map.sv
 rtl/shared/sal_dma_read_alloc.sv
 rtl/shared/sal_dma_read.sv
 rtl/shared/sal_dma_release.sv

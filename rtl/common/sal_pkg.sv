@@ -46,16 +46,19 @@ package sal_pkg;
   localparam int unsigned BUF_SLOT_BEATS = BUF_WORDS / BUF_SLOTS;
   localparam int unsigned BUF_SLOT_BEAT_W = 6;
   localparam int unsigned BUF_SLOT_BYTES = BUF_SLOT_BEATS * KEEP_W;
-  localparam int unsigned BUF_SIZE_W = 2;  // log2 of the slots of a block
-  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_ONE = 2'd0;
-  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_PAIR = 2'd1;
-  localparam logic [BUF_SIZE_W-1:0] BUF_SIZE_QUAD = 2'd2;
+  localparam int unsigned BUF_SIZE_W = 2;  // slots of a block, minus one
   localparam int unsigned TX_SLOTS = 16;  // 1 KiB transmit-buffer slots
   localparam int unsigned TX_SLOT_W = 4;
   localparam int unsigned TX_SLOT_BEATS = BUF_WORDS / TX_SLOTS;
   localparam int unsigned TX_SLOT_BEAT_W = 6;
   localparam int unsigned TX_SLOT_BYTES = TX_SLOT_BEATS * KEEP_W;
-  localparam int unsigned TX_SIZE_W = 2;  // log2 of the slots of a block
+  localparam int unsigned TX_SIZE_W = 2;  // slots of a block, minus one
+  // A block is up to four slots of either buffer, any free ones, listed in
+  // order. Units address a block by its entry (its first slot) and the beat
+  // within the block, and the buffer port maps that to the slot in the list.
+  localparam int unsigned BLOCK_SLOTS = 4;
+  localparam int unsigned BLOCK_BEAT_W = 8;
+  localparam int unsigned BLOCK_ADDR_W = BUF_SLOT_W + BLOCK_BEAT_W;
   localparam int unsigned SLOT_SHIFT = 12;  // 4 KiB ring slot
   localparam int unsigned RECORD_SHIFT = 4;  // 16-byte record
   localparam int unsigned RING_LOG2_W = 5;
@@ -94,6 +97,8 @@ package sal_pkg;
   typedef logic [BUF_SLOT_W-1:0] buf_slot_t;
   typedef logic [BUF_SIZE_W-1:0] buf_size_t;
   typedef logic [TX_SLOT_W-1:0] tx_slot_t;
+  typedef logic [BLOCK_SLOTS-1:0][BUF_SLOT_W-1:0] slot_list_t;
+  typedef logic [BLOCK_ADDR_W-1:0] block_addr_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [SEG_SEQ_W-1:0] seg_seq_t;
   typedef logic [TIMER_W-1:0] timer_t;

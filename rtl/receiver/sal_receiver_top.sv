@@ -111,7 +111,10 @@ module sal_receiver_top
   ctl_evt_t              rx_aggr_ctl;
   logic                  aggr_rx_ctl_ready;
   logic                  rx_buf_wr_en;
-  logic [BUF_ADDR_W-1:0] rx_buf_wr_addr;
+  block_addr_t           rx_buf_wr_addr;
+  slot_list_t [BUF_SLOTS-1:0] rx_buf_entry_list;
+  logic [BUF_ADDR_W-1:0] buf_wr_addr;
+  logic [BUF_ADDR_W-1:0] buf_rd_addr;
   logic [DATA_W-1:0]     rx_buf_wr_data;
   logic                  track_rx_free_valid;
   buf_slot_t             track_rx_free_slot;
@@ -159,7 +162,7 @@ module sal_receiver_top
 
   // HOST DMA
   logic                  dma_buf_rd_en;
-  logic [BUF_ADDR_W-1:0] dma_buf_rd_addr;
+  block_addr_t           dma_buf_rd_addr;
   logic [DATA_W-1:0]     buf_dma_rd_data;
 
   // STATISTICS AND INTERRUPTS
@@ -180,7 +183,9 @@ module sal_receiver_top
   group_t                dma_unused_done_group;
   psn_hold_t [TX_SLOTS-1:0] dma_unused_busy;
   logic                  dma_unused_buf_wr_en;
-  logic [BUF_ADDR_W-1:0] dma_unused_buf_wr_addr;
+  block_addr_t           dma_unused_buf_wr_addr;
+  slot_list_t [TX_SLOTS-1:0] dma_unused_entry_list;
+  logic     [GROUPS-1:0] dma_unused_room;
   logic [DATA_W-1:0]     dma_unused_buf_wr_data;
   logic                  dma_unused_seg_valid;
   tx_seg_t               dma_unused_seg;
@@ -188,7 +193,7 @@ module sal_receiver_top
   logic     [GROUPS-1:0] dma_unused_release_busy;
   logic                  tx_unused_seg_ready;
   logic                  tx_unused_buf_rd_en;
-  logic [BUF_ADDR_W-1:0] tx_unused_buf_rd_addr;
+  block_addr_t           tx_unused_buf_rd_addr;
   logic                  tx_unused_free_valid;
   tx_slot_t              tx_unused_free_slot;
 
@@ -260,6 +265,7 @@ module sal_receiver_top
     .rx_aggr_seg_seq     (rx_aggr_seg_seq),
     .rx_buf_wr_en        (rx_buf_wr_en),
     .rx_buf_wr_addr      (rx_buf_wr_addr),
+    .rx_buf_entry_list   (rx_buf_entry_list),
     .rx_buf_wr_data      (rx_buf_wr_data),
     .track_rx_free_valid (track_rx_free_valid),
     .track_rx_free_slot  (track_rx_free_slot),
@@ -269,16 +275,28 @@ module sal_receiver_top
   );
 
   // RECEIVE BUFFER
+  sal_slot_map u_wr_map (
+    .entry_list(rx_buf_entry_list),
+    .block_addr(rx_buf_wr_addr),
+    .buf_addr  (buf_wr_addr)
+  );
+
+  sal_slot_map u_rd_map (
+    .entry_list(rx_buf_entry_list),
+    .block_addr(dma_buf_rd_addr),
+    .buf_addr  (buf_rd_addr)
+  );
+
   sal_ram_2p #(
     .WORDS(BUF_WORDS),
     .WIDTH(DATA_W)
   ) u_rx_buffer (
     .clk    (clk),
     .wr_en  (rx_buf_wr_en),
-    .wr_addr(rx_buf_wr_addr),
+    .wr_addr(buf_wr_addr),
     .wr_data(rx_buf_wr_data),
     .rd_en  (dma_buf_rd_en),
-    .rd_addr(dma_buf_rd_addr),
+    .rd_addr(buf_rd_addr),
     .rd_data(buf_dma_rd_data)
   );
 
@@ -408,9 +426,12 @@ module sal_receiver_top
     .dma_unit_error_valid     (dma_track_error_valid),
     .dma_unit_error_group     (dma_track_error_group),
     .dma_repair_busy          (dma_unused_busy),
+    .sched_dma_active         ('0),
+    .dma_sched_room           (dma_unused_room),
     .dma_buf_wr_en            (dma_unused_buf_wr_en),
     .dma_buf_wr_addr          (dma_unused_buf_wr_addr),
     .dma_buf_wr_data          (dma_unused_buf_wr_data),
+    .dma_buf_entry_list       (dma_unused_entry_list),
     .dma_tx_seg_valid         (dma_unused_seg_valid),
     .dma_tx_seg               (dma_unused_seg),
     .tx_dma_seg_ready         (1'b0),

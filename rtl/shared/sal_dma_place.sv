@@ -21,7 +21,7 @@ module sal_dma_place
 
     // RECEIVE BUFFER
     output logic                       dma_buf_rd_en,
-    output logic      [BUF_ADDR_W-1:0] dma_buf_rd_addr,
+    output block_addr_t                dma_buf_rd_addr,
     input  logic      [    DATA_W-1:0] buf_dma_rd_data,
     output logic                       dma_rx_free_valid,
     output buf_slot_t                  dma_rx_free_slot,

@@ -16,6 +16,8 @@ module sal_dma_read
     output logic                     dma_sched_done_valid,
     output group_t                   dma_sched_done_group,
     output psn_hold_t [TX_SLOTS-1:0] dma_repair_busy,
+    input  logic      [  GROUPS-1:0] sched_dma_active,
+    output logic      [  GROUPS-1:0] dma_sched_room,
 
     // ERROR EVENTS
     output logic   read_error_valid,
@@ -24,7 +26,8 @@ module sal_dma_read
 
     // TRANSMIT BUFFER AND FRAME ENGINE
     output logic                      dma_buf_wr_en,
-    output logic     [BUF_ADDR_W-1:0] dma_buf_wr_addr,
+    output block_addr_t               dma_buf_wr_addr,
+    output slot_list_t [TX_SLOTS-1:0] dma_buf_entry_list,
     output logic     [    DATA_W-1:0] dma_buf_wr_data,
     output logic                      dma_tx_seg_valid,
     output tx_seg_t                   dma_tx_seg,
@@ -164,6 +167,7 @@ module sal_dma_read
       .alloc_slot      (alloc_slot),
       .alloc_size      (alloc_size),
       .entry_free      (slot_free_q),
+      .entry_list      (dma_buf_entry_list),
       .entry_size      (slot_size),
       .slot_used       (slot_used)
   );
@@ -214,7 +218,7 @@ module sal_dma_read
   // The length is cut to the block, so a SEG_LEN written while a job of a
   // disabled group waits for its block never lets that job write past it.
   assign setup_len_raw = setup_seg_len_q[LEN_W-1] ? SEG_LEN_LIMIT : setup_seg_len_q;
-  assign setup_block_len = len_t'(TX_SLOT_BYTES) << setup_size_q;
+  assign setup_block_len = len_t'(TX_SLOT_BYTES) * (len_t'(setup_size_q) + 1'b1);
   assign setup_len = (setup_len_raw > setup_block_len) ? setup_block_len : setup_len_raw;
   assign setup_bursts = count_t'(setup_len[LEN_W-1:8]) + count_t'(|setup_len[7:0]);
   assign setup_no_read = setup_bursts == '0;
@@ -710,5 +714,10 @@ module sal_dma_read
   // by the bound checker and cover.
   logic unused_queue_state;
   assign unused_queue_state = ^{issue_push, issue_in_ready, issue_stale, ready_in_ready, ready_count};
+
+  // PLACEHOLDER UNTIL THE ROOM RULE
+  assign dma_sched_room = '1;
+  logic unused_active;
+  assign unused_active = ^sched_dma_active;
 
 endmodule

@@ -36,7 +36,7 @@ module sal_dma_read_tags
 
     // TRANSMIT BUFFER
     output logic                  dma_buf_wr_en,
-    output logic [BUF_ADDR_W-1:0] dma_buf_wr_addr,
+    output block_addr_t           dma_buf_wr_addr,
     output logic [    DATA_W-1:0] dma_buf_wr_data
 );
 
@@ -167,11 +167,9 @@ module sal_dma_read_tags
   assign beat_slot = hit_slot;
 
   // BUFFER WRITE
-  logic [BUF_ADDR_W-1:0] buf_beat_addr;
+  block_addr_t buf_beat_addr;
 
-  // A block starts at its first slot and is aligned to its size, so the
-  // payload beat is ORed in.
-  assign buf_beat_addr = {hit_slot, TX_SLOT_BEAT_W'(0)} | BUF_ADDR_W'({hit_burst, hit_beat});
+  assign buf_beat_addr = {hit_slot, hit_burst, hit_beat};
 
   sal_reg u_buf_wr_en (
       .clk  (clk),
@@ -182,7 +180,7 @@ module sal_dma_read_tags
   );
 
   sal_reg_nr #(
-      .WIDTH(BUF_ADDR_W + DATA_W)
+      .WIDTH(BLOCK_ADDR_W + DATA_W)
   ) u_buf_wr (
       .clk(clk),
       .en (beat_take),

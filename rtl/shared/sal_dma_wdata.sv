@@ -24,7 +24,7 @@ module sal_dma_wdata
 
     // RECEIVE BUFFER
     output logic                       dma_buf_rd_en,
-    output logic      [BUF_ADDR_W-1:0] dma_buf_rd_addr,
+    output block_addr_t                dma_buf_rd_addr,
     input  logic      [    DATA_W-1:0] buf_dma_rd_data,
     output logic                       wdata_free_valid,
     output buf_slot_t                  wdata_free_slot,
@@ -123,7 +123,7 @@ module sal_dma_wdata
   );
 
   assign dma_buf_rd_en = beat_step && !head_record;
-  assign dma_buf_rd_addr = {head_slot, BUF_SLOT_BEAT_W'(0)} | BUF_ADDR_W'({head_burst, beat_q});
+  assign dma_buf_rd_addr = {head_slot, head_burst, beat_q};
   assign wdata_free_valid = (dma_buf_rd_en && beat_final && head_seg_last) || (head_valid && head_free);
   assign wdata_free_slot = head_slot;
 

@@ -27,7 +27,8 @@ module sal_frame_rx
     input  logic                       track_rx_seg_ready,
     output seg_seq_t                   rx_aggr_seg_seq,
     output logic                       rx_buf_wr_en,
-    output logic      [BUF_ADDR_W-1:0] rx_buf_wr_addr,
+    output block_addr_t                rx_buf_wr_addr,
+    output slot_list_t [ BUF_SLOTS-1:0] rx_buf_entry_list,
     output logic      [    DATA_W-1:0] rx_buf_wr_data,
     input  logic                       track_rx_free_valid,
     input  buf_slot_t                  track_rx_free_slot,
@@ -293,39 +294,34 @@ module sal_frame_rx
       || (opcode_e'(hdr_q[2][OPCODE_BIT+:8]) == OP_REPAIR));
 
   if (RECEIVER) begin : g_slots
-    localparam int unsigned SIZES = 3;
     localparam int unsigned FREES = 3;  // tracker, placement, drop
-    localparam int unsigned PAIR_SLOTS = 2;
     localparam int unsigned ETH_HDR_BYTES = 14;
     localparam int unsigned IP_TOTAL_BYTE = ETH_HDR_BYTES + 2 - KEEP_W;  // in the second beat
     localparam logic [15:0] PAYLOAD_OFFSET = 16'(HDR_BYTES - ETH_HDR_BYTES);
-    localparam logic [15:0] ONE_TOTAL_MAX = PAYLOAD_OFFSET + 16'(BUF_SLOT_BYTES);
-    localparam logic [15:0] PAIR_TOTAL_MAX = PAYLOAD_OFFSET + 16'(PAIR_SLOTS * BUF_SLOT_BYTES);
 
     logic      [         15:0]                 ip_total_len;
     buf_size_t                                 size_d;
     buf_size_t                                 size_q;
-    logic      [    SIZES-1:0]                 fits;
+    logic      [BLOCK_SLOTS-1:0]               room;
     logic      [    FREES-1:0]                 free_valid;
     logic      [    FREES-1:0]                 free_valid_q;
     buf_slot_t [    FREES-1:0]                 free_slot;
     buf_slot_t [    FREES-1:0]                 free_slot_q;
     logic      [BUF_SLOTS-1:0]                 entry_free;
-    logic      [BUF_SLOTS-1:0][BUF_SIZE_W-1:0] entry_size;
+    logic      [BUF_SLOTS-1:0][BUF_SIZE_W-1:0] entry_count;
 
     // BLOCK SIZE
-    // Registered from the second beat while the third arrives, so the fourth
-    // beat only selects a flag. A bad length field picks some size and the
-    // frame is dropped by the length checks.
+    // Slots of the payload, minus one, registered from the second beat while
+    // the third arrives, so the fourth beat only selects a flag. A bad length
+    // field picks some size and the frame is dropped by the length checks.
     assign ip_total_len = {hdr_q[1][8*IP_TOTAL_BYTE+:8], hdr_q[1][8*(IP_TOTAL_BYTE+1)+:8]};
 
     always_comb begin
-      if (ip_total_len > PAIR_TOTAL_MAX) begin
-        size_d = BUF_SIZE_QUAD;
-      end else if (ip_total_len > ONE_TOTAL_MAX) begin
-        size_d = BUF_SIZE_PAIR;
-      end else begin
-        size_d = BUF_SIZE_ONE;
+      size_d = '0;
+      for (int count = 1; count < BLOCK_SLOTS; count++) begin
+        if (ip_total_len > PAYLOAD_OFFSET + 16'(count * BUF_SLOT_BYTES)) begin
+          size_d = buf_size_t'(count);
+        end
       end
     end
 
@@ -378,37 +374,32 @@ module sal_frame_rx
     end
 
     sal_slot_alloc #(
-        .SLOTS (BUF_SLOTS),
-        .SIZE_W(BUF_SIZE_W)
+        .SLOTS  (BUF_SLOTS),
+        .COUNT_W(BUF_SIZE_W)
     ) u_slots (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .take      (alloc),
-        .take_size (size_q),
-        .take_slot (alloc_slot),
-        .fits      (fits),
-        .entry_free(entry_free),
-        .entry_size(entry_size),
-        .slot_used (slot_used)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .take       (alloc),
+        .take_count (size_q),
+        .take_entry (alloc_slot),
+        .room       (room),
+        .entry_free (entry_free),
+        .entry_list (rx_buf_entry_list),
+        .entry_count(entry_count),
+        .slot_used  (slot_used)
     );
 
-    always_comb begin
-      case (size_q)
-        BUF_SIZE_PAIR: alloc = alloc_try && fits[BUF_SIZE_PAIR];
-        BUF_SIZE_QUAD: alloc = alloc_try && fits[BUF_SIZE_QUAD];
-        default:       alloc = alloc_try && fits[BUF_SIZE_ONE];
-      endcase
-    end
-
+    assign alloc = alloc_try && room[size_q];
     assign alloc_size = size_q;
 
-    logic unused_entry_size;
-    assign unused_entry_size = ^entry_size;
+    logic unused_entry_count;
+    assign unused_entry_count = ^entry_count;
   end else begin : g_no_slots
     assign alloc = 1'b0;
     assign alloc_slot = '0;
     assign alloc_size = '0;
     assign slot_used = '0;
+    assign rx_buf_entry_list = '0;
   end
 
   sal_reg u_has_slot (
@@ -438,10 +429,10 @@ module sal_frame_rx
   // Beats past the block are not written. Such a frame has a wrong length
   // field and is dropped.
   assign payload_beat = PAYLOAD_BEAT_W'(beat_cur - BEAT_W'(HDR_BEATS));
-  assign payload_in_block = (payload_beat >> (4'(BUF_SLOT_BEAT_W) + 4'(slot_size_q))) == '0;
+  assign payload_in_block = (payload_beat >> BUF_SLOT_BEAT_W) <= PAYLOAD_BEAT_W'(slot_size_q);
   assign rx_buf_wr_en = RECEIVER && in_valid_q && has_slot_q && (beat_cur > LAST_HDR_BEAT)
       && (beat_cur < PAYLOAD_END) && payload_in_block;
-  assign rx_buf_wr_addr = {slot_q, BUF_SLOT_BEAT_W'(0)} | BUF_ADDR_W'(payload_beat);
+  assign rx_buf_wr_addr = {slot_q, payload_beat};
   assign rx_buf_wr_data = in_beat_q.data;
 
   // FRAME END

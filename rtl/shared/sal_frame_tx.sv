@@ -17,7 +17,7 @@ module sal_frame_tx
     input  tx_seg_t                   dma_tx_seg,
     output logic                      tx_dma_seg_ready,
     output logic                      tx_buf_rd_en,
-    output logic     [BUF_ADDR_W-1:0] tx_buf_rd_addr,
+    output block_addr_t               tx_buf_rd_addr,
     input  logic     [    DATA_W-1:0] buf_tx_rd_data,
     output logic                      tx_dma_free_valid,
     output tx_slot_t                  tx_dma_free_slot,
@@ -464,10 +464,7 @@ module sal_frame_tx
   );
 
   assign tx_buf_rd_en = gen_issue && !gen_header_beat;
-  // A segment's block is aligned to its size, so the payload beat is ORed
-  // onto the block's first slot.
-  assign tx_buf_rd_addr = {gen_slot_q, TX_SLOT_BEAT_W'(0)}
-      | BUF_ADDR_W'(gen_payload_beat[PAYLOAD_BEAT_W-1:0]);
+  assign tx_buf_rd_addr = {gen_slot_q, gen_payload_beat[PAYLOAD_BEAT_W-1:0]};
   assign ret_keep_d = (gen_final && !gen_header_beat) ? keep_for_bytes(gen_tail_bytes_q) : '1;
 
   // READ RETURN

@@ -21,11 +21,14 @@ module sal_host_dma
     output logic                      dma_unit_error_valid,
     output group_t                    dma_unit_error_group,
     output psn_hold_t [ TX_SLOTS-1:0] dma_repair_busy,
+    input  logic      [   GROUPS-1:0] sched_dma_active,
+    output logic      [   GROUPS-1:0] dma_sched_room,
 
     // TRANSMIT BUFFER AND FRAME ENGINE
     output logic                       dma_buf_wr_en,
-    output logic      [BUF_ADDR_W-1:0] dma_buf_wr_addr,
+    output block_addr_t                dma_buf_wr_addr,
     output logic      [    DATA_W-1:0] dma_buf_wr_data,
+    output slot_list_t [ TX_SLOTS-1:0] dma_buf_entry_list,
     output logic                       dma_tx_seg_valid,
     output tx_seg_t                    dma_tx_seg,
     input  logic                       tx_dma_seg_ready,
@@ -45,7 +48,7 @@ module sal_host_dma
     output logic                         dma_track_done_valid,
     output place_done_t                  dma_track_done,
     output logic                         dma_buf_rd_en,
-    output logic        [BUF_ADDR_W-1:0] dma_buf_rd_addr,
+    output block_addr_t                  dma_buf_rd_addr,
     input  logic        [    DATA_W-1:0] buf_dma_rd_data,
     output logic                         dma_rx_free_valid,
     output buf_slot_t                    dma_rx_free_slot,
@@ -137,12 +140,15 @@ module sal_host_dma
         .dma_sched_done_valid(dma_sched_done_valid),
         .dma_sched_done_group(dma_sched_done_group),
         .dma_repair_busy     (dma_repair_busy),
+        .sched_dma_active    (sched_dma_active),
+        .dma_sched_room      (dma_sched_room),
         .read_error_valid    (read_error_valid),
         .read_error_group    (read_error_group),
         .read_error_count    (read_error_count),
         .dma_buf_wr_en       (dma_buf_wr_en),
         .dma_buf_wr_addr     (dma_buf_wr_addr),
         .dma_buf_wr_data     (dma_buf_wr_data),
+        .dma_buf_entry_list  (dma_buf_entry_list),
         .dma_tx_seg_valid    (dma_tx_seg_valid),
         .dma_tx_seg          (dma_tx_seg),
         .tx_dma_seg_ready    (tx_dma_seg_ready),
@@ -270,6 +276,8 @@ module sal_host_dma
     assign dma_sched_done_valid = 1'b0;
     assign dma_sched_done_group = '0;
     assign dma_repair_busy = '0;
+    assign dma_sched_room = '0;
+    assign dma_buf_entry_list = '0;
     assign dma_sched_release_busy = '0;
     assign dma_buf_wr_en = 1'b0;
     assign dma_buf_wr_addr = '0;
@@ -286,6 +294,7 @@ module sal_host_dma
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_inputs;
     assign unused_inputs = ^{
+      sched_dma_active,
       sched_dma_job_valid,
       sched_dma_job,
       sched_dma_epoch,

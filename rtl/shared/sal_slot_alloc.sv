@@ -1,192 +1,168 @@
-// Blocks of one, two or four aligned slots in a buffer of sixteen slots.
+// Blocks of one to four slots, any free ones, in a buffer of sixteen slots.
+// A block is held by the entry of its first slot, which keeps the block's
+// list of slots until the entry is freed.
 module sal_slot_alloc #(
-    parameter  int unsigned SLOTS  = 16,
-    parameter  int unsigned SIZE_W = 2,              // log2 of the slots of a block
-    localparam int unsigned SLOT_W = $clog2(SLOTS),
-    localparam int unsigned SIZES  = 3
+    parameter  int unsigned SLOTS       = 16,
+    parameter  int unsigned COUNT_W     = 2,              // slots of a block, minus one
+    localparam int unsigned SLOT_W      = $clog2(SLOTS),
+    localparam int unsigned BLOCK_SLOTS = 1 << COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // TAKE
-    input  logic              take,
-    input  logic [SIZE_W-1:0] take_size,
-    output logic [SLOT_W-1:0] take_slot,
-    output logic [ SIZES-1:0] fits,
+    // A take of count + 1 slots is allowed only while room[count] is set.
+    input  logic                   take,
+    input  logic [    COUNT_W-1:0] take_count,
+    output logic [     SLOT_W-1:0] take_entry,
+    output logic [BLOCK_SLOTS-1:0] room,        // room[k]: k + 1 slots or more free
 
     // FREES
-    input  logic [SLOTS-1:0]             entry_free,
-    output logic [SLOTS-1:0][SIZE_W-1:0] entry_size,
-    output logic [SLOTS-1:0]             slot_used
+    input  logic [SLOTS-1:0]                               entry_free,
+    output logic [SLOTS-1:0][BLOCK_SLOTS-1:0][ SLOT_W-1:0] entry_list,
+    output logic [SLOTS-1:0][    COUNT_W-1:0]              entry_count,
+    output logic [SLOTS-1:0]                               slot_used
 );
 
-  localparam int unsigned QUAD_SLOTS = 4;
-  localparam int unsigned PAIR_SLOTS = 2;
-  localparam int unsigned QUADS = SLOTS / QUAD_SLOTS;
-  localparam int unsigned PAIRS = SLOTS / PAIR_SLOTS;
-  localparam int unsigned QUAD_W = $clog2(QUADS);
-  localparam int unsigned PAIR_W = $clog2(PAIRS);
-  localparam logic [SIZE_W-1:0] SIZE_PAIR = SIZE_W'(1);
-  localparam logic [SIZE_W-1:0] SIZE_QUAD = SIZE_W'(2);
-  localparam int unsigned FIT_ONE = 0;
-  localparam int unsigned FIT_PAIR = 1;
-  localparam int unsigned FIT_QUAD = 2;
+  localparam int unsigned RANK_W = $clog2(SLOTS + 1);
 
-  typedef logic [SIZE_W-1:0] size_t;
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [2:0] free_count_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [BLOCK_SLOTS-1:0][SLOT_W-1:0] list_t;
+
+  function automatic list_t first_slots();
+    list_t list;
+    for (int place = 0; place < BLOCK_SLOTS; place++) begin
+      list[place] = slot_t'(place);
+    end
+    return list;
+  endfunction
+
+  localparam list_t PICK_RESET = first_slots();
 
   // SLOTS IN USE
-  logic        [SLOTS-1:0] used_q;
-  logic        [SLOTS-1:0] used_d;
-  logic        [SLOTS-1:0] take_mask;
-  logic        [SLOTS-1:0] free_mask;
-  size_t       [SLOTS-1:0] entry_size_q;
-  logic        [SIZES-1:0] fit_q;
-  logic        [SIZES-1:0] fit_d;
+  logic [      SLOTS-1:0] used_q;
+  logic [      SLOTS-1:0] used_d;
+  logic [      SLOTS-1:0] take_mask;
+  logic [      SLOTS-1:0] free_mask;
+  list_t [     SLOTS-1:0] list_q;
+  count_t [    SLOTS-1:0] count_q;
+  logic                   state_en;
 
-  // FREE BLOCKS
-  logic        [QUADS-1:0] quad_empty;
-  logic        [PAIRS-1:0] pair_free;
-  free_count_t [QUADS-1:0] quad_free_count;
-  slot_t                   one_slot;
-  slot_t                   pair_slot;
-  slot_t                   quad_slot;
+  // FREE SLOTS OF THE NEXT CYCLE
+  // The lowest free slots, in order, and the flags of room are registered
+  // from the next state, so a take selects flops and a block freed in one
+  // cycle can be taken in the next.
+  list_t                  pick_q;
+  list_t                  pick_d;
+  logic [BLOCK_SLOTS-1:0] room_q;
+  logic [BLOCK_SLOTS-1:0] room_d;
 
-  always_comb begin
-    for (int quad = 0; quad < QUADS; quad++) begin
-      quad_empty[quad] = used_q[QUAD_SLOTS*quad+:QUAD_SLOTS] == '0;
-      quad_free_count[quad] = '0;
-      for (int offset = 0; offset < QUAD_SLOTS; offset++) begin
-        quad_free_count[quad] += free_count_t'(!used_q[QUAD_SLOTS*quad+offset]);
-      end
-    end
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      pair_free[pair] = used_q[PAIR_SLOTS*pair+:PAIR_SLOTS] == '0;
-    end
-  end
-
-  // One slot: the first free slot of the first quad with the fewest free
-  // slots, so small blocks fill quads that are already broken up.
-  always_comb begin
-    logic [QUAD_W-1:0] quad_pick;
-    quad_pick = '0;
-    for (int count = QUAD_SLOTS; count >= 1; count--) begin
-      for (int quad = QUADS - 1; quad >= 0; quad--) begin
-        if (quad_free_count[quad] == free_count_t'(count)) begin
-          quad_pick = QUAD_W'(quad);
-        end
-      end
-    end
-    one_slot = {quad_pick, 2'b00};
-    for (int offset = QUAD_SLOTS - 1; offset >= 0; offset--) begin
-      if (!used_q[{quad_pick, 2'(offset)}]) begin
-        one_slot = {quad_pick, 2'(offset)};
-      end
-    end
-  end
-
-  // Pair: the first free pair whose partner pair is in use, and otherwise the
-  // first free pair, which then starts an empty quad.
-  always_comb begin
-    logic [PAIR_W-1:0] pair_pick;
-    pair_pick = '0;
-    for (int pair = PAIRS - 1; pair >= 0; pair--) begin
-      if (pair_free[pair]) begin
-        pair_pick = PAIR_W'(pair);
-      end
-    end
-    for (int pair = PAIRS - 1; pair >= 0; pair--) begin
-      if (pair_free[pair] && !pair_free[pair^1]) begin
-        pair_pick = PAIR_W'(pair);
-      end
-    end
-    pair_slot = {pair_pick, 1'b0};
-  end
-
-  always_comb begin
-    quad_slot = '0;
-    for (int quad = QUADS - 1; quad >= 0; quad--) begin
-      if (quad_empty[quad]) begin
-        quad_slot = {QUAD_W'(quad), 2'b00};
-      end
-    end
-  end
-
-  always_comb begin
-    case (take_size)
-      SIZE_PAIR: take_slot = pair_slot;
-      SIZE_QUAD: take_slot = quad_slot;
-      default:   take_slot = one_slot;
-    endcase
-  end
-
-  // NEXT STATE
+  // TAKE AND FREE MASKS
   // A block is taken only from free slots and freed only while in use, so
   // the take and the frees of one cycle never meet on a slot.
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_t pair_entry;
-      slot_t quad_entry;
-      pair_entry = slot_t'(slot) & ~slot_t'(1);
-      quad_entry = slot_t'(slot) & ~slot_t'(3);
-      take_mask[slot] = take && ((slot_t'(slot) & ~((slot_t'(1) << take_size) - 1'b1)) == take_slot);
-      free_mask[slot] = entry_free[slot]
-          || (entry_free[pair_entry] && (entry_size_q[pair_entry] == SIZE_PAIR))
-          || (entry_free[quad_entry] && (entry_size_q[quad_entry] == SIZE_QUAD));
+    take_mask = '0;
+    for (int place = 0; place < BLOCK_SLOTS; place++) begin
+      if (take && (count_t'(place) <= take_count)) begin
+        take_mask[pick_q[place]] = 1'b1;
+      end
     end
   end
 
-  assign used_d = (used_q & ~free_mask) | take_mask;
+  always_comb begin
+    free_mask = '0;
+    for (int entry = 0; entry < SLOTS; entry++) begin
+      for (int place = 0; place < BLOCK_SLOTS; place++) begin
+        if (entry_free[entry] && (count_t'(place) <= count_q[entry])) begin
+          free_mask[list_q[entry][place]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign used_d   = (used_q & ~free_mask) | take_mask;
+  assign state_en = take || (entry_free != '0);
 
   sal_reg #(
       .WIDTH(SLOTS)
   ) u_used (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (take || (entry_free != '0)),
+      .en   (state_en),
       .d    (used_d),
       .q    (used_q)
   );
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_entry
-    sal_reg #(
-        .WIDTH(SIZE_W)
-    ) u_size (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (take && (take_slot == slot_t'(slot))),
-        .d    (take_size),
-        .q    (entry_size_q[slot])
-    );
-  end
-
-  // The flags of free blocks follow the next state, so a block freed in one
-  // cycle can be taken in the next.
+  // Each free slot's rank is the count of free slots below it; the slot of
+  // rank k is the k-th pick. Ranks at or past the block size pick nothing,
+  // and a pick with no slot of its rank keeps the lowest free slot.
   always_comb begin
-    fit_d = '0;
-    for (int quad = 0; quad < QUADS; quad++) begin
-      fit_d[FIT_QUAD] |= used_d[QUAD_SLOTS*quad+:QUAD_SLOTS] == '0;
+    rank_t rank;
+    rank   = '0;
+    pick_d = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (!used_d[slot]) begin
+        for (int place = 0; place < BLOCK_SLOTS; place++) begin
+          pick_d[place] = slot_t'(slot);
+        end
+      end
     end
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      fit_d[FIT_PAIR] |= used_d[PAIR_SLOTS*pair+:PAIR_SLOTS] == '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!used_d[slot]) begin
+        for (int place = 1; place < BLOCK_SLOTS; place++) begin
+          if (rank == rank_t'(place)) begin
+            pick_d[place] = slot_t'(slot);
+          end
+        end
+        rank = rank + 1'b1;
+      end
     end
-    fit_d[FIT_ONE] = !(&used_d);
+    for (int place = 0; place < BLOCK_SLOTS; place++) begin
+      room_d[place] = rank > rank_t'(place);
+    end
   end
 
   sal_reg #(
-      .WIDTH      (SIZES),
-      .RESET_VALUE('1)
-  ) u_fit (
+      .WIDTH      (BLOCK_SLOTS * SLOT_W),
+      .RESET_VALUE(PICK_RESET)
+  ) u_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (take || (entry_free != '0)),
-      .d    (fit_d),
-      .q    (fit_q)
+      .en   (state_en),
+      .d    (pick_d),
+      .q    (pick_q)
   );
 
-  assign fits       = fit_q;
-  assign entry_size = entry_size_q;
-  assign slot_used  = used_q;
+  sal_reg #(
+      .WIDTH      (BLOCK_SLOTS),
+      .RESET_VALUE('1)
+  ) u_room (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (state_en),
+      .d    (room_d),
+      .q    (room_q)
+  );
+
+  // ENTRIES
+  // The entry is the block's first slot, which no other block holds.
+  for (genvar entry = 0; entry < SLOTS; entry++) begin : g_entry
+    sal_reg_nr #(
+        .WIDTH(BLOCK_SLOTS * SLOT_W + COUNT_W)
+    ) u_list (
+        .clk(clk),
+        .en (take && (pick_q[0] == slot_t'(entry))),
+        .d  ({pick_q, take_count}),
+        .q  ({list_q[entry], count_q[entry]})
+    );
+  end
+
+  assign take_entry  = pick_q[0];
+  assign room        = room_q;
+  assign entry_list  = list_q;
+  assign entry_count = count_q;
+  assign slot_used   = used_q;
 
 endmodule

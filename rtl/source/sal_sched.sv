@@ -21,6 +21,8 @@ module sal_sched
     input  logic                   dma_sched_error_valid,
     input  group_t                 dma_sched_error_group,
     output epoch_t    [GROUPS-1:0] sched_dma_epoch,
+    output logic      [GROUPS-1:0] sched_dma_active,
+    input  logic      [GROUPS-1:0] dma_sched_room,
     output logic                   sched_repair_req_valid,
     output group_t                 sched_repair_req_group,
     input  logic                   repair_sched_rsp_valid,
@@ -594,6 +596,11 @@ module sal_sched
 
 
   assign sched_dma_epoch   = epoch_q;
+
+  // PLACEHOLDER UNTIL THE ROOM RULE
+  assign sched_dma_active = '0;
+  logic unused_room;
+  assign unused_room = ^dma_sched_room;
   assign sched_repair_next = next_q;
   assign sched_regs_error  = error_q;
 

@@ -136,11 +136,16 @@ module sal_source_top
   logic                     tx_dma_slot_free_valid;
   tx_slot_t                 tx_dma_slot_free;
   logic                     dma_buf_wr_en;
-  logic [BUF_ADDR_W-1:0]    dma_buf_wr_addr;
+  block_addr_t              dma_buf_wr_addr;
   logic [DATA_W-1:0]        dma_buf_wr_data;
+  slot_list_t [TX_SLOTS-1:0] dma_buf_entry_list;
   logic                     tx_buf_rd_en;
-  logic [BUF_ADDR_W-1:0]    tx_buf_rd_addr;
+  block_addr_t              tx_buf_rd_addr;
   logic [DATA_W-1:0]        buf_tx_rd_data;
+  logic [BUF_ADDR_W-1:0]    buf_wr_addr;
+  logic [BUF_ADDR_W-1:0]    buf_rd_addr;
+  logic [GROUPS-1:0]        sched_dma_active;
+  logic [GROUPS-1:0]        dma_sched_room;
 
   // CONTROL FRAMES
   logic                  rx_repair_ctl_valid;
@@ -166,7 +171,8 @@ module sal_source_top
   logic                  rx_unused_down_valid;
   ctl_evt_t              rx_unused_down;
   logic                  rx_unused_buf_wr_en;
-  logic [BUF_ADDR_W-1:0] rx_unused_buf_wr_addr;
+  block_addr_t           rx_unused_buf_wr_addr;
+  slot_list_t [BUF_SLOTS-1:0] rx_unused_entry_list;
   logic [DATA_W-1:0]     rx_unused_buf_wr_data;
   logic                  dma_unused_place_ready;
   logic                  dma_unused_done_valid;
@@ -174,7 +180,7 @@ module sal_source_top
   logic                  dma_unused_slot_free_valid;
   buf_slot_t             dma_unused_slot_free;
   logic                  dma_unused_buf_rd_en;
-  logic [BUF_ADDR_W-1:0] dma_unused_buf_rd_addr;
+  block_addr_t              dma_unused_buf_rd_addr;
   logic                  unit_unused_rsp_valid;
   logic [APB_DATA_W-1:0] unit_unused_rsp_data;
   logic                  regs_unused_unit_valid;
@@ -252,6 +258,7 @@ module sal_source_top
     .rx_aggr_seg_seq     (rx_unused_seg_seq),
     .rx_buf_wr_en        (rx_unused_buf_wr_en),
     .rx_buf_wr_addr      (rx_unused_buf_wr_addr),
+    .rx_buf_entry_list   (rx_unused_entry_list),
     .rx_buf_wr_data      (rx_unused_buf_wr_data),
     .track_rx_free_valid (1'b0),
     .track_rx_free_slot  ('0),
@@ -278,6 +285,8 @@ module sal_source_top
     .dma_sched_error_valid   (dma_sched_error_valid),
     .dma_sched_error_group   (dma_sched_error_group),
     .sched_dma_epoch         (sched_dma_epoch),
+    .sched_dma_active        (sched_dma_active),
+    .dma_sched_room          (dma_sched_room),
     .sched_repair_req_valid  (sched_repair_req_valid),
     .sched_repair_req_group  (sched_repair_req_group),
     .repair_sched_rsp_valid  (repair_sched_rsp_valid),
@@ -356,9 +365,12 @@ module sal_source_top
     .dma_unit_error_valid     (dma_sched_error_valid),
     .dma_unit_error_group     (dma_sched_error_group),
     .dma_repair_busy          (dma_repair_busy),
+    .sched_dma_active         (sched_dma_active),
+    .dma_sched_room           (dma_sched_room),
     .dma_buf_wr_en            (dma_buf_wr_en),
     .dma_buf_wr_addr          (dma_buf_wr_addr),
     .dma_buf_wr_data          (dma_buf_wr_data),
+    .dma_buf_entry_list       (dma_buf_entry_list),
     .dma_tx_seg_valid         (dma_tx_seg_valid),
     .dma_tx_seg               (dma_tx_seg),
     .tx_dma_seg_ready         (tx_dma_seg_ready),
@@ -412,16 +424,28 @@ module sal_source_top
   );
 
   // TRANSMIT BUFFER
+  sal_slot_map u_wr_map (
+    .entry_list(dma_buf_entry_list),
+    .block_addr(dma_buf_wr_addr),
+    .buf_addr  (buf_wr_addr)
+  );
+
+  sal_slot_map u_rd_map (
+    .entry_list(dma_buf_entry_list),
+    .block_addr(tx_buf_rd_addr),
+    .buf_addr  (buf_rd_addr)
+  );
+
   sal_ram_2p #(
     .WORDS(BUF_WORDS),
     .WIDTH(DATA_W)
   ) u_tx_buffer (
     .clk    (clk),
     .wr_en  (dma_buf_wr_en),
-    .wr_addr(dma_buf_wr_addr),
+    .wr_addr(buf_wr_addr),
     .wr_data(dma_buf_wr_data),
     .rd_en  (tx_buf_rd_en),
-    .rd_addr(tx_buf_rd_addr),
+    .rd_addr(buf_rd_addr),
     .rd_data(buf_tx_rd_data)
   );
 

@@ -10,6 +10,7 @@ rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
 rtl/shared/sal_dma_read_tags.sv
 rtl/shared/sal_slot_alloc.sv
+rtl/shared/sal_slot_map.sv
 rtl/shared/sal_dma_read_alloc.sv
 rtl/shared/sal_dma_read.sv
 rtl/shared/sal_dma_release.sv

@@ -11,6 +11,7 @@ rtl/common/sal_held.sv
 rtl/shared/sal_pacer.sv
 rtl/shared/sal_frame_tx.sv
 rtl/shared/sal_slot_alloc.sv
+rtl/shared/sal_slot_map.sv
 rtl/shared/sal_frame_rx_check.sv
 rtl/shared/sal_frame_rx.sv
 dv/checkers/sal_fifo_checker.sv
