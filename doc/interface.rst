@@ -302,6 +302,11 @@ Source
 - Within a group a repair goes before new data. A group with a repair pending
   takes the next free transmit slot ahead of share order, charged to its
   share.
+- A group is eligible only while its segment can be placed in the transmit
+  buffer, either now or once the frames whose data is already in the buffer
+  have left. A group whose segment needs slots held by jobs still waiting on
+  host memory is passed over and keeps its share credit. The winner's job
+  waits only for those frames to leave.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
   slots per group. Ties go to the group with the fewest reads in flight, then
@@ -309,9 +314,9 @@ Source
 - A received ACK or NACK is checked against GROUP_ENABLE as it stands two
   cycles after the frame's last beat (DROP_GROUP).
 - A group parks while PARK_LIMIT of its jobs wait for host data (0 disables
-  parking) and yields its slots meanwhile. A group waiting on host memory
-  holds at most 12 reads, and the slots of other groups issue their reads
-  past its slots.
+  parking) and yields its slots meanwhile. Reads are shared as the host
+  memory interface describes, and the jobs of other groups issue their reads
+  past a group's waiting jobs.
 - A group's DATA and REPAIR frames leave in the order the scheduler fetched
   them, whatever order their host reads complete in. Frames of different
   groups may overtake one another.
@@ -544,11 +549,15 @@ AXI bursts are INCR with 16-byte beats (``awsize`` and ``arsize`` 4) and never
 cross a 4 KiB boundary. Reads use ARID = group, so each group's data returns
 in order and groups overtake one another. Writes use AWID 0, so B responses
 return in order. The W beats of a burst follow its AW in issue order. At most
-16 reads and 16 writes are in flight. A group that already has a read in
-flight issues another only while more than four reads are free, so one group
-has at most 12 reads (3 KiB) in flight. A group with none can start one
-whenever a read is free. Several groups that each hold one can take the
-last four, so a group with none can wait for a read to return.
+16 reads and 16 writes are in flight. A group is active while it is
+enabled, not stopped by an error, and has data or a repair to send or a job
+in the host DMA. A group with no read in flight starts one whenever a read
+is free. A group with reads in flight issues another only while it has fewer
+than ceil(12 / n) of them, where n is the number of active groups (12 for one
+group), and more reads are free than there are other active groups with none.
+One group therefore has at most 12 reads (3 KiB) in flight, and a group that
+stays active always finds a read while others wait on slow host memory. A
+group that becomes active while every read is held waits for one to return.
 
 Host memory
 -----------
@@ -1112,10 +1121,8 @@ cycle after the ``pready`` of the write that clears its enable bit, or than
 the cycle after a read error takes effect. Writes already on the AXI bus
 complete.
 GROUP_DISABLE_DONE sets when the group has no read or write in
-flight and its queued jobs have left the host DMA. That can take as long as
-the reads of other groups queued ahead of them, and a job that the scheduler
-offered before the disable still waits for a free block of its size, so
-behind a stalled MAC that full transmit buffer holds the bit clear. At the source the writes
+flight and its queued jobs have left the host DMA. A job that the scheduler
+offered before the disable and the host DMA has not taken is withdrawn. At the source the writes
 include the group's release record. A record that the DMA took no later than
 the cycle of the disable's ``pready`` is written, and GROUP_DISABLE_DONE
 stays clear until two cycles after its B response. A record not yet taken is
@@ -1142,7 +1149,8 @@ Errors and their outcome
      - Outcome
    * - received frame fails validation
      - dropped whole, one counter, in the order of the counter table
-   * - DATA or REPAIR that finds no free receive-buffer block of its size
+   * - DATA or REPAIR that finds fewer free receive-buffer slots than its
+       payload needs
      - dropped, DROP_NO_BUFFER
    * - duplicate or old segment
      - discarded, DUPLICATE
@@ -1213,9 +1221,9 @@ Requests that meet
    * - APB write to an enabled group's configuration with frames in flight
      - frames that the transmitter accepted before the write's ``pready``
        keep the old values; later frames take the new ones. SEG_LEN is the
-       exception: a segment's length and block are fixed when the host DMA
+       exception: a segment's length and slots are fixed when the host DMA
        takes its job, so jobs taken before the write and up to two cycles
-       after it keep the old length or are cut to their block
+       after it keep the old length or are cut to their slots
    * - group disable with jobs queued or reads in flight
      - jobs discarded, reads drained, nothing of the old epoch sent
    * - disable or AXI error stop with a CONFIRM or SYNC of the group waiting
@@ -1257,12 +1265,13 @@ Budgets and default timing
      - 97.9 % of 10 Gb/s for full segments
    * - host reads
      - 16 x 256 B in flight covers 2 µs at 1.25 GB/s. One group holds at
-       most 12 (3 KiB, 2.4 µs), and four stay free for other groups
+       most 12 (3 KiB, 2.4 µs), and each of n active groups at most
+       ceil(12 / n)
    * - transmit buffer
-     - 16 KiB in 16 slots of 1 KiB. A segment of up to 1, 2 or 4 KiB takes
-       one, two or four aligned slots. Jobs are taken in the scheduler's
-       order, each once its slots are free, so up to 16 segments of 1 KiB or
-       less are fetched or wait ahead of the MAC
+     - 16 KiB in 16 slots of 1 KiB. A segment takes as many slots as its
+       length needs (one to four, one for a length of 0), any free ones, so
+       up to 16 segments of 1 KiB or less are fetched or wait ahead of the
+       MAC
    * - segments sent
      - with every host read answered after 2 µs and parking off (PARK_LIMIT
        0), one group's segments of 256 payload bytes or more leave at the
@@ -1271,11 +1280,10 @@ Budgets and default timing
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
    * - receive buffer
-     - 16 KiB in 16 slots of 1 KiB. A DATA or REPAIR whose IP total length
-       gives up to 1, 2 or 4 KiB of payload takes one, two or four aligned
-       slots when its fourth beat arrives, and is dropped (DROP_NO_BUFFER)
-       if no free block of that size exists then. No beat is written past
-       the block
+     - 16 KiB in 16 slots of 1 KiB. A DATA or REPAIR takes as many slots as
+       the payload of its IP total length needs (one to four), any free
+       ones, when its fourth beat arrives, and is dropped (DROP_NO_BUFFER) if
+       fewer are free then. No beat is written past its slots
    * - segments received
      - with host memory that answers at once, segments of one length of 64
        payload bytes or more, and segments of 256 bytes or more in any mix
