@@ -891,8 +891,9 @@ transmitter accepts after it and has no other defined effect.
      - STATUS_C
      - RO
      - both
-     - [23:0] released PSN (source) or last reported ACK (receiver, 0 until
-       the first ACK after an enable)
+     - [23:0] released PSN (source) or last reported ACK (receiver). An
+       enable sets it to START_PSN, or in join mode to 0 until the node's
+       own first ACK
 
 Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
 32-bit IPv4 address each, reset 0 by the initialisation. An access to a child
