@@ -1097,8 +1097,10 @@ Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
 is drained and never sent or placed. A receiver discards every DATA,
 REPAIR, CONFIRM or SYNC frame whose header arrived before the enable bit was
-cleared, even when the group is enabled again before the frame is tracked.
-Such a frame counts only in its receive counter. A frame that
+cleared, even when the group is enabled again, any number of times, before
+the frame is tracked. Such a frame counts only in its receive counter. A
+source never sends a job of an old run in a later one, even when software
+enables the group again before GROUP_DISABLE_DONE sets. A frame that
 arrives while the disable is still completing may be discarded as well, so
 software waits for GROUP_DISABLE_DONE before it enables the group again.
 The wire format carries no run number, so a receiver cannot tell a frame
