@@ -553,8 +553,9 @@ return in order. The W beats of a burst follow its AW in issue order. At most
 enabled, not stopped by an error, and has data or a repair to send or a job
 in the host DMA. A group with no read in flight starts one whenever a read
 is free. A group with reads in flight issues another only while it has fewer
-than ceil(12 / n) of them, where n is the number of active groups (12 for one
-group), and more reads are free than there are other active groups with none.
+than ceil(12 / n) of them, where n is the number of groups with a job in the
+host DMA that still has reads to issue (12 for one group), and while more
+reads are free than there are active groups with none.
 One group therefore has at most 12 reads (3 KiB) in flight, and a group that
 stays active always finds a read while others wait on slow host memory. A
 group that becomes active while every read is held waits for one to return.
@@ -1268,8 +1269,8 @@ Budgets and default timing
      - 97.9 % of 10 Gb/s for full segments
    * - host reads
      - 16 x 256 B in flight covers 2 µs at 1.25 GB/s. One group holds at
-       most 12 (3 KiB, 2.4 µs), and each of n active groups at most
-       ceil(12 / n)
+       most 12 (3 KiB, 2.4 µs), and each of n groups with reads to issue at
+       most ceil(12 / n)
    * - transmit buffer
      - 16 KiB in 16 slots of 1 KiB. A segment takes as many slots as its
        length needs (one to four, one for a length of 0), any free ones, so
