@@ -2,27 +2,68 @@
 module sal_dma_cover
   import sal_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic issue_valid,
-    input logic issue_stale,
-    input logic issue_cancel,
-    input logic issue_started,
-    input logic tag_free,
-    input logic beat_take,
-    input logic beat_error,
-    input logic retire,
-    input logic retire_current,
-    input logic error_valid,
-    input logic head_drop,
-    input logic job_valid,
-    input logic job_ready,
-    input logic job_accept,
-    input logic [TX_SIZE_W-1:0] job_size,
-    input tx_slot_t alloc_slot,
-    input logic [TX_SLOTS-1:0] slot_used,
-    input logic [TX_SLOTS-1:0] slot_busy
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   issue_valid,
+    input logic                                   issue_stale,
+    input logic                                   issue_cancel,
+    input logic                                   issue_started,
+    input group_t                                 issue_group,
+    input logic                                   ar_push,
+    input logic                                   tag_free,
+    input inflight_t  [  GROUPS-1:0]              inflight,
+    input logic                                   beat_take,
+    input logic                                   beat_error,
+    input logic                                   retire,
+    input logic                                   retire_current,
+    input logic                                   error_valid,
+    input logic                                   head_drop,
+    input logic                                   job_valid,
+    input logic                                   job_ready,
+    input logic                                   job_accept,
+    input logic       [TX_SIZE_W-1:0]             job_size,
+    input logic       [  GROUPS-1:0]              room,
+    input logic       [TX_SLOTS-1:0]              slot_used,
+    input logic       [TX_SLOTS-1:0]              slot_busy,
+    input logic       [TX_SLOTS-1:0]              slot_fetch,
+    input logic       [TX_SLOTS-1:0]              slot_complete,
+    input logic       [TX_SLOTS-1:0]              slot_stale_held,
+    input logic       [TX_SLOTS-1:0]              slot_epoch_moved,
+    input logic       [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size,
+    input slot_list_t [TX_SLOTS-1:0]              slot_list
 );
+
+  localparam int unsigned QUAD_SLOTS = 4;
+  localparam int unsigned MANY_READS = 4;
+
+  // Blocks whose slots do not follow one another, one-slot jobs still
+  // waiting on host memory, and groups that hold many reads
+  logic [TX_SLOTS-1:0] block_scattered;
+  logic [TX_SLOTS-1:0] slow_single;
+  logic                slow_singles_in_every_quad;
+  logic                other_holds_many;
+
+  always_comb begin
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      block_scattered[entry] = 1'b0;
+      for (int place = 1; place < BLOCK_SLOTS; place++) begin
+        if (place <= int'(slot_size[entry])
+            && slot_list[entry][place] != slot_list[entry][place-1] + 1'b1) begin
+          block_scattered[entry] = slot_busy[entry];
+        end
+      end
+      slow_single[entry] = slot_busy[entry] && slot_fetch[entry] && !slot_complete[entry]
+          && slot_size[entry] == '0;
+    end
+    slow_singles_in_every_quad = 1'b1;
+    for (int quad = 0; quad < TX_SLOTS / QUAD_SLOTS; quad++) begin
+      slow_singles_in_every_quad &= slow_single[QUAD_SLOTS*quad+:QUAD_SLOTS] != '0;
+    end
+    other_holds_many = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      other_holds_many |= group_t'(group) != issue_group && int'(inflight[group]) >= MANY_READS;
+    end
+  end
 
   // CANCELED JOBS
   c_stale_job_cut :
@@ -33,6 +74,11 @@ module sal_dma_cover
 
   c_stale_segment_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) head_drop);
+
+  // The epoch has wrapped back to the job's, and the held flag keeps it stale
+  c_stale_epoch_matches_again :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (slot_busy & slot_stale_held & ~slot_epoch_moved) != '0);
 
   // AXI ERRORS
   c_error_beat :
@@ -51,14 +97,25 @@ module sal_dma_cover
   c_job_held :
   cover property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready);
 
-  // TRANSMIT BUFFER BLOCKS
-  c_block_wait :
+  // READ TAGS
+  c_waiting_group_reads_beside_many :
   cover property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready && job_size != '0 && slot_used != '1);
+      ar_push && inflight[issue_group] == '0 && other_holds_many);
 
-  c_pair_in_broken_quad :
+  // TRANSMIT BUFFER BLOCKS
+  c_job_waits_for_room :
   cover property (@(posedge clk) disable iff (!rst_n)
-      job_accept && job_size == TX_SIZE_W'(1) && slot_used[{alloc_slot[TX_SLOT_W-1:2], 2'b00}+:4] != '0);
+      job_valid && !job_ready && slot_used != '1);
+
+  c_block_scattered :
+  cover property (@(posedge clk) disable iff (!rst_n) block_scattered != '0);
+
+  c_four_slots_among_slow_singles :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_accept && job_size == TX_SIZE_W'(BLOCK_SLOTS - 1) && slow_singles_in_every_quad);
+
+  c_room_clear_with_slots_free :
+  cover property (@(posedge clk) disable iff (!rst_n) room != '1 && slot_used != '1);
 
   c_sixteen_segments :
   cover property (@(posedge clk) disable iff (!rst_n) slot_busy == '1);

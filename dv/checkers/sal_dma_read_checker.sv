@@ -3,51 +3,64 @@ module sal_dma_read_checker
   import sal_pkg::*;
 #(
     localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1,
-    localparam int unsigned READS_RESERVED = 4  // tags kept for groups that hold none
+    localparam int unsigned READS_CAP = 12  // reads of a group that is active alone
 ) (
     input logic clk,
     input logic rst_n,
     input logic running,
 
-    input logic      [ TX_SLOTS-1:0]                slot_busy,
-    input logic      [ TX_SLOTS-1:0]                slot_fetch,
-    input logic      [ TX_SLOTS-1:0]                slot_issue_done,
-    input logic      [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_issued,
-    input logic      [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_returned,
-    input logic      [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_bursts,
-    input logic      [ TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size,
-    input logic      [ TX_SLOTS-1:0]                slot_used,
-    input logic      [READS_MAX-1:0]                tag_valid,
-    input inflight_t [   GROUPS-1:0]                inflight,
+    input logic       [ TX_SLOTS-1:0]                slot_busy,
+    input logic       [ TX_SLOTS-1:0]                slot_fetch,
+    input logic       [ TX_SLOTS-1:0]                slot_issue_done,
+    input logic       [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_issued,
+    input logic       [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_returned,
+    input logic       [ TX_SLOTS-1:0][  COUNT_W-1:0] slot_bursts,
+    input logic       [ TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size,
+    input slot_list_t [ TX_SLOTS-1:0]                slot_list,
+    input logic       [ TX_SLOTS-1:0]                slot_used,
+    input logic       [ TX_SLOTS-1:0]                slot_stale,
+    input tx_job_t    [ TX_SLOTS-1:0]                slot_job,
+    input logic       [READS_MAX-1:0]                tag_valid,
+    input inflight_t  [   GROUPS-1:0]                inflight,
 
-    input logic                      job_valid,
-    input logic                      job_ready,
-    input len_t                      job_seg_len,
-    input logic     [ TX_SIZE_W-1:0] job_size,
-    input logic                      job_accept,
-    input tx_slot_t                  alloc_slot,
-    input logic     [ TX_SIZE_W-1:0] alloc_size,
-    input logic                      setup_valid,
-    input tx_slot_t                  setup_slot,
-    input logic                      issue_push,
-    input logic                      issue_in_ready,
-    input logic                      ready_push,
-    input logic                      ready_in_ready,
-    input logic                      beat_valid,
-    input logic                      beat_hit,
-    input logic                      beat_take,
-    input tx_slot_t                  beat_slot,
-    input logic                      buf_wr_en,
-    input logic     [BUF_ADDR_W-1:0] buf_wr_addr,
-    input logic                      seg_valid,
-    input tx_seg_t                   seg,
-    input logic                      seg_ready,
-    input logic                      head_drop,
-    input logic                      free_valid,
-    input tx_slot_t                  free_slot,
-    input logic                      error_valid,
-    input group_t                    error_group
+    input logic                                  job_valid,
+    input logic                                  job_ready,
+    input len_t                                  job_seg_len,
+    input logic        [TX_SIZE_W-1:0]           job_size,
+    input logic                                  job_accept,
+    input tx_slot_t                              alloc_slot,
+    input logic        [TX_SIZE_W-1:0]           alloc_size,
+    input logic        [   GROUPS-1:0][TX_SIZE_W-1:0] group_size,
+    input logic        [   GROUPS-1:0]           room,
+    input logic        [   GROUPS-1:0]           sched_active,
+    input logic                                  setup_valid,
+    input tx_slot_t                              setup_slot,
+    input logic                                  issue_push,
+    input logic                                  issue_in_ready,
+    input logic                                  issue_valid,
+    input logic                                  issue_cancel,
+    input group_t                                issue_group,
+    input logic                                  ar_push,
+    input logic                                  ar_in_ready,
+    input logic                                  ready_push,
+    input logic                                  ready_in_ready,
+    input logic                                  beat_valid,
+    input logic                                  beat_hit,
+    input logic                                  beat_take,
+    input tx_slot_t                              beat_slot,
+    input logic                                  buf_wr_en,
+    input block_addr_t                           buf_wr_addr,
+    input logic                                  seg_valid,
+    input tx_seg_t                               seg,
+    input logic                                  seg_ready,
+    input logic                                  head_drop,
+    input logic                                  free_valid,
+    input tx_slot_t                              free_slot,
+    input logic                                  error_valid,
+    input group_t                                error_group
 );
+
+  localparam int unsigned PLACE_W = BLOCK_BEAT_W - TX_SLOT_BEAT_W;
 
   // Starts off: a reset that is already low at time zero from a random start
   // reaches the flops only at the first clock edge.
@@ -103,6 +116,11 @@ module sal_dma_read_checker
     assert property (@(posedge clk) disable iff (!checks_on)
         slot_fetch[slot] && !(setup_valid && setup_slot == tx_slot_t'(slot)) |->
         slot_returned[slot] <= slot_issued[slot] && slot_issued[slot] <= slot_bursts[slot]);
+
+    // The epoch wraps, so a job that turned stale must never look current again
+    a_stale_until_freed :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        slot_busy[slot] && slot_stale[slot] |=> !slot_busy[slot] || slot_stale[slot]);
   end
 
   // READ TAGS
@@ -118,80 +136,104 @@ module sal_dma_read_checker
   a_beat_has_tag :
   assert property (@(posedge clk) disable iff (!checks_on) beat_valid |-> beat_hit);
 
-  // A group that holds a tag takes another only while more than
-  // READS_RESERVED are free
+  // SHARE OF THE TAGS
+  // A group is active while the scheduler says so or while it has a job that
+  // has not issued every read. A group that holds reads takes another only
+  // below its cap, ceil(12 / n) for n active groups, and only while more tags
+  // are free than active groups hold none. A group that holds none takes a
+  // free tag at once.
+  logic [GROUPS-1:0] group_active;
+  int                active_count;
+  int                waiting_count;
+  int                tags_free;
+  int                read_cap;
+  logic              holder_take;
+  logic              idle_may_take;
+
+  always_comb begin
+    group_active = sched_active;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      if (slot_fetch[slot] && !slot_issue_done[slot]) begin
+        group_active[slot_job[slot].group] = 1'b1;
+      end
+    end
+    active_count  = 0;
+    waiting_count = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      active_count += int'(group_active[group]);
+      waiting_count += int'(group_active[group] && inflight[group] == '0);
+    end
+    tags_free = int'(READS_MAX) - int'(tags_open);
+    read_cap = (active_count <= 1) ? int'(READS_CAP) : (int'(READS_CAP) + active_count - 1) / active_count;
+    holder_take = ar_push && inflight[issue_group] != '0;
+    idle_may_take = issue_valid && !issue_cancel && inflight[issue_group] == '0 && tags_free != 0
+        && ar_in_ready;
+  end
+
+  a_holder_under_cap :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      holder_take |-> int'(inflight[issue_group]) < read_cap);
+
+  a_holder_leaves_waiting_tags :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      holder_take |-> tags_free - 1 >= waiting_count);
+
+  a_idle_group_takes_free_tag :
+  assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
+
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     a_group_tags_bounded :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        int'(inflight[group]) <= READS_MAX - READS_RESERVED);
-
-    a_group_tags_reserved :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        inflight[group] != '0 && tags_open + READS_RESERVED >= READS_MAX |=>
-        inflight[group] <= $past(
-        inflight[group]
-    ));
+    assert property (@(posedge clk) disable iff (!checks_on) int'(inflight[group]) <= READS_CAP);
   end
 
   // BLOCKS
-  // A block of 2^size slots starts at its first slot, which names its job.
-  function automatic logic [TX_SLOT_W-1:0] block_mask(input logic [TX_SIZE_W-1:0] size);
-    return ~((TX_SLOT_W'(1) << size) - 1'b1);
-  endfunction
-
+  // A block is one to four slots, any free ones, listed in the entry of its
+  // first slot. A length of 0 takes one slot.
   function automatic logic [TX_SIZE_W-1:0] size_of(input len_t len);
     int unsigned bytes;
     bytes = (int'(len) > SEG_BYTES_MAX) ? SEG_BYTES_MAX : int'(len);
-    if (bytes > 2 * TX_SLOT_BYTES) return TX_SIZE_W'(2);
-    if (bytes > TX_SLOT_BYTES) return TX_SIZE_W'(1);
-    return TX_SIZE_W'(0);
+    return (bytes == 0) ? '0 : TX_SIZE_W'((bytes + TX_SLOT_BYTES - 1) / TX_SLOT_BYTES - 1);
   endfunction
 
-  function automatic bit block_free(input logic [TX_SLOTS-1:0] used,
-                                    input logic [TX_SIZE_W-1:0] size);
-    for (int first = 0; first < TX_SLOTS; first += (1 << size)) begin
-      bit all_free;
-      all_free = 1'b1;
-      for (int slot = first; slot < first + (1 << size); slot++) begin
-        all_free &= !used[slot];
-      end
-      if (all_free) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Live jobs that cover each slot, and the facts the assertions below check
+  // Live blocks that list each slot, and the facts the assertions below check
   int unsigned slot_cover[TX_SLOTS];
-  logic [TX_SLOTS-1:0] entry_aligned;
+  int unsigned free_count;
+  logic [TX_SLOTS-1:0] slot_settled;
   logic ready_expected;
   logic take_fits;
   logic write_in_block;
   tx_slot_t write_entry;
+  tx_slot_t write_addr_entry;
+  logic [PLACE_W-1:0] write_place;
 
   always_comb begin
+    free_count = 0;
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       slot_cover[slot] = 0;
-      for (int entry = 0; entry < TX_SLOTS; entry++) begin
-        logic [TX_SLOT_W-1:0] first;
-        first = TX_SLOT_W'(slot) & block_mask(slot_size[entry]);
-        slot_cover[slot] += int'(slot_busy[entry] && first == TX_SLOT_W'(entry));
-      end
+      free_count += int'(!slot_used[slot]);
     end
     for (int entry = 0; entry < TX_SLOTS; entry++) begin
-      entry_aligned[entry] = slot_size[entry] <= TX_SIZE_W'(2) &&
-          (TX_SLOT_W'(entry) & ~block_mask(slot_size[entry])) == '0;
+      for (int place = 0; place < BLOCK_SLOTS; place++) begin
+        if (slot_busy[entry] && place <= int'(slot_size[entry])) begin
+          slot_cover[slot_list[entry][place]] += 1;
+        end
+      end
+      slot_settled[entry] = slot_busy[entry] && (!slot_fetch[entry]
+          || (slot_issue_done[entry] && slot_returned[entry] == slot_issued[entry]));
     end
-    ready_expected = running && block_free(slot_used, job_valid ? job_size : '0);
-    take_fits = alloc_size == job_size && alloc_size >= size_of(job_seg_len) &&
-        (alloc_slot & ~block_mask(alloc_size)) == '0 &&
-        (slot_used & (((TX_SLOTS'(1) << (1 << alloc_size)) - 1'b1) << alloc_slot)) == '0;
-    write_in_block = slot_fetch[write_entry] &&
-        (buf_wr_addr[BUF_ADDR_W-1-:TX_SLOT_W] & block_mask(slot_size[write_entry])) == write_entry;
+    ready_expected = running && free_count > (job_valid ? int'(job_size) : 0);
+    take_fits = alloc_size == job_size && alloc_size >= size_of(job_seg_len)
+        && free_count > int'(alloc_size);
+    {write_addr_entry, write_place} = buf_wr_addr[BLOCK_ADDR_W-1:TX_SLOT_BEAT_W];
+    write_in_block = slot_fetch[write_entry] && write_addr_entry == write_entry
+        && write_place <= PLACE_W'(slot_size[write_entry])
+        && slot_used[slot_list[write_entry][write_place]];
   end
 
   for (genvar entry = 0; entry < TX_SLOTS; entry++) begin : g_block
-    a_block_aligned :
-    assert property (@(posedge clk) disable iff (!checks_on) slot_busy[entry] |-> entry_aligned[entry]);
+    a_block_starts_at_entry :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        slot_busy[entry] |-> slot_list[entry][0] == tx_slot_t'(entry));
   end
 
   for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_cover
@@ -199,18 +241,61 @@ module sal_dma_read_checker
     assert property (@(posedge clk) disable iff (!checks_on) slot_cover[slot] == int'(slot_used[slot]));
   end
 
-  // The DMA is ready exactly when a block of the head job's size is free, or
+  // The DMA is ready exactly when the head job's count of slots is free, or
   // any slot with no job offered.
-  a_ready_when_block_free :
+  a_ready_when_room :
   assert property (@(posedge clk) disable iff (!checks_on) job_ready == ready_expected);
 
   a_taken_job_fits :
   assert property (@(posedge clk) disable iff (!checks_on) job_accept |-> take_fits);
 
+  // ROOM FOR THE SCHEDULER
+  // A group's bit follows the slots that are free or held by jobs whose reads
+  // have all returned, less the slots taken, one cycle later. It is never set
+  // for slots that a job still waiting on host memory holds.
+  int                room_count;
+  logic [GROUPS-1:0] room_expected;
+  logic [TX_SLOTS-1:0] slot_room;
+
+  always_comb begin
+    slot_room = ~slot_used;
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      for (int place = 0; place < BLOCK_SLOTS; place++) begin
+        if (slot_settled[entry] && place <= int'(slot_size[entry])) begin
+          slot_room[slot_list[entry][place]] = 1'b1;
+        end
+      end
+    end
+    room_count = 0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      room_count += int'(slot_room[slot]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_expected <= '1;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        room_expected[group] <= room_count - (job_accept ? int'(alloc_size) + 1 : 0)
+            > int'(group_size[group]);
+      end
+    end
+  end
+
+  a_room_follows_slots :
+  assert property (@(posedge clk) disable iff (!checks_on) room == room_expected);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_room
+    a_room_not_held_by_reads :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        room[group] && $stable(group_size[group]) |-> room_count > int'(group_size[group]));
+  end
+
   // BUFFER AND SEGMENTS
-  // A slot is written only while its job fetches, so a canceled job never
-  // lends its block to a new one before its reads are back, and every write
-  // stays in the block of the job whose tag it carries.
+  // A block is written only while its job fetches, so a canceled job never
+  // lends its slots to a new one before its reads are back, and every write
+  // stays in the slots of the job whose tag it carries.
   always_ff @(posedge clk) begin
     if (beat_take) begin
       write_entry <= beat_slot;
@@ -222,7 +307,7 @@ module sal_dma_read_checker
 
   a_segment_in_block :
   assert property (@(posedge clk) disable iff (!checks_on)
-      seg_valid |-> int'(seg.len) <= TX_SLOT_BYTES << slot_size[seg.slot]);
+      seg_valid |-> int'(seg.len) <= TX_SLOT_BYTES * (int'(slot_size[seg.slot]) + 1));
 
   a_segment_held :
   assert property (@(posedge clk) disable iff (!checks_on) seg_valid && !seg_ready |=>

@@ -94,7 +94,10 @@ module sal_dma_read
   logic      [ TX_SLOTS-1:0] slot_retire;
   logic      [ TX_SLOTS-1:0] slot_free_q;
   logic      [ TX_SLOTS-1:0] slot_complete;
+  logic      [ TX_SLOTS-1:0] slot_settled;
   logic      [ TX_SLOTS-1:0] slot_stale;
+  logic      [ TX_SLOTS-1:0] slot_stale_q;
+  logic      [ TX_SLOTS-1:0] slot_epoch_moved;
   logic      [ TX_SLOTS-1:0] slot_retire_block;
   logic      [ TX_SLOTS-1:0] slot_retire_ready;
 
@@ -148,12 +151,14 @@ module sal_dma_read
   endfunction
 
   // BLOCK ALLOCATION
-  // The head job is taken once a free block of its group's size exists. A
-  // job that does not fit waits, so jobs are taken in the scheduler's order.
-  // The slots in use and the block sizes are read only by the bound checker.
+  // The head job is taken once its group's count of slots is free. A job
+  // that does not fit waits, so jobs are taken in the scheduler's order. The
+  // slots in use and the block and group sizes are read only by the bound
+  // checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TX_SLOTS-1:0]                slot_used;
   logic [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size;
+  logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sal_dma_read_alloc u_alloc (
@@ -169,7 +174,10 @@ module sal_dma_read
       .entry_free      (slot_free_q),
       .entry_list      (dma_buf_entry_list),
       .entry_size      (slot_size),
-      .slot_used       (slot_used)
+      .slot_used       (slot_used),
+      .entry_settled   (slot_settled),
+      .group_room      (dma_sched_room),
+      .group_size      (group_size)
   );
 
   assign dma_sched_job_ready = running && job_fits;
@@ -247,7 +255,8 @@ module sal_dma_read
   logic                                  issue_final;
   burst_t                                issue_burst;
   logic                                  tags_free;
-  logic                                  tags_spare;
+  logic     [  GROUPS-1:0]               group_tag_room;
+  logic     [  GROUPS-1:0]               group_wanted;  // a job still to issue, or taken
   logic                                  tag_free_any;
   logic     [TX_SLOTS-1:0]               slot_issue_wait;
   logic     [TX_SLOTS-1:0]               slot_cancel;
@@ -255,7 +264,6 @@ module sal_dma_read
   logic     [TX_SLOTS-1:0]               slot_issue_ready;
   logic     [TX_SLOTS-1:0]               slot_final;
   logic     [TX_SLOTS-1:0][  GROUPS-1:0] slot_group_hot_q;  // the job's group, one-hot
-  logic     [  GROUPS-1:0]               group_idle;  // no read of the group in flight
   logic     [TX_SLOTS-1:0]               issue_choice;
   logic     [TX_SLOTS-1:0]               issue_select;
   tx_slot_t                              choice_slot;
@@ -279,14 +287,10 @@ module sal_dma_read
   // another group.
   // Each slot keeps its group one-hot, so the room test is an AND-OR of flops
   // rather than a select by group ahead of the age choice.
-  for (genvar group = 0; group < GROUPS; group++) begin : g_group_idle
-    assign group_idle[group] = group_inflight_q[group] == '0;
-  end
-
   for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_issue
     assign slot_issue_wait[slot] = slot_fetch_q[slot] && !slot_issue_done_q[slot] && !slot_setup[slot];
     assign slot_cancel[slot] = slot_stale[slot] || slot_error_q[slot];
-    assign slot_tag_room[slot] = tags_spare || |(slot_group_hot_q[slot] & group_idle);
+    assign slot_tag_room[slot] = |(slot_group_hot_q[slot] & group_tag_room);
     assign slot_issue_ready[slot] = slot_issue_wait[slot] && (slot_cancel[slot] || slot_tag_room[slot]);
     assign slot_final[slot] = slot_issued_q[slot] + 1'b1 == slot_bursts_q[slot];
   end
@@ -366,6 +370,21 @@ module sal_dma_read
 
   assign {dma_mem_arid, dma_mem_araddr, dma_mem_arlen} = ar_out_data;
 
+  // Groups that may have a job still to issue in the next cycle, for the
+  // share of the tags: the jobs in the table that have not issued every read,
+  // a canceled one too until it leaves the issue order, and the job taken.
+  always_comb begin
+    group_wanted = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      if (slot_fetch_q[slot] && !slot_issue_done_q[slot]) begin
+        group_wanted |= slot_group_hot_q[slot];
+      end
+    end
+    if (job_accept) begin
+      group_wanted[sched_dma_job.group] = 1'b1;
+    end
+  end
+
   // TAGS AND BEAT STAGE
   // The beat valid and hit are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -388,9 +407,11 @@ module sal_dma_read
       .issue_tags_slot    (issue_slot),
       .issue_tags_burst   (issue_burst),
       .tags_issue_free    (tags_free),
-      .tags_issue_spare   (tags_spare),
       .tags_valid         (tag_valid_q),
       .tags_sched_inflight(group_inflight_q),
+      .sched_tags_active  (sched_dma_active),
+      .read_tags_wanted   (group_wanted),
+      .tags_issue_room    (group_tag_room),
       .mem_dma_rid        (mem_dma_rid),
       .mem_dma_rdata      (mem_dma_rdata),
       .mem_dma_rresp      (mem_dma_rresp),
@@ -428,7 +449,7 @@ module sal_dma_read
 
   assign beat_error = beat_take && beat_error_q;
   assign error_job_first = beat_error && !slot_error_q[hit_slot];
-  assign error_current = slot_job_q[hit_slot].epoch == sched_dma_epoch[beat_group];
+  assign error_current = !slot_stale[hit_slot];
 
   // The epoch steps only at the edge after the report, so a failed beat of
   // another job of the group in the report cycle is caught by the group compare.
@@ -596,17 +617,30 @@ module sal_dma_read
         || (tx_dma_free_valid && (tx_dma_free_slot == tx_slot_t'(slot)));
     assign slot_complete[slot] = slot_fetch_q[slot] && slot_issue_done_q[slot]
         && (slot_returned_q[slot] == slot_issued_q[slot]);
+    assign slot_settled[slot] = slot_busy_q[slot] && (!slot_fetch_q[slot] || slot_complete[slot]);
 
+    // STALE FLAG
     // Each slot compares its own epoch with every group's and keeps the
-    // result of its own group, so issue, retirement and the queue head only
-    // select a flag.
+    // result of its own group, so issue, retirement, the queue head and the
+    // error report only select a flag. The flag holds from the first cycle
+    // the epoch differs until the slot is taken again, because the epoch
+    // wraps and a job that waits through sixteen steps would match again.
     logic [GROUPS-1:0] epoch_differs;
 
     for (genvar group = 0; group < GROUPS; group++) begin : g_epoch
       assign epoch_differs[group] = slot_job_q[slot].epoch != sched_dma_epoch[group];
     end
 
-    assign slot_stale[slot] = |(slot_group_hot_q[slot] & epoch_differs);
+    assign slot_epoch_moved[slot] = |(slot_group_hot_q[slot] & epoch_differs);
+    assign slot_stale[slot] = slot_stale_q[slot] || slot_epoch_moved[slot];
+
+    sal_reg u_stale (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (slot_accept[slot] || (slot_busy_q[slot] && slot_epoch_moved[slot])),
+        .d    (!slot_accept[slot]),
+        .q    (slot_stale_q[slot])
+    );
 
     sal_reg_nr #(
         .WIDTH(GROUPS)
@@ -714,10 +748,5 @@ module sal_dma_read
   // by the bound checker and cover.
   logic unused_queue_state;
   assign unused_queue_state = ^{issue_push, issue_in_ready, issue_stale, ready_in_ready, ready_count};
-
-  // PLACEHOLDER UNTIL THE ROOM RULE
-  assign dma_sched_room = '1;
-  logic unused_active;
-  assign unused_active = ^sched_dma_active;
 
 endmodule

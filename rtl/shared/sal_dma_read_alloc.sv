@@ -18,10 +18,18 @@ module sal_dma_read_alloc
     input  logic       [TX_SLOTS-1:0]                entry_free,
     output slot_list_t [TX_SLOTS-1:0]                entry_list,
     output logic       [TX_SLOTS-1:0][TX_SIZE_W-1:0] entry_size,
-    output logic       [TX_SLOTS-1:0]                slot_used
+    output logic       [TX_SLOTS-1:0]                slot_used,
+
+    // ROOM FOR THE SCHEDULER
+    input  logic [TX_SLOTS-1:0]                entry_settled,  // job's reads all returned
+    output logic [  GROUPS-1:0]                group_room,
+    output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
 );
 
+  localparam int unsigned ROOM_W = $clog2(TX_SLOTS + 1);
+
   typedef logic [TX_SIZE_W-1:0] size_t;
+  typedef logic [ROOM_W-1:0] room_count_t;
 
   // SIZE OF EACH GROUP
   // Every group's slot count is registered from its SEG_LEN, so the head's
@@ -79,5 +87,58 @@ module sal_dma_read_alloc
   // With no job offered the scheduler may start a pick once any slot is free.
   assign alloc_size = group_size_q[job_group];
   assign alloc_fits = room[job_valid ? alloc_size : '0];
+
+  // ROOM FOR EACH GROUP
+  // A group's bit is set while its block fits in the slots that are free or
+  // held by jobs whose reads have all returned, which leave without waiting
+  // on host memory. The take of the cycle is subtracted, and a job that
+  // completes in the cycle is counted one cycle late.
+  logic        [  TX_SLOTS-1:0]                  slot_open;
+  room_count_t                                   open_count;
+  logic        [BLOCK_SLOTS-1:0]                  room_now;
+  logic        [BLOCK_SLOTS-1:0][BLOCK_SLOTS-1:0] room_taken;  // by slots taken, then size
+  logic        [BLOCK_SLOTS-1:0]                  room_next;
+  logic        [    GROUPS-1:0]                  group_room_d;
+
+  always_comb begin
+    slot_open = ~slot_used;
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      for (int place = 0; place < BLOCK_SLOTS; place++) begin
+        if (entry_settled[entry] && (size_t'(place) <= entry_size[entry])) begin
+          slot_open[entry_list[entry][place]] = 1'b1;
+        end
+      end
+    end
+    open_count = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      open_count += room_count_t'(slot_open[slot]);
+    end
+  end
+
+  always_comb begin
+    for (int size = 0; size < BLOCK_SLOTS; size++) begin
+      room_now[size] = open_count > room_count_t'(size);
+      for (int taken = 0; taken < BLOCK_SLOTS; taken++) begin
+        room_taken[taken][size] = open_count > room_count_t'(size + taken + 1);
+      end
+    end
+    room_next = alloc_take ? room_taken[alloc_size] : room_now;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_room_d[group] = room_next[group_size_q[group]];
+    end
+  end
+
+  sal_reg #(
+      .WIDTH      (GROUPS),
+      .RESET_VALUE('1)
+  ) u_room (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (group_room_d),
+      .q    (group_room)
+  );
+
+  assign group_size = group_size_q;
 
 endmodule

@@ -12,9 +12,13 @@ module sal_dma_read_tags
     input  tx_slot_t                               issue_tags_slot,
     input  logic      [$clog2(BURSTS_PER_SEG)-1:0] issue_tags_burst,
     output logic                                   tags_issue_free,
-    output logic                                   tags_issue_spare,
     output logic      [             READS_MAX-1:0] tags_valid,
     output inflight_t [                GROUPS-1:0] tags_sched_inflight,
+
+    // SHARE OF THE TAGS
+    input  logic [GROUPS-1:0] sched_tags_active,  // scheduler's active groups
+    input  logic [GROUPS-1:0] read_tags_wanted,   // groups with a job to issue, or taken
+    output logic [GROUPS-1:0] tags_issue_room,    // group may take a free tag now
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -45,12 +49,17 @@ module sal_dma_read_tags
   localparam int unsigned TAG_W = $clog2(TAGS);
   localparam int unsigned SEQ_W = $clog2(READS_MAX);
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
-  localparam int unsigned USED_W = $clog2(TAGS + 1);
-  localparam int unsigned TAGS_RESERVED = 4;  // kept for groups that hold no tag
+  localparam int unsigned FREE_W = $clog2(TAGS + 1);
+  localparam int unsigned READS_CAP = 12;  // reads of a group that is active alone
+  localparam int unsigned CAP_W = $clog2(READS_CAP + 1);
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUPS + 1);
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [FREE_W-1:0] free_t;
+  typedef logic [CAP_W-1:0] cap_t;
+  typedef logic [GROUP_COUNT_W-1:0] group_count_t;
 
   // TAG TABLE
   logic      [    TAGS-1:0] tag_valid_q;
@@ -65,7 +74,6 @@ module sal_dma_read_tags
   logic      [    TAGS-1:0] tag_hit;
   logic                     tag_free_any;
   logic      [   TAG_W-1:0] tag_free;
-  logic      [  USED_W-1:0] tags_used_q;
 
   // GROUP COUNTERS
   seq_t      [  GROUPS-1:0] group_issue_seq_q;
@@ -100,21 +108,104 @@ module sal_dma_read_tags
   assign tags_issue_free = tag_free_any;
   assign tags_valid = tag_valid_q;
 
-  // TAGS IN USE
-  // A group that already holds a tag takes another only while more than
-  // TAGS_RESERVED are free. One group with slow reads then cannot hold every
-  // tag, and each group that holds none can still start a read.
+  // SHARE OF THE TAGS
+  // A group that holds no tag takes any free one. A group that holds tags
+  // takes another only while it holds fewer than its cap, ceil(12 / n) for n
+  // active groups, and while more tags are free than there are active groups
+  // holding none.
+  logic         [GROUPS-1:0] group_idle;
+  logic         [GROUPS-1:0] active_next;
+  logic         [GROUPS-1:0] active_q;
+  logic                      active_rise;
+  group_count_t              active_count;
+  group_count_t              waiting_count;  // active groups that hold no tag
+  free_t                     tags_free_q;
+  logic                      spare_idle;
+  logic                      spare_issue;
+  logic                      holder_spare_d;
+  logic                      holder_spare_q;
+  logic                      holder_take_ok;
+  cap_t                      read_cap;
+  logic         [GROUPS-1:0] below_cap_d;
+  logic         [GROUPS-1:0] below_cap_q;
+
+  function automatic group_count_t count_of(input logic [GROUPS-1:0] groups);
+    group_count_t count;
+    count = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      count += group_count_t'(groups[group]);
+    end
+    return count;
+  endfunction
+
+  function automatic cap_t cap_of(input group_count_t active);
+    cap_t cap;
+    cap = cap_t'(READS_CAP);
+    for (int count = 2; count <= GROUPS; count++) begin
+      if (active == group_count_t'(count)) begin
+        cap = cap_t'((READS_CAP + count - 1) / count);
+      end
+    end
+    return cap;
+  endfunction
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_idle
+    assign group_idle[group] = group_inflight_q[group] == '0;
+  end
+
   sal_reg #(
-      .WIDTH(USED_W)
-  ) u_tags_used (
+      .WIDTH      (FREE_W),
+      .RESET_VALUE(FREE_W'(TAGS))
+  ) u_tags_free (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (issue_tags_valid ^ burst_done),
-      .d    (issue_tags_valid ? tags_used_q + 1'b1 : tags_used_q - 1'b1),
-      .q    (tags_used_q)
+      .d    (issue_tags_valid ? tags_free_q - 1'b1 : tags_free_q + 1'b1),
+      .q    (tags_free_q)
   );
 
-  assign tags_issue_spare = tags_used_q < USED_W'(TAGS - TAGS_RESERVED);
+  // The tests against the cap and of free tags against waiting groups are
+  // registered from bounds on the next cycle, so the issue path reads only
+  // flops. The bounds take as active this cycle's scheduler groups and every
+  // group with a job still to issue or taken, take each group's reads and the
+  // free tags after this cycle's issue, and count no return. They can only
+  // overstate the active groups and the reads held and understate the free
+  // tags, except for a group that the scheduler turns active in the next
+  // cycle, so holders take nothing in a cycle in which any group turns
+  // active. A take by a holder then never passes its cap, nor leaves fewer
+  // free tags than active groups holding none.
+  assign active_next    = sched_tags_active | read_tags_wanted;
+  assign active_count   = count_of(active_next);
+  assign waiting_count  = count_of(active_next & group_idle);
+  assign spare_idle     = tags_free_q > FREE_W'(waiting_count);
+  assign spare_issue    = tags_free_q > FREE_W'(waiting_count) + 1'b1;
+  assign holder_spare_d = issue_tags_valid ? spare_issue : spare_idle;
+  assign read_cap       = cap_of(active_count);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_cap
+    logic below_idle;
+    logic below_issue;
+
+    assign below_idle = group_inflight_q[group] < INFLIGHT_W'(read_cap);
+    assign below_issue = group_inflight_q[group] + 1'b1 < INFLIGHT_W'(read_cap);
+    assign below_cap_d[group] = (issue_tags_valid && (issue_tags_group == group_t'(group)))
+        ? below_issue : below_idle;
+  end
+
+  sal_reg #(
+      .WIDTH      (2 * GROUPS + 1),
+      .RESET_VALUE({GROUPS'(0), GROUPS'('1), 1'b1})
+  ) u_share (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    ({sched_tags_active, below_cap_d, holder_spare_d}),
+      .q    ({active_q, below_cap_q, holder_spare_q})
+  );
+
+  assign active_rise    = |(sched_tags_active & ~active_q);
+  assign holder_take_ok = holder_spare_q && !active_rise;
+  assign tags_issue_room = group_idle | (below_cap_q & {GROUPS{holder_take_ok}});
 
   // READ DATA CAPTURE
   assign dma_mem_rready = running && (|tag_valid_q);

@@ -10,13 +10,13 @@ module tb_sal_dma_source;
   localparam int unsigned WORD_W = ADDR_W - 4;
   localparam int unsigned RECENT_PSNS = 16;
   localparam group_t STALE_GROUP = group_t'(3);
-  localparam group_t OTHER_GROUP = group_t'(15);  // 3,000-byte segments, a quad each
-  localparam int unsigned QUADS = TX_SLOTS / 4;
-  localparam int unsigned STALE_SEGMENTS = QUADS - 1;
+  localparam group_t OTHER_GROUP = group_t'(13);  // 4,080-byte segments, four slots each
+  localparam int unsigned FOUR_SLOT_BLOCKS = TX_SLOTS / 4;
+  localparam int unsigned STALE_SEGMENTS = FOUR_SLOT_BLOCKS - 1;
   localparam group_t STOP_GROUP = group_t'(0);  // 4,096-byte segments, 16 bursts
   localparam int unsigned STOP_HOLD_CYCLES = 600;
   localparam longint unsigned STOP_BOUND_CYCLES = 2;  // error beat to the group's stop
-  localparam int unsigned READS_RESERVED = 4;  // tags kept for groups that hold none
+  localparam int unsigned READS_CAP = 12;  // reads of a group that is active alone
   localparam group_t SLOW_GROUP = group_t'(3);  // 4,096-byte segments, 16 bursts
   localparam group_t FAST_GROUP = group_t'(7);  // 256-byte segments, one burst
   localparam longint unsigned SLOW_READ_CYCLES = 30_000;
@@ -30,8 +30,16 @@ module tb_sal_dma_source;
   localparam int unsigned ORDER_PAIRS_MIN = 5;
   localparam group_t SMALL_GROUP = group_t'(8);  // 16-byte segments, one slot
   localparam group_t SMALL_OTHER_GROUP = group_t'(5);  // 17-byte segments, one slot
-  localparam group_t PAIR_GROUP = group_t'(12);  // 2,048-byte segments, a pair
-  localparam group_t QUAD_GROUP = group_t'(0);  // 4,096-byte segments, a quad
+  localparam group_t PAIR_GROUP = group_t'(12);  // 2,048-byte segments, two slots
+  localparam group_t QUAD_GROUP = group_t'(0);  // 4,096-byte segments, four slots
+  localparam group_t SCATTER_GROUP = group_t'(10);  // 255-byte segments, one slot, one burst
+  localparam longint unsigned SCATTER_TAKE_CYCLES = 50;
+  localparam int unsigned SHARE_SLOW_GROUPS[5] = '{3, 6, 13, 11, 4};  // 16, 16, 16, 4, 2 bursts
+  localparam group_t SHARE_FAST_GROUP = group_t'(7);
+  localparam int unsigned SHARE_FAST_JOBS = 40;
+  localparam int unsigned SHARE_WINDOW_CYCLES = 4000;
+  localparam group_t WRAP_GROUP = group_t'(10);
+  localparam int unsigned WRAP_STEPS = 1 << EPOCH_W;
   localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
   localparam int unsigned WAIT_CYCLES = 2000;
 
@@ -75,11 +83,13 @@ module tb_sal_dma_source;
     bit                           reported;
     bit                           delivered;
     tx_slot_t                     sent_slot;
+    slot_list_t                   sent_list;
   endclass
 
   typedef struct {
     read_job         job;
     tx_slot_t        slot;
+    slot_list_t      list;
     longint unsigned free_cycle;
   } held_t;
 
@@ -113,7 +123,10 @@ module tb_sal_dma_source;
   group_t                       error_group;
   psn_hold_t   [  TX_SLOTS-1:0] repair_busy;
   logic                         buf_wr_en;
-  logic        [BUF_ADDR_W-1:0] buf_wr_addr;
+  block_addr_t                  buf_wr_addr;
+  slot_list_t  [  TX_SLOTS-1:0] entry_list;
+  logic        [    GROUPS-1:0] sched_active;
+  logic        [    GROUPS-1:0] room;
   logic        [    DATA_W-1:0] buf_wr_data;
   logic                         seg_valid;
   tx_seg_t                      seg;
@@ -128,7 +141,7 @@ module tb_sal_dma_source;
   logic                         track_done_valid;
   place_done_t                  track_done;
   logic                         buf_rd_en;
-  logic        [BUF_ADDR_W-1:0] buf_rd_addr;
+  block_addr_t                  buf_rd_addr;
   logic                         rx_free_valid;
   buf_slot_t                    rx_free_slot;
   logic        [     STATS-1:0] stat;
@@ -183,9 +196,12 @@ module tb_sal_dma_source;
       .dma_unit_error_valid    (error_valid),
       .dma_unit_error_group    (error_group),
       .dma_repair_busy         (repair_busy),
+      .sched_dma_active        (sched_active),
+      .dma_sched_room          (room),
       .dma_buf_wr_en           (buf_wr_en),
       .dma_buf_wr_addr         (buf_wr_addr),
       .dma_buf_wr_data         (buf_wr_data),
+      .dma_buf_entry_list      (entry_list),
       .dma_tx_seg_valid        (seg_valid),
       .dma_tx_seg              (seg),
       .tx_dma_seg_ready        (seg_ready),
@@ -281,6 +297,7 @@ module tb_sal_dma_source;
   logic                     release_valid_next;
   group_psn_t               release_request_next;
   epoch_t      [GROUPS-1:0] epoch_next;
+  logic        [GROUPS-1:0] sched_active_next;
 
   // SCOREBOARD STATE
   int unsigned              passed = 0;
@@ -313,6 +330,7 @@ module tb_sal_dma_source;
   int unsigned              r_beats = 0;
   int unsigned              accept_count = 0;
   int unsigned              order_errors = 0;
+  int unsigned              error_reports            [   GROUPS] = '{default: 0};
 
   // Segments in the order sent
   read_job                  sent_jobs                [        $];
@@ -539,17 +557,32 @@ module tb_sal_dma_source;
   endfunction
 
   // TRANSMIT BUFFER
+  // A block address names the block's entry, the place in its list and the
+  // beat, and the buffer maps it through the entry's list as the top does.
+  function automatic tx_slot_t listed_slot(slot_list_t list, int unsigned word);
+    return list[word/TX_SLOT_BEATS];
+  endfunction
+
+  function automatic int unsigned buffer_word(slot_list_t list, int unsigned word);
+    return int'(listed_slot(list, word)) * TX_SLOT_BEATS + word % TX_SLOT_BEATS;
+  endfunction
+
   function automatic void monitor_buffer();
     if (buf_wr_en) begin
-      check(!slot_held[buf_wr_addr[BUF_ADDR_W-1-:TX_SLOT_W]], $sformatf(
-            "buffer write to slot %0d while the frame engine holds it",
-            buf_wr_addr[BUF_ADDR_W-1-:TX_SLOT_W]
+      tx_slot_t    entry;
+      int unsigned word;
+      entry = buf_wr_addr[BLOCK_ADDR_W-1-:TX_SLOT_W];
+      word  = int'(buf_wr_addr[BLOCK_BEAT_W-1:0]);
+      check(!slot_held[listed_slot(entry_list[entry], word)], $sformatf(
+            "buffer write to slot %0d of block %0d while the frame engine holds it",
+            listed_slot(entry_list[entry], word),
+            entry
             ));
-      tx_buffer[buf_wr_addr] = buf_wr_data;
+      tx_buffer[buffer_word(entry_list[entry], word)] = buf_wr_data;
     end
   endfunction
 
-  function automatic void check_payload(read_job owner, tx_slot_t slot, string when);
+  function automatic void check_payload(read_job owner, slot_list_t list, string when);
     int unsigned words;
     int unsigned bad;
     logic [WORD_W-1:0] first;
@@ -557,7 +590,7 @@ module tb_sal_dma_source;
     first = owner.page[ADDR_W-1:4];
     bad   = 0;
     for (int unsigned word = 0; word < words; word++) begin
-      if (tx_buffer[int'(slot)*TX_SLOT_BEATS+word] !== u_mem.read_word(first + WORD_W'(word))) begin
+      if (tx_buffer[buffer_word(list, word)] !== u_mem.read_word(first + WORD_W'(word))) begin
         bad++;
       end
     end
@@ -593,24 +626,45 @@ module tb_sal_dma_source;
     end
   endfunction
 
-  // A segment takes one, two or four aligned slots of 1 KiB (specification,
-  // "Budgets and default timing")
+  // A segment takes one slot of 1 KiB for each started KiB of its length,
+  // and one for a length of 0, any free ones (specification, "Budgets and
+  // default timing")
   function automatic int unsigned block_slots(int unsigned len);
-    if (len > 2 * TX_SLOT_BYTES) return 4;
-    if (len > TX_SLOT_BYTES) return 2;
-    return 1;
+    return (len == 0) ? 1 : (len + TX_SLOT_BYTES - 1) / TX_SLOT_BYTES;
   endfunction
 
-  function automatic void hold_block(tx_slot_t first, int unsigned len, bit held_now);
-    for (int slot = int'(first); slot < int'(first) + int'(block_slots(len)); slot++) begin
-      slot_held[slot] = held_now;
+  function automatic void hold_block(slot_list_t list, int unsigned len, bit held_now);
+    for (int place = 0; place < int'(block_slots(len)); place++) begin
+      slot_held[list[place]] = held_now;
     end
   endfunction
 
+  function automatic string list_text(slot_list_t list);
+    return $sformatf("%0d, %0d, %0d, %0d", list[0], list[1], list[2], list[3]);
+  endfunction
+
+  function automatic bit list_distinct(slot_list_t list, int unsigned len);
+    for (int place = 0; place < int'(block_slots(len)); place++) begin
+      for (int other = 0; other < place; other++) begin
+        if (list[place] == list[other]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit list_held(slot_list_t list, int unsigned len);
+    for (int place = 0; place < int'(block_slots(len)); place++) begin
+      if (slot_held[list[place]]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // FRAME ENGINE
-  // Segments of keep_group stay held while keep_on is set
-  bit     keep_on = 1'b0;
-  group_t keep_group;
+  // Segments of keep_group stay held while keep_on is set, and so do
+  // segments whose block starts at a slot of keep_slots.
+  bit                    keep_on = 1'b0;
+  group_t                keep_group;
+  logic   [TX_SLOTS-1:0] keep_slots = '0;
 
   function automatic void frame_engine();
     free_valid_next = 1'b0;
@@ -630,9 +684,11 @@ module tb_sal_dma_source;
       end
       check(owner != null, $sformatf(
             "segment group %0d PSN %h matches no open job", seg.group, seg.psn));
-      check(!slot_held[seg.slot], $sformatf("segment in slot %0d which is still held", seg.slot));
-      check(int'(seg.slot) % block_slots(int'(seg.len)) == 0, $sformatf(
-            "segment of %0d bytes in a block at slot %0d", seg.len, seg.slot));
+      check(!list_held(entry_list[seg.slot], int'(seg.len)), $sformatf(
+            "segment in block %0d whose slots are still held", seg.slot));
+      check(entry_list[seg.slot][0] == seg.slot && list_distinct(entry_list[seg.slot], int'(seg.len)),
+            $sformatf("segment of %0d bytes in block %0d listing slots %s", seg.len, seg.slot,
+                      list_text(entry_list[seg.slot])));
       if (owner != null) begin
         check(owner.generation == generation[owner.group] && owner.epoch == epoch[owner.group],
               $sformatf(
@@ -642,10 +698,11 @@ module tb_sal_dma_source;
               "job %0d sent with %0d of %0d bursts back", owner.id, owner.returned, owner.bursts));
         check(seg.len == len_t'(owner.len) && seg.last == owner.last, $sformatf(
               "job %0d segment length %0d last %0d", owner.id, seg.len, seg.last));
-        check_payload(owner, seg.slot, "when sent");
+        check_payload(owner, entry_list[seg.slot], "when sent");
         check_job_order(owner);
         owner.delivered = 1'b1;
         owner.sent_slot = seg.slot;
+        owner.sent_list = entry_list[seg.slot];
         delivered_count++;
         sent_jobs.push_back(owner);
         open_jobs[seg.group].delete(position);
@@ -657,20 +714,28 @@ module tb_sal_dma_source;
         end
         entry.job = owner;
         entry.slot = seg.slot;
+        entry.list = entry_list[seg.slot];
         entry.free_cycle = cycle + longint'($urandom_range(hold_max));
         held.push_back(entry);
-        hold_block(seg.slot, owner.len, 1'b1);
+        hold_block(entry.list, owner.len, 1'b1);
       end
     end
     seg_ready_next = chance(seg_ready_pct);
 
     for (int index = 0; index < held.size(); index++) begin
-      if (held[index].free_cycle <= cycle && !(keep_on && held[index].job.group == keep_group)) begin
+      if (held[index].free_cycle <= cycle && !(keep_on && held[index].job.group == keep_group)
+          && !keep_slots[held[index].slot]) begin
         freed_t done_entry;
-        check_payload(held[index].job, held[index].slot, "when freed");
+        check(entry_list[held[index].slot] == held[index].list, $sformatf(
+              "block %0d lists slots %s when freed, %s when sent",
+              held[index].slot,
+              list_text(entry_list[held[index].slot]),
+              list_text(held[index].list)
+              ));
+        check_payload(held[index].job, held[index].list, "when freed");
         free_valid_next = 1'b1;
         free_slot_next  = held[index].slot;
-        hold_block(held[index].slot, held[index].job.len, 1'b0);
+        hold_block(held[index].list, held[index].job.len, 1'b0);
         done_entry.slot = int'(held[index].slot);
         done_entry.at   = cycle;
         freed.push_back(done_entry);
@@ -700,6 +765,7 @@ module tb_sal_dma_source;
     if (error_valid) begin
       bit matched;
       matched = 1'b0;
+      error_reports[error_group]++;
       foreach (release_errors_at[index]) begin
         if (!matched && release_errors_at[index].group == error_group
             && release_errors_at[index].at + 2 + release_errors_at[index].delay == cycle) begin
@@ -988,21 +1054,44 @@ module tb_sal_dma_source;
     end
   endfunction
 
-  // SLOW GROUP
-  // Every read of the slow group is answered SLOW_READ_CYCLES after its
-  // address, while the other IDs keep their own pace.
-  bit slow_case_on = 1'b0;
+  // SLOW GROUPS
+  // Every read of a group in slow_groups is answered SLOW_READ_CYCLES after
+  // its address, while the other IDs keep their own pace.
+  logic [GROUPS-1:0] slow_groups = '0;
 
   function automatic void hold_slow_reads();
-    if (!slow_case_on) return;
-    u_mem.r_hold_until[SLOW_GROUP] = u_mem.cycle + SLOW_READ_CYCLES;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (slow_groups[group]) begin
+        u_mem.r_hold_until[group] = u_mem.cycle + SLOW_READ_CYCLES;
+      end
+    end
   endfunction
 
   function automatic void release_slow_reads();
-    u_mem.r_hold_until[SLOW_GROUP] = '0;
-    foreach (u_mem.read_queue[SLOW_GROUP][index]) begin
-      u_mem.read_queue[SLOW_GROUP][index].ready_cycle = u_mem.cycle;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (slow_groups[group]) begin
+        u_mem.r_hold_until[group] = '0;
+        foreach (u_mem.read_queue[group][index]) begin
+          u_mem.read_queue[group][index].ready_cycle = u_mem.cycle;
+        end
+      end
     end
+    slow_groups = '0;
+  endfunction
+
+  // SCHEDULER'S ACTIVE GROUPS
+  // A case names the groups that the scheduler reports active. In random
+  // traffic a group of active_groups also turns active or idle now and then.
+  logic [GROUPS-1:0] active_set = '0;
+  int unsigned       active_flip_pct = 0;
+
+  function automatic void drive_active();
+    if (chance(active_flip_pct)) begin
+      group_t group;
+      group = group_t'($urandom_range(GROUPS - 1));
+      active_set[group] = active_groups[group] && !active_set[group];
+    end
+    sched_active_next = active_set;
   endfunction
 
   // ORDER OBSERVER
@@ -1036,6 +1125,7 @@ module tb_sal_dma_source;
     release_valid_next = release_valid;
     release_request_next = release_request;
     epoch_next = epoch;
+    sched_active_next = sched_active;
     if (!rst_n) begin
       check(
           !job_ready && !release_ready && !arvalid && !awvalid && !wvalid && !rready && !bready
@@ -1045,6 +1135,7 @@ module tb_sal_dma_source;
       free_valid_next = 1'b0;
       release_valid_next = 1'b0;
       job_valid_next = 1'b0;
+      sched_active_next = '0;
       for (int group = 0; group < GROUPS; group++) begin
         epoch_next[group] = '0;
         generation[group] = 0;
@@ -1077,6 +1168,7 @@ module tb_sal_dma_source;
       drive_releases();
       drive_jobs();
       drive_epochs();
+      drive_active();
     end
 
     job_valid <= job_valid_next;
@@ -1087,6 +1179,7 @@ module tb_sal_dma_source;
     release_valid <= release_valid_next;
     release_request <= release_request_next;
     epoch <= epoch_next;
+    sched_active <= sched_active_next;
   end
 
   task automatic clear_scoreboard();
@@ -1218,9 +1311,9 @@ module tb_sal_dma_source;
   endfunction
 
   // STALE SEGMENT AT THE QUEUE HEAD
-  // The closed group fills every slot but one with complete segments, the
-  // last one a REPAIR, and the other group takes the last slot, all while the
-  // frame transmitter is held back.
+  // The closed group fills three four-slot blocks with complete segments, the
+  // last one a REPAIR, and the other group takes the last four slots, all
+  // while the frame transmitter is held back.
   task automatic stale_segment_case();
     read_job     stale_jobs[$];
     read_job     other_job;
@@ -1277,16 +1370,16 @@ module tb_sal_dma_source;
     // Every dropped slot comes back once: with the other group's segment
     // still held, exactly the dropped slots take new jobs.
     base = next_psn[STALE_GROUP];
-    next_psn[STALE_GROUP] = base + psn_t'(QUADS);
+    next_psn[STALE_GROUP] = base + psn_t'(FOUR_SLOT_BLOCKS);
     done_mark = done_count[STALE_GROUP];
-    for (int index = 0; index < QUADS; index++) begin
+    for (int index = 0; index < FOUR_SLOT_BLOCKS; index++) begin
       fresh_jobs.push_back(directed_job(STALE_GROUP, base + psn_t'(index), 1'b0));
       directed_jobs.push_back(fresh_jobs[index]);
     end
     wait_done(STALE_GROUP, done_mark + STALE_SEGMENTS, "stale segment after the close");
     repeat (200) @(posedge clk);
     check(seg_valid && seg.group == OTHER_GROUP, "stale segment: the other group still waits");
-    for (int index = 0; index < QUADS; index++) begin
+    for (int index = 0; index < FOUR_SLOT_BLOCKS; index++) begin
       check(fresh_jobs[index].accepted == (index < STALE_SEGMENTS), $sformatf(
             "stale segment: new job %0d taken %0d with %0d slots freed",
             index,
@@ -1415,18 +1508,18 @@ module tb_sal_dma_source;
     // Every slot comes back once
     seg_ready_pct = 0;
     base = next_psn[STOP_GROUP];
-    next_psn[STOP_GROUP] = base + psn_t'(QUADS + 1);
+    next_psn[STOP_GROUP] = base + psn_t'(FOUR_SLOT_BLOCKS + 1);
     done_mark = done_count[STOP_GROUP];
-    for (int index = 0; index <= QUADS; index++) begin
+    for (int index = 0; index <= FOUR_SLOT_BLOCKS; index++) begin
       fresh_jobs.push_back(directed_job(STOP_GROUP, base + psn_t'(index), 1'b0));
       directed_jobs.push_back(fresh_jobs[index]);
     end
-    wait_done(STOP_GROUP, done_mark + QUADS, "read error stop, slots back");
+    wait_done(STOP_GROUP, done_mark + FOUR_SLOT_BLOCKS, "read error stop, slots back");
     repeat (200) @(posedge clk);
     taken = 0;
     foreach (fresh_jobs[index]) taken += int'(fresh_jobs[index].accepted);
-    check(taken == QUADS, $sformatf("read error stop: %0d jobs taken into %0d slots", taken, QUADS
-          ));
+    check(taken == FOUR_SLOT_BLOCKS, $sformatf(
+          "read error stop: %0d jobs of four slots taken, expected %0d", taken, FOUR_SLOT_BLOCKS));
     seg_ready_pct = 100;
     drain("read error stop, slots back");
 
@@ -1438,12 +1531,17 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
+  // A group that holds reads takes another only below ceil(12 / n) for n
+  // active groups
+  function automatic int unsigned read_cap(int unsigned active_count);
+    return (active_count <= 1) ? READS_CAP : (READS_CAP + active_count - 1) / active_count;
+  endfunction
+
   // SLOW GROUP BESIDE A FAST ONE
   // The slow group's reads take SLOW_READ_CYCLES. As the scheduler parks it,
   // the bench offers at most SLOW_PARK_LIMIT of its jobs and fills the other
-  // slots with the fast group. The slow group may hold up to
-  // READS_MAX - READS_RESERVED tags, and the fast group keeps sending from a
-  // tag of the reserve.
+  // slots with the fast group. Both groups are active, so the slow group
+  // holds up to half of READS_CAP tags and the fast group keeps sending.
   task automatic slow_group_case();
     longint unsigned start_cycle;
     int unsigned     sent_mark;
@@ -1459,7 +1557,8 @@ module tb_sal_dma_source;
     slow_peak = 0;
     sent_mark = sent_jobs.size();
     slow_done_mark = done_count[SLOW_GROUP];
-    slow_case_on = 1'b1;
+    slow_groups = GROUPS'(1) << SLOW_GROUP;
+    active_set = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << FAST_GROUP);
     start_cycle = cycle;
     while (cycle < start_cycle + 64'(SLOW_WINDOW_CYCLES)) begin
       @(posedge clk);
@@ -1481,9 +1580,8 @@ module tb_sal_dma_source;
     end
     fast_expected = SLOW_WINDOW_CYCLES / FAST_SEGMENT_CYCLES;
     check(done_count[SLOW_GROUP] == slow_done_mark, "slow group: a slow job retired in the window");
-    check(slow_peak == READS_MAX - READS_RESERVED, $sformatf(
-          "slow group: held at most %0d tags, expected %0d", slow_peak, READS_MAX - READS_RESERVED
-          ));
+    check(slow_peak == read_cap(2), $sformatf(
+          "slow group: held at most %0d tags, expected %0d", slow_peak, read_cap(2)));
     check(fast_sent >= fast_expected, $sformatf(
           "slow group: the fast group sent %0d segments in %0d cycles, expected at least %0d",
           fast_sent,
@@ -1493,8 +1591,8 @@ module tb_sal_dma_source;
     $display("slow group: %0d tags held by the slow group, %0d fast segments in %0d cycles",
              slow_peak, fast_sent, SLOW_WINDOW_CYCLES);
 
-    slow_case_on = 1'b0;
     release_slow_reads();
+    active_set = '0;
     drain("slow group");
     seg_ready_pct = 70;
     hold_max = 40;
@@ -1564,7 +1662,7 @@ module tb_sal_dma_source;
 
   // SIXTEEN ONE-SLOT JOBS OF ONE GROUP
   // Every read is answered after 2 us. The buffer takes sixteen segments of
-  // 256 bytes, and the group keeps READS_MAX - READS_RESERVED reads in flight.
+  // 256 bytes, and the group, active alone, keeps READS_CAP reads in flight.
   // A seventeenth job waits until a block is freed. Zero-length jobs also take
   // one slot each and read nothing.
   task automatic read_depth_case();
@@ -1607,11 +1705,8 @@ module tb_sal_dma_source;
           ),
           jobs.size()
           ));
-    check(peak == READS_MAX - READS_RESERVED, $sformatf(
-          "read depth: %0d reads of the group in flight, expected %0d",
-          peak,
-          READS_MAX - READS_RESERVED
-          ));
+    check(peak == READS_CAP, $sformatf(
+          "read depth: %0d reads of the group in flight, expected %0d", peak, READS_CAP));
     $display("read depth: %0d jobs taken, %0d reads of one group in flight", taken_count(jobs),
              peak);
     seg_ready_pct = 100;
@@ -1648,12 +1743,12 @@ module tb_sal_dma_source;
   endtask
 
   // BLOCK PACKING
-  // One-slot jobs of two groups fill quads one after another, so thirteen of
-  // them leave no free quad. A 4 KiB job then waits at the head with three
-  // slots free, and the one-slot job behind it waits too. Once segments
-  // leave, the quad job is taken first. Afterwards a pair goes into a quad
-  // that a one-slot job has broken, ahead of an empty quad, and a one-slot
-  // job goes into the quad with the fewest free slots.
+  // Thirteen one-slot jobs of two groups take the lowest slots in order. A
+  // 4 KiB job then waits at the head with three slots free, and the one-slot
+  // job behind it waits too. Once the first segment leaves, the 4 KiB job
+  // takes its slot and the three at the top, and goes ahead of the job
+  // behind it. Blocks of one and two slots then take the lowest free slots in
+  // order, and a four-slot block passes over a slot that a kept segment holds.
   task automatic block_packing_case();
     read_job     small_jobs  [$];
     read_job     quad_job;
@@ -1663,8 +1758,11 @@ module tb_sal_dma_source;
     read_job     first_pair;
     read_job     second_pair;
     read_job     second_one;
+    read_job     kept_one;
     int unsigned waited;
     int unsigned held_cycles;
+    int unsigned sent_mark;
+    slot_list_t  quad_expected;
 
     u_mem.latency_min = 2;
     u_mem.latency_max = 20;
@@ -1696,12 +1794,13 @@ module tb_sal_dma_source;
       if (job_valid && job.group == QUAD_GROUP && !job_ready) held_cycles++;
     end
     check(!quad_job.accepted && !behind_job.accepted && held_cycles >= 290, $sformatf(
-          "block packing: quad job taken %0d, job behind it taken %0d, held %0d cycles",
+          "block packing: 4 KiB job taken %0d, job behind it taken %0d, held %0d cycles",
           quad_job.accepted,
           behind_job.accepted,
           held_cycles
           ));
 
+    sent_mark = sent_jobs.size();
     seg_ready_pct = 100;
     waited = 0;
     while (!behind_job.accepted && waited < WAIT_CYCLES) begin
@@ -1711,23 +1810,27 @@ module tb_sal_dma_source;
     check(
         quad_job.accepted && behind_job.accepted && quad_job.accept_order < behind_job.accept_order,
         $sformatf(
-        "block packing: quad job taken %0d (order %0d), job behind it %0d (order %0d)",
+        "block packing: 4 KiB job taken %0d (order %0d), job behind it %0d (order %0d)",
         quad_job.accepted,
         quad_job.accept_order,
         behind_job.accepted,
         behind_job.accept_order
         ));
-    drain("block packing, quad behind one-slot jobs");
+    drain("block packing, 4 KiB job behind one-slot jobs");
     for (int index = 0; index < TX_SLOTS - 3; index++) begin
       check(small_jobs[index].delivered && small_jobs[index].sent_slot == tx_slot_t'(index),
             $sformatf(
             "block packing: one-slot job %0d sent from slot %0d", index, small_jobs[index].sent_slot
             ));
     end
-    check(quad_job.delivered && quad_job.sent_slot[1:0] == 2'b00, $sformatf(
-          "block packing: quad job sent from slot %0d", quad_job.sent_slot));
+    quad_expected = {4'd15, 4'd14, 4'd13, sent_jobs[sent_mark].sent_slot};
+    check(quad_job.delivered && quad_job.sent_list == quad_expected, $sformatf(
+          "block packing: 4 KiB job sent from slots %s, expected %s",
+          list_text(quad_job.sent_list),
+          list_text(quad_expected)
+          ));
 
-    // Pairs and one-slot jobs into an empty buffer, every segment held
+    // Blocks of one and two slots into an empty buffer, every segment held
     seg_ready_pct = 0;
     repeat (4) @(posedge clk);
     first_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
@@ -1739,62 +1842,461 @@ module tb_sal_dma_source;
     second_one = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
     next_psn[SMALL_OTHER_GROUP]++;
     order = {first_one, first_pair, second_pair, second_one};
-    offer_all(order, WAIT_CYCLES, "block packing, pairs");
-    check(taken_count(order) == order.size(), "block packing: pairs and one-slot jobs not taken");
+    offer_all(order, WAIT_CYCLES, "block packing, two-slot blocks");
+    check(taken_count(order) == order.size(), "block packing: two-slot and one-slot jobs not taken");
     seg_ready_pct = 100;
-    drain("block packing, pairs");
+    drain("block packing, two-slot blocks");
     check(
-        first_one.sent_slot == 4'd0 && first_pair.sent_slot == 4'd2
-          && second_pair.sent_slot == 4'd4 && second_one.sent_slot == 4'd1,
+        first_one.sent_slot == 4'd0 && first_pair.sent_slot == 4'd1
+          && second_pair.sent_slot == 4'd3 && second_one.sent_slot == 4'd5
+          && first_pair.sent_list[1] == 4'd2 && second_pair.sent_list[1] == 4'd4,
         $sformatf(
-        "block packing: slots %0d, %0d, %0d, %0d, expected 0, 2, 4, 1",
+        "block packing: blocks at %0d, %0d (%s), %0d (%s), %0d, expected 0, 1 (1, 2), 3 (3, 4), 5",
         first_one.sent_slot,
         first_pair.sent_slot,
+        list_text(first_pair.sent_list),
         second_pair.sent_slot,
+        list_text(second_pair.sent_list),
         second_one.sent_slot
         ));
 
-    // A quad leaves while a one-slot job stays in the next quad. A pair then
-    // goes beside the one-slot job rather than into the empty quad, and the
-    // next one-slot job fills that quad.
+    // A one-slot segment stays in slot 1 while the segment in slot 0 leaves.
+    // A four-slot block then takes slots 0, 2, 3 and 4, and the next
+    // one-slot job takes slot 5.
     seg_ready_pct = 100;
     keep_group = SMALL_OTHER_GROUP;
     keep_on = 1'b1;
-    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
-    next_psn[QUAD_GROUP]++;
-    second_one = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
+    first_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
+    next_psn[SMALL_GROUP]++;
+    kept_one = directed_job(SMALL_OTHER_GROUP, next_psn[SMALL_OTHER_GROUP], 1'b0);
     next_psn[SMALL_OTHER_GROUP]++;
-    order = {quad_job, second_one};
-    offer_all(order, WAIT_CYCLES, "block packing, broken quad");
+    order = {first_one, kept_one};
+    offer_all(order, WAIT_CYCLES, "block packing, kept slot");
     waited = 0;
-    while (!(quad_job.delivered && second_one.delivered && held.size() == 1) && waited < WAIT_CYCLES) begin
+    while (!(first_one.delivered && kept_one.delivered && held.size() == 1) && waited < WAIT_CYCLES) begin
       @(posedge clk);
       waited++;
     end
     repeat (20) @(posedge clk);
-    first_pair = directed_job(PAIR_GROUP, next_psn[PAIR_GROUP], 1'b0);
-    next_psn[PAIR_GROUP]++;
-    first_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    second_one = directed_job(SMALL_GROUP, next_psn[SMALL_GROUP], 1'b0);
     next_psn[SMALL_GROUP]++;
-    order = {first_pair, first_one};
+    order = {quad_job, second_one};
     seg_ready_pct = 0;
-    offer_all(order, WAIT_CYCLES, "block packing, broken quad");
+    offer_all(order, WAIT_CYCLES, "block packing, kept slot");
     keep_on = 1'b0;
     seg_ready_pct = 100;
-    drain("block packing, broken quad");
+    drain("block packing, kept slot");
     check(
-        quad_job.sent_slot == 4'd0 && second_one.sent_slot == 4'd4
-          && first_pair.sent_slot == 4'd6 && first_one.sent_slot == 4'd5,
+        first_one.sent_slot == 4'd0 && kept_one.sent_slot == 4'd1
+          && quad_job.sent_list == {4'd4, 4'd3, 4'd2, 4'd0} && second_one.sent_slot == 4'd5,
         $sformatf(
-        "block packing: slots %0d, %0d, %0d, %0d, expected 0, 4, 6, 5",
-        quad_job.sent_slot,
-        second_one.sent_slot,
-        first_pair.sent_slot,
-        first_one.sent_slot
+        "block packing: one-slot blocks at %0d and %0d, four slots %s, then %0d, expected 0, 1, (0, 2, 3, 4), 5",
+        first_one.sent_slot,
+        kept_one.sent_slot,
+        list_text(quad_job.sent_list),
+        second_one.sent_slot
         ));
-    $display(
-        "block packing: quad job held %0d cycles behind one-slot jobs, a pair beside a kept one-slot job at slot %0d",
-        held_cycles, first_pair.sent_slot);
+    $display("block packing: 4 KiB job held %0d cycles behind one-slot jobs, then sent from slots %s",
+             held_cycles, list_text(quad_job.sent_list));
+
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
+  function automatic bit slots_are(logic [TX_SLOTS-1:0] used);
+    return u_dut.g_source.u_read.slot_used == used;
+  endfunction
+
+  // FOUR SLOTS AMONG SCATTERED SLOW SLOTS
+  // Sixteen one-slot jobs fill the buffer in order, and every segment but
+  // those of slots 0, 4, 8 and 12 stays held once sent. Four one-slot jobs
+  // whose reads take SLOW_READ_CYCLES then take those four slots, so every
+  // run of four slots holds a job that waits on host memory. Once the other
+  // segments are freed, a 4 KiB job must be taken at once into the twelve
+  // free slots. The scheduler's room for each group then counts the slots
+  // that are free or held by jobs whose reads have all returned.
+  task automatic scatter_case();
+    localparam group_t THREE_SLOT_GROUP = group_t'(15);  // 3,000-byte segments
+    localparam logic [TX_SLOTS-1:0] SCATTERED = 16'h1111;
+    read_job         fill_jobs[$];
+    read_job         slow_jobs[$];
+    read_job         more_jobs[$];
+    read_job         quad_job;
+    int unsigned     done_mark;
+    int unsigned     slow_done_mark;
+    int unsigned     slow_read_mark;
+    int unsigned     waited;
+    longint unsigned offered_cycle;
+    longint unsigned take_cycles;
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 0;
+    hold_max = 4;
+    repeat (4) @(posedge clk);
+
+    // Fill the buffer
+    done_mark = done_count[FAST_GROUP];
+    for (int index = 0; index < TX_SLOTS; index++) begin
+      fill_jobs.push_back(directed_job(FAST_GROUP, next_psn[FAST_GROUP], 1'b0));
+      next_psn[FAST_GROUP]++;
+    end
+    offer_all(fill_jobs, WAIT_CYCLES, "scatter");
+    wait_done(FAST_GROUP, done_mark + TX_SLOTS, "scatter, fill");
+    keep_slots = ~SCATTERED;
+    seg_ready_pct = 100;
+    waited = 0;
+    while (!(sent_count(fill_jobs) == TX_SLOTS && held.size() == TX_SLOTS - 4) && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    for (int index = 0; index < TX_SLOTS; index++) begin
+      check(fill_jobs[index].delivered && fill_jobs[index].sent_slot == tx_slot_t'(index), $sformatf(
+            "scatter: fill job %0d sent from slot %0d", index, fill_jobs[index].sent_slot));
+    end
+    check(slots_are(~SCATTERED), "scatter: slots 0, 4, 8 and 12 free, the others held");
+
+    // Slow jobs into the scattered slots
+    slow_groups = GROUPS'(1) << SCATTER_GROUP;
+    slow_done_mark = done_count[SCATTER_GROUP];
+    slow_read_mark = ar_count[SCATTER_GROUP];
+    for (int index = 0; index < 4; index++) begin
+      slow_jobs.push_back(directed_job(SCATTER_GROUP, next_psn[SCATTER_GROUP], 1'b0));
+      next_psn[SCATTER_GROUP]++;
+    end
+    offer_all(slow_jobs, WAIT_CYCLES, "scatter, slow jobs");
+    waited = 0;
+    while (ar_count[SCATTER_GROUP] < slow_read_mark + 4 && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(taken_count(slow_jobs) == 4 && ar_count[SCATTER_GROUP] == slow_read_mark + 4, $sformatf(
+          "scatter: %0d slow jobs taken, %0d reads issued",
+          taken_count(slow_jobs),
+          ar_count[SCATTER_GROUP] - slow_read_mark
+          ));
+    check(slots_are('1), "scatter: the slow jobs take the scattered slots");
+
+    // Free the other slots
+    keep_slots = '0;
+    waited = 0;
+    while (held.size() != 0 && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    check(slots_are(SCATTERED), "scatter: only the slow jobs' slots in use");
+    check(room[QUAD_GROUP] && room[SCATTER_GROUP], $sformatf(
+          "scatter: room %b with twelve slots free", room));
+
+    // A 4 KiB job among the slow slots
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    directed_jobs.push_back(quad_job);
+    offered_cycle = cycle;
+    while (!quad_job.accepted && cycle < offered_cycle + SCATTER_TAKE_CYCLES) begin
+      @(posedge clk);
+    end
+    take_cycles = cycle - offered_cycle;
+    check(quad_job.accepted, $sformatf(
+          "scatter: 4 KiB job not taken within %0d cycles with twelve slots free around slow jobs",
+          SCATTER_TAKE_CYCLES));
+    waited = 0;
+    while (!quad_job.delivered && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quad_job.delivered && quad_job.sent_list == {4'd5, 4'd3, 4'd2, 4'd1}, $sformatf(
+          "scatter: 4 KiB job sent %0d from slots %s, expected 1, 2, 3, 5",
+          quad_job.delivered,
+          list_text(quad_job.sent_list)
+          ));
+    check(done_count[SCATTER_GROUP] == slow_done_mark, "scatter: a slow job retired");
+    $display("scatter: 4 KiB job taken %0d cycles after its offer, sent from slots %s", take_cycles,
+             list_text(quad_job.sent_list));
+
+    // Room beside jobs that wait on host memory. Nine more slow jobs leave
+    // three slots free, so a three-slot segment has room and a 4 KiB one has
+    // none. Once their reads return, the complete segments count as room.
+    waited = 0;
+    while (held.size() != 0 && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    seg_ready_pct = 0;
+    repeat (8) @(posedge clk);
+    for (int index = 0; index < 9; index++) begin
+      more_jobs.push_back(directed_job(SCATTER_GROUP, next_psn[SCATTER_GROUP], 1'b0));
+      next_psn[SCATTER_GROUP]++;
+    end
+    offer_all(more_jobs, WAIT_CYCLES, "scatter, room");
+    repeat (8) @(posedge clk);
+    check(taken_count(more_jobs) == 9, $sformatf("scatter: %0d of 9 slow jobs taken",
+                                                 taken_count(more_jobs)));
+    check(!room[QUAD_GROUP] && room[THREE_SLOT_GROUP] && room[SCATTER_GROUP], $sformatf(
+          "scatter: room %b with three slots free and thirteen waiting on host memory", room));
+    release_slow_reads();
+    wait_done(SCATTER_GROUP, slow_done_mark + 13, "scatter, room");
+    repeat (8) @(posedge clk);
+    check(room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
+          "scatter: room %b with three slots free and thirteen complete segments", room));
+    seg_ready_pct = 100;
+    drain("scatter");
+
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
+  function automatic int unsigned sent_count(read_job jobs[$]);
+    int unsigned sent;
+    sent = 0;
+    foreach (jobs[index]) sent += int'(jobs[index].delivered);
+    return sent;
+  endfunction
+
+  // TAGS FOR A SIXTH GROUP BESIDE FIVE SLOW ONES
+  // Five groups whose reads take SLOW_READ_CYCLES and a fast group are
+  // active. The first slow group offers a 4 KiB job alone, the other four
+  // then offer a job each, and the fast group then offers one-slot jobs. No
+  // slow group holds more than ceil(12 / 6) reads, and the fast group gets a
+  // tag for every job. Afterwards the first slow group, active alone, holds
+  // READS_CAP reads, and the fast group reads beside it once active.
+  task automatic share_case();
+    localparam int unsigned SLOW_COUNT = 5;
+    logic        [GROUPS-1:0] slow_mask;
+    read_job                  slow_jobs   [$];
+    read_job                  fast_jobs   [$];
+    int unsigned              slow_peak   [SLOW_COUNT];
+    int unsigned              fast_offered;
+    int unsigned              slow_done_mark;
+    int unsigned              slow_done;
+    longint unsigned          start_cycle;
+    longint unsigned          fast_cycles;
+    int unsigned              waited;
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 100;
+    hold_max = 4;
+    repeat (4) @(posedge clk);
+
+    slow_mask = '0;
+    foreach (SHARE_SLOW_GROUPS[index]) slow_mask[SHARE_SLOW_GROUPS[index]] = 1'b1;
+    slow_groups = slow_mask;
+    active_set = slow_mask | (GROUPS'(1) << SHARE_FAST_GROUP);
+    slow_done_mark = 0;
+    foreach (SHARE_SLOW_GROUPS[index]) begin
+      slow_done_mark += done_count[SHARE_SLOW_GROUPS[index]];
+      slow_peak[index] = 0;
+    end
+
+    // The slow jobs, the first one alone
+    for (int index = 0; index < SLOW_COUNT; index++) begin
+      group_t group;
+      group = group_t'(SHARE_SLOW_GROUPS[index]);
+      slow_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
+      next_psn[group]++;
+      directed_jobs.push_back(slow_jobs[index]);
+      repeat (200) begin
+        @(posedge clk);
+        foreach (SHARE_SLOW_GROUPS[slow]) begin
+          if (int'(inflight[SHARE_SLOW_GROUPS[slow]]) > slow_peak[slow]) begin
+            slow_peak[slow] = int'(inflight[SHARE_SLOW_GROUPS[slow]]);
+          end
+        end
+      end
+    end
+    check(taken_count(slow_jobs) == SLOW_COUNT, $sformatf(
+          "share: %0d of %0d slow jobs taken", taken_count(slow_jobs), SLOW_COUNT));
+
+    // The fast group's jobs
+    fast_offered = 0;
+    start_cycle = cycle;
+    while (sent_count(fast_jobs) < SHARE_FAST_JOBS && cycle < start_cycle + 64'(SHARE_WINDOW_CYCLES)) begin
+      @(posedge clk);
+      if (presented == null && directed_jobs.size() == 0 && fast_offered < SHARE_FAST_JOBS) begin
+        fast_jobs.push_back(directed_job(SHARE_FAST_GROUP, next_psn[SHARE_FAST_GROUP], 1'b0));
+        next_psn[SHARE_FAST_GROUP]++;
+        directed_jobs.push_back(fast_jobs[fast_offered]);
+        fast_offered++;
+      end
+      foreach (SHARE_SLOW_GROUPS[slow]) begin
+        if (int'(inflight[SHARE_SLOW_GROUPS[slow]]) > slow_peak[slow]) begin
+          slow_peak[slow] = int'(inflight[SHARE_SLOW_GROUPS[slow]]);
+        end
+      end
+    end
+    fast_cycles = cycle - start_cycle;
+    check(sent_count(fast_jobs) == SHARE_FAST_JOBS, $sformatf(
+          "share: the sixth group sent %0d of %0d segments in %0d cycles beside five slow groups",
+          sent_count(fast_jobs),
+          SHARE_FAST_JOBS,
+          fast_cycles
+          ));
+    foreach (SHARE_SLOW_GROUPS[slow]) begin
+      check(slow_peak[slow] <= read_cap(SLOW_COUNT + 1), $sformatf(
+            "share: slow group %0d held %0d reads, at most %0d allowed",
+            SHARE_SLOW_GROUPS[slow],
+            slow_peak[slow],
+            read_cap(SLOW_COUNT + 1)
+            ));
+    end
+    check(slow_peak[0] == read_cap(SLOW_COUNT + 1), $sformatf(
+          "share: the first slow group held %0d reads, expected %0d", slow_peak[0],
+          read_cap(SLOW_COUNT + 1)));
+    slow_done = 0;
+    foreach (SHARE_SLOW_GROUPS[index]) slow_done += done_count[SHARE_SLOW_GROUPS[index]];
+    check(slow_done == slow_done_mark, "share: a slow job retired");
+    $display("share: slow groups held %0d, %0d, %0d, %0d and %0d reads, the sixth group sent %0d segments in %0d cycles",
+             slow_peak[0], slow_peak[1], slow_peak[2], slow_peak[3], slow_peak[4], sent_count(fast_jobs),
+             fast_cycles);
+    release_slow_reads();
+    active_set = '0;
+    drain("share, six groups");
+
+    // One slow group alone, then the fast group beside it
+    slow_groups = GROUPS'(1) << SHARE_SLOW_GROUPS[0];
+    active_set = slow_groups;
+    slow_jobs = {};
+    slow_jobs.push_back(directed_job(group_t'(SHARE_SLOW_GROUPS[0]), next_psn[SHARE_SLOW_GROUPS[0]],
+                                     1'b0));
+    next_psn[SHARE_SLOW_GROUPS[0]]++;
+    directed_jobs.push_back(slow_jobs[0]);
+    repeat (300) @(posedge clk);
+    check(int'(inflight[SHARE_SLOW_GROUPS[0]]) == READS_CAP, $sformatf(
+          "share: a slow group active alone holds %0d reads, expected %0d",
+          inflight[SHARE_SLOW_GROUPS[0]],
+          READS_CAP
+          ));
+    active_set[SHARE_FAST_GROUP] = 1'b1;
+    fast_jobs = {};
+    for (int index = 0; index < 4; index++) begin
+      fast_jobs.push_back(directed_job(SHARE_FAST_GROUP, next_psn[SHARE_FAST_GROUP], 1'b0));
+      next_psn[SHARE_FAST_GROUP]++;
+    end
+    offer_all(fast_jobs, WAIT_CYCLES, "share, beside one slow group");
+    waited = 0;
+    while (sent_count(fast_jobs) < fast_jobs.size() && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sent_count(fast_jobs) == fast_jobs.size()
+              && int'(inflight[SHARE_SLOW_GROUPS[0]]) == READS_CAP, $sformatf(
+          "share: %0d of %0d fast segments sent beside %0d slow reads",
+          sent_count(fast_jobs),
+          fast_jobs.size(),
+          inflight[SHARE_SLOW_GROUPS[0]]
+          ));
+    release_slow_reads();
+    active_set = '0;
+    drain("share, beside one slow group");
+
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
+    seg_ready_pct = 70;
+    hold_max = 40;
+  endtask
+
+  // A SLOW JOB THROUGH SIXTEEN EPOCH STEPS
+  // A job of a group waits on a slow read while the group's epoch steps
+  // sixteen times and comes back to the job's value. Once the read returns,
+  // the job must not be sent. In a second round the read fails, and the
+  // error must not be reported. A job of the new epoch is then sent as usual.
+  task automatic epoch_wrap_round(bit fail);
+    read_job     waiting;
+    read_job     order   [$];
+    int unsigned done_mark;
+    int unsigned error_mark;
+    int unsigned waited;
+    epoch_t      first_epoch;
+    string       what;
+
+    what = fail ? "epoch wrap, failed read" : "epoch wrap";
+    slow_groups = GROUPS'(1) << WRAP_GROUP;
+    done_mark = done_count[WRAP_GROUP];
+    error_mark = error_reports[WRAP_GROUP];
+    waiting = directed_job(WRAP_GROUP, next_psn[WRAP_GROUP], 1'b0);
+    next_psn[WRAP_GROUP]++;
+    if (fail) begin
+      u_mem.r_fail_addr  = waiting.page;
+      u_mem.r_fail_hold  = 0;
+      u_mem.r_fail_armed = 1'b1;
+    end
+    order = {waiting};
+    offer_all(order, WAIT_CYCLES, what);
+    waited = 0;
+    while (waiting.issued != waiting.bursts && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waiting.issued == waiting.bursts, $sformatf("%s: the job's read issued", what));
+
+    // Sixteen steps, one a cycle
+    first_epoch = epoch[WRAP_GROUP];
+    close_request[WRAP_GROUP] += WRAP_STEPS;
+    waited = 0;
+    while (close_request[WRAP_GROUP] != 0 && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    check(epoch[WRAP_GROUP] == first_epoch && waiting.epoch == first_epoch, $sformatf(
+          "%s: epoch %0d after %0d steps, the job's epoch %0d", what, epoch[WRAP_GROUP], WRAP_STEPS,
+          waiting.epoch));
+    check(waiting.returned == 0, $sformatf("%s: the read returned early", what));
+
+    // The read returns
+    release_slow_reads();
+    wait_done(WRAP_GROUP, done_mark + 1, what);
+    repeat (20) @(posedge clk);
+    check(!waiting.delivered, $sformatf("%s: the job of the old epoch was sent", what));
+    check(error_reports[WRAP_GROUP] == error_mark, $sformatf(
+          "%s: %0d read errors reported for the job of the old epoch", what,
+          error_reports[WRAP_GROUP] - error_mark));
+    drain(what);
+  endtask
+
+  task automatic epoch_wrap_case();
+    read_job     fresh;
+    read_job     order   [$];
+    int unsigned waited;
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 100;
+    hold_max = 4;
+    repeat (4) @(posedge clk);
+
+    epoch_wrap_round(1'b0);
+    epoch_wrap_round(1'b1);
+
+    fresh = directed_job(WRAP_GROUP, next_psn[WRAP_GROUP], 1'b0);
+    next_psn[WRAP_GROUP]++;
+    order = {fresh};
+    offer_all(order, WAIT_CYCLES, "epoch wrap, new epoch");
+    waited = 0;
+    while (!fresh.delivered && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(fresh.delivered, "epoch wrap: the job of the new epoch was not sent");
+    drain("epoch wrap, new epoch");
 
     u_mem.latency_max = 40;
     u_mem.ar_ready_pct = 70;
@@ -1890,12 +2392,25 @@ module tb_sal_dma_source;
     end
   end
 
+  task automatic finish_test();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   // TEST SEQUENCE
   // The test runs under +TEST=source and otherwise holds its DUT in reset.
+  // +CASE=scatter, share or epoch_wrap runs that case alone after the reset.
   initial begin
     string test_name;
+    string case_name;
     test_name = "";
+    case_name = "";
     void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("CASE=%s", case_name));
     void'($urandom(SEED));
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       slot_held[slot] = 1'b0;
@@ -1909,6 +2424,17 @@ module tb_sal_dma_source;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    if (case_name != "") begin
+      repeat (4) @(posedge clk);
+      case (case_name)
+        "scatter": scatter_case();
+        "share": share_case();
+        "epoch_wrap": epoch_wrap_case();
+        default: check(1'b0, $sformatf("unknown case '%s'", case_name));
+      endcase
+      finish_test();
+    end
+
     // Single jobs, one group at a time
     repair_pct = 0;
     for (int group = 0; group < GROUPS; group++) begin
@@ -1917,10 +2443,12 @@ module tb_sal_dma_source;
       drain($sformatf("single group %0d", group));
     end
 
-    // Random traffic over every group with release records
+    // Random traffic over every group with release records, with groups that
+    // the scheduler turns active and idle
     active_groups = '1;
     repair_pct = 15;
     release_pct = 5;
+    active_flip_pct = 5;
     run_jobs(400);
     drain("random");
 
@@ -1989,6 +2517,8 @@ module tb_sal_dma_source;
     end
     u_mem.r_error_pct = 0;
     repair_pct = 15;
+    active_flip_pct = 0;
+    active_set = '0;
 
     // Streaming full segments against long read latency
     begin
@@ -2038,16 +2568,14 @@ module tb_sal_dma_source;
     ordered_retire_case();
     read_depth_case();
     block_packing_case();
+    scatter_case();
+    share_case();
+    epoch_wrap_case();
     release_queue_case();
 
     check(delivered_count > 700 && dropped_count > 20, $sformatf(
           "coverage: %0d sent and %0d dropped", delivered_count, dropped_count));
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "TEST FAILED");
-    end
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule
