@@ -21,5 +21,10 @@ bind sal_sched sal_sched_checker u_checker (
     .hold        (sched_repair_hold),
     .waiting     (waiting_q),
     .disable_done(sched_regs_disable_done),
-    .release_busy(dma_sched_release_busy)
+    .release_busy(dma_sched_release_busy),
+    .room        (dma_sched_room),
+    .active      (sched_dma_active),
+    .pending     (repair_sched_pending),
+    .blocked     (sched_repair_blocked),
+    .stopped     (sched_regs_error)
 );

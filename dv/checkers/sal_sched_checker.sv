@@ -22,18 +22,27 @@ module sal_sched_checker
     input psn_hold_t                   hold,
     input logic      [GROUPS-1:0][4:0] waiting,
     input logic      [GROUPS-1:0]      disable_done,
-    input logic      [GROUPS-1:0]      release_busy
+    input logic      [GROUPS-1:0]      release_busy,
+    input logic      [GROUPS-1:0]      room,
+    input logic      [GROUPS-1:0]      active,
+    input logic      [GROUPS-1:0]      pending,
+    input logic      [GROUPS-1:0]      blocked,
+    input logic      [GROUPS-1:0]      stopped
 );
 
   logic              pop_outstanding_q;
-  logic [GROUPS-1:0] group_event_q;  // closed or stopped in the previous cycle
+  logic [GROUPS-1:0] group_event;  // opened, closed or stopped
+  logic [GROUPS-1:0] group_event_q;
   psn_t [GROUPS-1:0] doorbell_q;  // producer PSN of the previous cycle
+  logic [GROUPS-1:0] room_q;
+
+  assign group_event = grp_open | grp_close | ({GROUPS{error_valid}} & (GROUPS'(1) << error_group));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_event_q <= '0;
     end else begin
-      group_event_q <= grp_close | ({GROUPS{error_valid}} & (GROUPS'(1) << error_group));
+      group_event_q <= group_event;
     end
   end
 
@@ -41,6 +50,7 @@ module sal_sched_checker
     for (int g = 0; g < GROUPS; g++) begin
       doorbell_q[g] <= grp_ctl[g].doorbell_psn;
     end
+    room_q <= room;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,14 +64,28 @@ module sal_sched_checker
   // JOB HANDSHAKE
   a_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
+      job_valid && !job_ready && !group_event[job.group] |=> job_valid && $stable(
       job
   ));
 
-  a_job_epoch_known :
+  // An event of the group withdraws the offer at the edge that steps the
+  // epoch, so no job of an old epoch is ever offered.
+  a_job_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready && group_event[job.group] |=> !job_valid);
+
+  a_job_epoch_current :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.epoch == epoch[job.group]);
+
+  // The room of a DATA job is checked at the decision, the cycle before the
+  // offer, and that of a REPAIR when its pop is requested.
+  a_data_had_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && $rose(
       job_valid
-  ) |-> (job.epoch == epoch[job.group]) || group_event_q[job.group]);
+  ) && !job.repair |-> room_q[job.group]);
+
+  a_pop_had_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> room_q[req_group]);
 
   // A new DATA job lies in the window of its group and is never an old PSN.
   a_data_in_window :
@@ -82,8 +106,7 @@ module sal_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job.repair |-> !job.last);
 
   a_job_group_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && (job.epoch == epoch[job.group]) |-> grp_ctl[job.group].enable);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> grp_ctl[job.group].enable);
 
   // REPAIR POP
   a_pop_pulse :
@@ -108,8 +131,7 @@ module sal_sched_checker
       hold.valid |-> job_valid && job.repair && (hold.psn == job.psn) && (hold.group == job.group));
 
   a_hold_until_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job.repair && (job.epoch == epoch[job.group]) |-> hold.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job.repair |-> hold.valid);
 
   // CONTEXT STATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -129,6 +151,12 @@ module sal_sched_checker
         grp_close[g]
     ) || $past(
         error_valid && (error_group == g)
+    ));
+
+    // Active follows enable, stop and work to send a cycle late, parked or not.
+    a_active :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 active[g] == $past(
+        grp_ctl[g].enable && !stopped[g] && (pending[g] || !blocked[g])
     ));
 
     a_disable_done_disabled :

@@ -94,9 +94,14 @@ module sal_sched
   logic          [  GROUPS-1:0]              group_enabled;
   logic          [  GROUPS-1:0]              group_error;
   logic          [  GROUPS-1:0]              group_reset;
+  logic          [  GROUPS-1:0]              group_event;
   logic          [  GROUPS-1:0]              data_ready;
   logic          [  GROUPS-1:0]              parked;
+  logic          [  GROUPS-1:0]              group_active;
   logic          [  GROUPS-1:0]              eligible;
+  logic          [  GROUPS-1:0]              no_room;
+  logic          [  GROUPS-1:0]              credited;
+  logic          [  GROUPS-1:0]              active_q;
   logic          [  GROUPS-1:0]              last_ready;
   logic          [  GROUPS-1:0][SHARE_W-1:0] weight;
   logic                                      any_group_event;
@@ -107,7 +112,7 @@ module sal_sched
   pick_state_e                               state_d;
   logic                                      pick_start;
   logic                                      pick_abort_q;
-  logic          [  GROUPS-1:0]              snap_eligible_q;
+  logic          [  GROUPS-1:0]              snap_credited_q;
   entry_t        [  GROUPS-1:0]              snap_entry_d;
   entry_t        [  GROUPS-1:0]              snap_entry_q;
   snap_bits_t                                snap_entry_d_bits;
@@ -115,6 +120,7 @@ module sal_sched
   weight_array_t                             snap_weight_q;
   logic          [ TOTAL_W-1:0]              snap_total_d;
   logic          [ TOTAL_W-1:0]              snap_total_q;
+  logic          [ TOTAL_W-1:0]              last_total_q;
   entry_t        [QUARTERS-1:0]              quarter_d;
   entry_t        [QUARTERS-1:0]              quarter_q;
   quarter_bits_t                             quarter_d_bits;
@@ -125,12 +131,13 @@ module sal_sched
   /* verilator lint_on UNUSEDSIGNAL */
   group_t                                    winner_group;
   logic                                      winner_valid;
+  logic                                      winner_event;
   logic                                      winner_repair;
   logic                                      pick_commit;
   logic                                      pick_pop;
   logic                                      pick_data;
   credit_t                                   winner_credit;
-  epoch_t                                    pop_epoch_q;
+  logic                                      pop_cancel_q;
   logic                                      pop_accept;
   logic                                      pop_drop;
 
@@ -139,9 +146,8 @@ module sal_sched
   tx_job_t                                   job_q;
   logic                                      job_load;
   logic                                      job_accept;
-  logic                                      job_current;
+  logic                                      job_withdraw;
   logic                                      data_accept;
-  logic                                      current_accept;
   logic                                      data_valid_q;
   group_t                                    data_group_q;
   logic                                      req_valid_q;
@@ -230,10 +236,12 @@ module sal_sched
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_status
     logic next_at_producer;
+    logic below_cap;
 
     assign group_enabled[g] = regs_sched_grp_ctl[g].enable;
     assign group_error[g] = dma_sched_error_valid && (dma_sched_error_group == group_t'(g));
     assign group_reset[g] = regs_sched_grp_open[g] || regs_sched_grp_close[g];
+    assign group_event[g] = group_reset[g] || group_error[g];
     assign weight[g] = (regs_sched_grp_ctl[g].share == '0) ? SHARE_W'(1) : regs_sched_grp_ctl[g].share;
     assign next_at_producer = next_q[g] == regs_sched_grp_ctl[g].doorbell_psn;
     assign last_ready[g] = follows(next_q[g], regs_sched_grp_ctl[g].doorbell_psn);
@@ -242,23 +250,48 @@ module sal_sched
     );
     assign parked[g] = (regs_sched_gcfg.park_limit != '0)
         && (waiting_q[g] >= WAIT_W'(regs_sched_gcfg.park_limit));
-    assign eligible[g] = group_enabled[g] && !error_q[g] && !parked[g]
+    assign group_active[g] = group_enabled[g] && !error_q[g]
         && (repair_sched_pending[g] || data_ready[g]);
+    assign eligible[g] = group_active[g] && !parked[g] && dma_sched_room[g];
     assign sched_repair_blocked[g] = group_enabled[g] && !error_q[g] && !data_ready[g];
+
+    // A group passed over for want of room is still credited its weight, and
+    // the winner pays for it, until its credit reaches twice the total of the
+    // last pick. It wins once it fits and makes up about two slots at most,
+    // so a long wait on host memory never buys it a long run of slots.
+    assign below_cap = credit_q[g][CREDIT_W-1]
+        || (credit_q[g][CREDIT_W-2:0] < (CREDIT_W - 1)'({last_total_q, 1'b0}));
+    assign no_room[g] = group_active[g] && !parked[g] && !dma_sched_room[g];
+    assign credited[g] = eligible[g] || (no_room[g] && below_cap);
   end
+
+  // ACTIVE GROUPS
+  sal_reg #(
+      .WIDTH(GROUPS)
+  ) u_active (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (group_active != active_q),
+      .d    (group_active),
+      .q    (active_q)
+  );
+
+  assign sched_dma_active = active_q;
 
   // PICK CONTROL
   assign pick_start = (state_q == PICK_IDLE) && dma_sched_job_ready && (|eligible);
   assign winner_group = winner_q.group;
+  assign winner_event = group_event[winner_group];
   assign winner_valid = eligible[winner_group] && !pick_abort_q && !any_group_event;
   assign winner_repair = repair_sched_pending[winner_group];
   assign pick_commit = (state_q == PICK_DECIDE) && winner_valid;
   assign pick_pop = pick_commit && winner_repair;
   assign pick_data = pick_commit && !winner_repair;
   assign pop_accept = (state_q == PICK_POP) && repair_sched_rsp_valid && repair_sched_rsp_found
-      && (pop_epoch_q == epoch_q[winner_group]);
+      && !pop_cancel_q && !winner_event;
   assign pop_drop = (state_q == PICK_POP) && repair_sched_rsp_valid && !pop_accept;
   assign job_accept = (state_q == PICK_OFFER) && dma_sched_job_ready;
+  assign job_withdraw = (state_q == PICK_OFFER) && !dma_sched_job_ready && winner_event;
 
   always_comb begin
     state_d = state_q;
@@ -275,7 +308,7 @@ module sal_sched
         if (pop_accept) state_d = PICK_OFFER;
         else if (pop_drop) state_d = PICK_IDLE;
       end
-      PICK_OFFER:   if (job_accept) state_d = PICK_IDLE;
+      PICK_OFFER:   if (job_accept || job_withdraw) state_d = PICK_IDLE;
       default:      state_d = PICK_IDLE;
     endcase
   end
@@ -303,7 +336,7 @@ module sal_sched
   );
 
   // SNAPSHOT
-  // Every context's credit is taken with its weight added. Only eligible
+  // Every context's credit is taken with its weight added. Only credited
   // contexts write it back, and an ineligible key loses on its top bit, so
   // eligibility steers no credit bit here.
   always_comb begin
@@ -334,11 +367,11 @@ module sal_sched
 
   sal_reg_nr #(
       .WIDTH(GROUPS)
-  ) u_snap_eligible (
+  ) u_snap_credited (
       .clk(clk),
       .en (pick_start),
-      .d  (eligible),
-      .q  (snap_eligible_q)
+      .d  (credited),
+      .q  (snap_credited_q)
   );
 
   sal_reg_nr #(
@@ -350,12 +383,12 @@ module sal_sched
       .q  (snap_weight_q)
   );
 
-  // The eligible total is summed from the snapshot while the tournament
+  // The credited total is summed from the snapshot while the tournament
   // runs, because it is first needed at the decision.
   always_comb begin
     logic [GROUPS-1:0][TOTAL_W-1:0] partial;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      partial[g] = snap_eligible_q[g] ? TOTAL_W'(snap_weight_q[g]) : '0;
+      partial[g] = snap_credited_q[g] ? TOTAL_W'(snap_weight_q[g]) : '0;
     end
     for (int unsigned span = 1; span < GROUPS; span = span * 2) begin
       for (int unsigned g = 0; g + span < GROUPS; g = g + 2 * span) begin
@@ -372,6 +405,16 @@ module sal_sched
       .en (state_q == PICK_QUARTER),
       .d  (snap_total_d),
       .q  (snap_total_q)
+  );
+
+  sal_reg #(
+      .WIDTH(TOTAL_W)
+  ) u_last_total (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pick_commit),
+      .d    (snap_total_q),
+      .q    (last_total_q)
   );
 
   // TOURNAMENT
@@ -404,7 +447,7 @@ module sal_sched
   );
 
   // CREDITS
-  // Every eligible context gains its weight and the winner pays the eligible
+  // Every credited context gains its weight and the winner pays the credited
   // total, so a repair pick that jumps share order is still charged.
   assign winner_credit = credit_add(winner_q.credit, snap_total_q, 1'b1);
 
@@ -414,7 +457,7 @@ module sal_sched
     ) u_credit (
         .clk(clk),
         .rst_n(rst_n),
-        .en(group_reset[g] || (pick_commit && snap_eligible_q[g])),
+        .en(group_reset[g] || (pick_commit && snap_credited_q[g])),
         .d    (group_reset[g] ? '0
                : (winner_group == group_t'(g)) ? winner_credit : snap_entry_q[g].credit),
         .q(credit_q[g])
@@ -430,13 +473,14 @@ module sal_sched
       .q    (req_valid_q)
   );
 
-  sal_reg_nr #(
-      .WIDTH(EPOCH_W)
-  ) u_pop_epoch (
-      .clk(clk),
-      .en (pick_pop),
-      .d  (epoch_q[winner_group]),
-      .q  (pop_epoch_q)
+  // A close or stop of the group while its pop is out drops the answer. A
+  // flag is kept rather than the epoch, which may have wrapped by then.
+  sal_reg u_pop_cancel (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pick_pop || ((state_q == PICK_POP) && winner_event)),
+      .d    (!pick_pop),
+      .q    (pop_cancel_q)
   );
 
   assign sched_repair_req_valid = req_valid_q;
@@ -450,7 +494,6 @@ module sal_sched
       job_d.psn    = repair_sched_rsp_psn;
       job_d.repair = 1'b1;
       job_d.last   = 1'b0;
-      job_d.epoch  = pop_epoch_q;
     end else begin
       job_d.psn    = next_q[winner_group];
       job_d.repair = 1'b0;
@@ -469,18 +512,19 @@ module sal_sched
       .q  (job_q)
   );
 
+  // A close or stop of the job's group withdraws the offer at the next edge,
+  // the edge that steps the epoch, so an offered job is always of the
+  // current epoch. A handshake in the event cycle still hands the job over,
+  // and the DMA drops it as stale.
   assign sched_dma_job_valid = state_q == PICK_OFFER;
   assign sched_dma_job = job_q;
-
-  // A job of an older epoch is still handed over, because the valid may not
-  // fall before ready, and the DMA drops it. It changes no context state.
-  assign job_current = job_q.epoch == epoch_q[job_q.group];
-  assign current_accept = job_accept && job_current;
-  assign data_accept = current_accept && !job_q.repair;
+  assign data_accept = job_accept && !job_q.repair;
 
   // The release hold covers the pop response cycle from the repair engine
-  // side, then this job until the cycle it is accepted.
-  assign sched_repair_hold.valid = (state_q == PICK_OFFER) && job_q.repair && job_current;
+  // side, then this job until the cycle it is accepted or withdrawn. A
+  // withdrawn REPAIR is not put back as pending, because its group is reset
+  // or stays stopped until it is opened again, which clears its repairs.
+  assign sched_repair_hold.valid = (state_q == PICK_OFFER) && job_q.repair;
   assign sched_repair_hold.group = job_q.group;
   assign sched_repair_hold.psn = job_q.psn;
 
@@ -594,13 +638,7 @@ module sal_sched
         && (waiting_q[g] == '0) && !owned && !dma_sched_release_busy[g];
   end
 
-
   assign sched_dma_epoch   = epoch_q;
-
-  // PLACEHOLDER UNTIL THE ROOM RULE
-  assign sched_dma_active = '0;
-  logic unused_room;
-  assign unused_room = ^dma_sched_room;
   assign sched_repair_next = next_q;
   assign sched_regs_error  = error_q;
 

@@ -40,6 +40,8 @@ module tb_sched #(
   psn_hold_t                hold;
   logic        [GROUPS-1:0] disable_done;
   logic        [GROUPS-1:0] group_error;
+  logic        [GROUPS-1:0] active;
+  logic        [GROUPS-1:0] room;
 
   // MODEL
   int                       m_credit                                                  [GROUPS];
@@ -50,6 +52,7 @@ module tb_sched #(
   seq_t                     m_repairs                                                 [GROUPS] [$];
   int                       m_picks                                                   [GROUPS];
   int                       m_total_picks;
+  int                       m_last_total;
   int                       m_data_notice;
   group_t                   m_data_group;
   int unsigned              passed;
@@ -58,12 +61,15 @@ module tb_sched #(
   int unsigned              repair_jobs;
   int unsigned              empty_pops;
   int unsigned              events_in_pick;
+  int unsigned              withdrawn;
 
   // TEST STATE
   int                       owner;  // group of the pick on offer or waiting for a pop
   int                       dma_jobs                                                  [     $];
   bit                       req_waiting;
   bit                       cycle_group_event;
+  logic        [GROUPS-1:0] active_expect;
+  bit                       active_known;
 
   sal_sched u_dut (
       .clk                    (clk),
@@ -82,6 +88,8 @@ module tb_sched #(
       .dma_sched_error_valid  (error_valid),
       .dma_sched_error_group  (error_group),
       .sched_dma_epoch        (epoch),
+      .sched_dma_active       (active),
+      .dma_sched_room         (room),
       .sched_repair_req_valid (req_valid),
       .sched_repair_req_group (req_group),
       .repair_sched_rsp_valid (rsp_valid),
@@ -136,9 +144,19 @@ module tb_sched #(
     return (gcfg.park_limit != 0) && (m_waiting[g] >= int'(gcfg.park_limit));
   endfunction
 
+  function automatic bit model_active(input int g);
+    return grp_ctl[g].enable && !m_error[g] && ((m_repairs[g].size() != 0) || model_data_ready(g));
+  endfunction
+
   function automatic bit model_eligible(input int g);
-    return grp_ctl[g].enable && !m_error[g] && !model_parked(g) &&
-        ((m_repairs[g].size() != 0) || model_data_ready(g));
+    return model_active(g) && !model_parked(g) && room[g];
+  endfunction
+
+  // A group passed over for room is credited while its credit is below twice
+  // the total of the last pick.
+  function automatic bit model_credited(input int g);
+    return model_eligible(g) ||
+        (model_active(g) && !model_parked(g) && !room[g] && (m_credit[g] < 2 * m_last_total));
   endfunction
 
   function automatic bit model_any_eligible();
@@ -160,6 +178,7 @@ module tb_sched #(
     int best;
     int candidate[GROUPS];
     bit eligible[GROUPS];
+    bit credited[GROUPS];
     bit best_repair;
     bit this_repair;
     total = 0;
@@ -167,8 +186,9 @@ module tb_sched #(
     best_repair = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       eligible[g]  = model_eligible(g);
+      credited[g]  = model_credited(g);
       candidate[g] = m_credit[g];
-      if (eligible[g]) begin
+      if (credited[g]) begin
         total += model_weight(g);
         candidate[g] = saturate(m_credit[g] + model_weight(g));
       end
@@ -184,11 +204,12 @@ module tb_sched #(
         best_repair = this_repair;
       end
     end
-    for (int g = 0; g < GROUPS; g++) begin
-      if (eligible[g]) m_credit[g] = candidate[g];
-    end
     if (best >= 0) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (credited[g]) m_credit[g] = candidate[g];
+      end
       m_credit[best] = saturate(candidate[best] - total);
+      m_last_total = total;
       m_picks[best]++;
       m_total_picks++;
     end
@@ -207,6 +228,7 @@ module tb_sched #(
       m_picks[g] = 0;
     end
     m_total_picks = 0;
+    m_last_total  = 0;
     m_data_notice = 0;
   endfunction
 
@@ -238,6 +260,14 @@ module tb_sched #(
     @(cycle_done);
   endtask
 
+  // Active is registered from the status the DUT shows in the cycle before.
+  always @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      active_expect[g] <= grp_ctl[g].enable && !group_error[g] && (pending[g] || !blocked[g]);
+    end
+    active_known <= rst_n;
+  end
+
   // Status outputs that follow from the model in every cycle.
   function automatic void check_quiet_state();
     bit owned;
@@ -248,6 +278,9 @@ module tb_sched #(
       `CHECK(!data_valid, "no data notice without a DATA job")
     end
     if (m_data_notice > 0) m_data_notice--;
+    if (active_known) begin
+      `CHECK(active == active_expect, $sformatf("active groups %h expected %h", active, active_expect))
+    end
 
     for (int g = 0; g < GROUPS; g++) begin
       owned = (job_valid || req_waiting) && (owner == g);
@@ -318,6 +351,7 @@ module tb_sched #(
     job_ready = 1'b0;
     grp_ctl = '0;
     inflight = '0;
+    room = '1;
     model_reset();
     dma_jobs.delete();
     req_waiting = 1'b0;
@@ -403,6 +437,7 @@ module tb_sched #(
       `CHECK(job.last == expect_last, $sformatf("LAST flag of PSN %h", job.psn))
       `CHECK(job.epoch == epoch_t'(expect_epoch), "job epoch")
       `CHECK(hold.valid == expect_repair, "release hold while a REPAIR is offered")
+      `CHECK(room[job.group], $sformatf("group %0d is offered a job without room", job.group))
       offered = job;
       repeat (hold_cycles) begin
         job_ready = 1'b0;
@@ -584,7 +619,8 @@ module tb_sched #(
     serve_slot(served, 0, 1'b0);
     `CHECK(served == 5, "a done job unparks its group")
 
-    // Epoch change on close with a job on offer, and on a DMA error.
+    // A close with a job on offer withdraws it, and a DMA error stops the
+    // group.
     dma_done(4);
     step();
     step();
@@ -593,22 +629,14 @@ module tb_sched #(
     while (!job_valid) step();
     `CHECK(job.group == 4, "group 4 is offered a job")
     job_ready = 1'b0;
-    grp_close[4] = 1'b1;
-    m_epoch[4]++;
-    m_credit[4] = 0;
-    step();
-    grp_ctl[4].enable = 1'b0;
-    `CHECK(job_valid && job.epoch != epoch[4], "the offered job keeps the old epoch")
-    `CHECK(!hold.valid, "no release hold for a job of an old epoch")
+    close_group(4);
+    `CHECK(!job_valid && !hold.valid, "a close withdraws the offered job")
     job_ready = 1'b1;
-    m_waiting[4]++;
-    dma_jobs.push_back(4);
     step();
     job_ready = 1'b0;
-    `CHECK(next[4] == psn_t'(m_next[4]), "a job of an old epoch does not move the next PSN")
-    step();
+    `CHECK(next[4] == psn_t'(m_next[4]), "a withdrawn job does not move the next PSN")
     `CHECK(!disable_done[4], "disable waits for jobs to drain")
-    repeat (3) begin
+    repeat (2) begin
       dma_done(4);
       step();
     end
@@ -730,6 +758,371 @@ module tb_sched #(
     end
   endtask
 
+  // TEST: ROOM
+  task automatic test_room();
+    int  served;
+    int  picks  [GROUPS];
+    int  weights[GROUPS];
+    int  total;
+    int  wait_cycles;
+    int  winner;
+    int  first;
+    real ideal;
+    real worst;
+
+    // A group without room is passed over, and wins the first pick once it
+    // fits.
+    gcfg.park_limit = '0;
+    for (int g = 0; g < 3; g++) begin
+      grp_ctl[g].doorbell_psn = psn_t'(1000);
+      cumack[g] = psn_t'(0);
+      open_group(g, 0, 1);
+    end
+    room[0] = 1'b0;
+    step();
+    for (int slot = 0; slot < 5; slot++) begin
+      serve_slot(served, 0, 1'b0);
+      `CHECK(job.group != 0, "a group without room is passed over")
+    end
+    `CHECK(active[0], "a group without room stays active")
+    room[0] = 1'b1;
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(served == 0 && job.group == 0, "a passed-over group wins as soon as it fits")
+
+    // A repair of a group without room waits behind other groups' data, and
+    // goes ahead of its own data once the group fits.
+    m_repairs[1].push_back(seq_t'(2));
+    room[1] = 1'b0;
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(job.group != 1 && !job.repair, "a repair without room waits")
+    room[1] = 1'b1;
+    step();
+    serve_slot(served, 0, 1'b0);
+    `CHECK(job.group == 1 && job.repair, "the repair goes first once its group fits")
+
+    // Room lost between the snapshot and the decision throws the pick away,
+    // and the same group wins once it fits again.
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      winner = model_peek();
+      job_ready = 1'b1;
+      step();
+      job_ready = 1'b0;
+      repeat (cycle) step();
+      room[winner] = 1'b0;
+      repeat (3) step();
+      `CHECK(!job_valid && !req_valid, $sformatf("no offer once the winner loses room, cycle %0d",
+                                                cycle))
+      room[winner] = 1'b1;
+      step();
+      serve_slot(served, 0, 1'b0);
+      `CHECK(job.group == group_t'(winner), "the winner is picked again once it fits")
+    end
+
+    // A group passed over for long is credited up to the total of the last
+    // pick, so once it fits it leads by about one pick and no more.
+    room[2] = 1'b0;
+    step();
+    for (int slot = 0; slot < 12; slot++) serve_slot(served, 0, 1'b0);
+    room[2] = 1'b1;
+    step();
+    count_picks(picks, 6, first);
+    $display("after a long wait for room: first pick %0d, %0d %0d %0d of six", first, picks[0],
+             picks[1], picks[2]);
+    `CHECK(first == 2 && picks[2] <= 4, $sformatf(
+           "a group passed over for long takes the first and %0d of six picks", picks[2]))
+    for (int g = 0; g < 3; g++) close_group(g);
+    while (dma_jobs.size() != 0) begin
+      dma_done_any();
+      step();
+    end
+
+    // Shares over an interval in which room comes and goes.
+    weights = '{default: 0};
+    weights[4] = 8;
+    weights[5] = 4;
+    weights[6] = 2;
+    weights[7] = 1;
+    total = 15;
+    for (int g = 4; g < 8; g++) begin
+      grp_ctl[g].doorbell_psn = psn_t'(24'h80_0000);
+      cumack[g] = psn_t'(0);
+      open_group(g, 0, weights[g]);
+    end
+    // Every group lacks room at one pick in ten, and the interval ends with
+    // ten picks at which all of them fit.
+    picks = '{default: 0};
+    worst = 0.0;
+    for (int slot = 1; slot <= 810; slot++) begin
+      for (int g = 4; g < 8; g++) room[g] = (slot > 800) || chance(90);
+      if (room[7:4] == '0) room[$urandom_range(7, 4)] = 1'b1;
+      step();
+      serve_slot(served, 0, 1'b0);
+      cumack[served] = job.psn;
+      dma_done(served);
+      picks[job.group]++;
+    end
+    for (int g = 4; g < 8; g++) begin
+      ideal = 810.0 * real'(weights[g]) / real'(total);
+      if (real'(picks[g]) - ideal > worst) worst = real'(picks[g]) - ideal;
+      if (ideal - real'(picks[g]) > worst) worst = ideal - real'(picks[g]);
+    end
+    for (int g = 4; g < 8; g++) close_group(g);
+    $display("room shares: %0d %0d %0d %0d slots, largest deviation %0.3f slots", picks[4], picks[5],
+             picks[6], picks[7], worst);
+    `CHECK(worst < 2.0, $sformatf("groups passed over for room keep their shares within %0.3f slots",
+                                  worst))
+    wait_cycles = 0;
+    while (dma_jobs.size() != 0 && wait_cycles < TIMEOUT) begin
+      dma_done_any();
+      step();
+      wait_cycles++;
+    end
+  endtask
+
+  // Serves picks and counts the groups the DUT offered.
+  task automatic count_picks(output int picks[GROUPS], input int slots, output int first);
+    int served;
+    picks = '{default: 0};
+    first = -1;
+    for (int slot = 0; slot < slots; slot++) begin
+      serve_slot(served, 0, 1'b0);
+      picks[job.group]++;
+      if (slot == 0) first = int'(job.group);
+    end
+  endtask
+
+  // The group the next pick goes to, with the model left as it was.
+  function automatic int model_peek();
+    int credit[GROUPS];
+    int picks[GROUPS];
+    int total_picks;
+    int last_total;
+    int winner;
+    bit repair;
+    credit = m_credit;
+    picks = m_picks;
+    total_picks = m_total_picks;
+    last_total = m_last_total;
+    winner = model_pick(repair);
+    m_credit = credit;
+    m_picks = picks;
+    m_total_picks = total_picks;
+    m_last_total = last_total;
+    return winner;
+  endfunction
+
+  // TEST: WITHDRAWN OFFERS
+  // One pick whose group is closed, or stopped by a read error, while its pop
+  // is out or its job is on offer, with the DMA never ready. The group is
+  // then closed and opened until its epoch has stepped wraps times in all,
+  // and left open from a new start PSN.
+  task automatic withdraw_pick(output int served, input bit stop, input bit in_pop, input int wraps);
+    int      g;
+    int      steps;
+    int      share;
+    int      wait_cycles;
+    bit      expect_repair;
+    tx_job_t offered;
+    epoch_t  start_epoch;
+    seq_t    restart;
+    served = -1;
+    while (dma_jobs.size() >= TX_SLOTS) begin
+      dma_done_any();
+      step();
+    end
+    if (!model_any_eligible()) return;
+    g = model_pick(expect_repair);
+    owner = g;
+    share = int'(grp_ctl[g].share);
+    job_ready = 1'b1;
+    step();
+    job_ready = 1'b0;
+    wait_cycles = 0;
+    while (!job_valid && !req_valid && wait_cycles < TIMEOUT) begin
+      step();
+      wait_cycles++;
+    end
+    offered = job;
+    if (expect_repair) begin
+      `CHECK(req_valid && req_group == group_t'(g), $sformatf("repair pop expected for group %0d", g))
+      req_waiting = 1'b1;
+      step();
+      if (!in_pop) begin
+        rsp_valid = 1'b1;
+        rsp_found = 1'b1;
+        rsp_psn   = psn_t'(m_repairs[g].pop_front());
+        req_waiting = 1'b0;
+        step();
+        while (!job_valid && wait_cycles < TIMEOUT) begin
+          step();
+          wait_cycles++;
+        end
+        `CHECK(job_valid && job.repair && hold.valid, "REPAIR on offer with its release hold")
+        offered = job;
+      end
+    end else begin
+      `CHECK(job_valid && job.group == group_t'(g) && !job.repair, $sformatf(
+             "DATA job expected for group %0d", g))
+    end
+    repeat ($urandom_range(3, 0)) step();
+
+    // EVENT
+    start_epoch = epoch[g];
+    if (stop) begin
+      dma_error(g);
+      step();
+    end else begin
+      close_group(g);
+    end
+    steps = 1;
+    `CHECK(!job_valid && !hold.valid, $sformatf("the offer of group %0d is withdrawn at its %s", g,
+                                               stop ? "error" : "close"))
+    if (in_pop && expect_repair) begin
+      repeat ($urandom_range(3, 0)) step();
+    end
+
+    // EPOCH WRAP
+    restart = m_next[g] + seq_t'(1000);
+    if (wraps > 0) begin
+      if (grp_ctl[g].enable) begin
+        close_group(g);
+        steps++;
+      end
+      while (steps < wraps) begin
+        open_group(g, restart, share);
+        close_group(g);
+        steps++;
+        `CHECK(!job_valid && !req_valid, $sformatf("nothing offered at close %0d", steps))
+      end
+      cumack[g] = psn_t'(restart);
+      grp_ctl[g].doorbell_psn = psn_t'(restart + seq_t'(100));
+      open_group(g, restart, share);
+      `CHECK(epoch[g] == start_epoch, "the epoch is back where it was at the offer")
+    end
+
+    // LATE POP ANSWER
+    if (in_pop && expect_repair) begin
+      rsp_valid = 1'b1;
+      rsp_found = 1'b1;
+      rsp_psn   = psn_t'(cumack[g]);
+      if (m_repairs[g].size() != 0) begin
+        rsp_psn = psn_t'(m_repairs[g].pop_front());
+      end
+      req_waiting = 1'b0;
+      step();
+    end
+    for (int cycle = 0; cycle < 5; cycle++) begin
+      `CHECK(!job_valid && !req_valid, "a withdrawn pick offers nothing")
+      step();
+    end
+    withdrawn++;
+    served = g;
+
+    // NEW RUN
+    // With the DMA ready again the old job is never handed over.
+    if (wraps > 0) begin
+      `CHECK(!job_valid, $sformatf("no job of the old run on offer after %0d closes", wraps))
+      serve_slot(served, 0, 1'b0);
+      `CHECK(served == g && !job.repair && (job.psn == psn_t'(restart)), $sformatf(
+             "the job after %0d closes starts the new run", wraps))
+    end
+  endtask
+
+  task automatic test_withdraw();
+    int served;
+    bit repair;
+    gcfg.park_limit = '0;
+
+    // A DATA offer withdrawn at the close, and DISABLE_DONE set while the DMA
+    // was never ready.
+    grp_ctl[3].doorbell_psn = psn_t'(500);
+    cumack[3] = psn_t'(100);
+    open_group(3, 100, 2);
+    step();
+    withdraw_pick(served, 1'b0, 1'b0, 0);
+    `CHECK(served == 3, "group 3 was offered a job")
+    step();
+    `CHECK(disable_done[3] && !job_valid, "disable done with the withdrawn job never taken")
+
+    // A DATA offer withdrawn at a read error, then the disable.
+    grp_ctl[4].doorbell_psn = psn_t'(500);
+    cumack[4] = psn_t'(100);
+    open_group(4, 100, 2);
+    step();
+    withdraw_pick(served, 1'b1, 1'b0, 0);
+    `CHECK(served == 4 && group_error[4], "group 4 was offered a job and stopped")
+    close_group(4);
+    step();
+    `CHECK(disable_done[4] && !job_valid, "disable done after the stop with the job never taken")
+
+    // REPAIR offers withdrawn at the close and at a read error, and pops
+    // answered after either.
+    for (int variant = 0; variant < 4; variant++) begin
+      grp_ctl[5].doorbell_psn = psn_t'(300);
+      cumack[5] = psn_t'(200);
+      open_group(5, 200, 1);
+      for (int slot = 0; slot < 3; slot++) serve_slot(served, 0, 1'b0);
+      m_repairs[5].push_back(seq_t'(201));
+      step();
+      withdraw_pick(served, variant[0], variant[1], 0);
+      `CHECK(served == 5, "group 5 had a repair picked")
+      if (grp_ctl[5].enable) close_group(5);
+      while (dma_jobs.size() != 0) begin
+        dma_done_any();
+        step();
+      end
+      step();
+      `CHECK(disable_done[5] && !job_valid, $sformatf("disable done after withdrawn repair %0d",
+                                                      variant))
+    end
+
+    // Sixteen closes while a DATA job is on offer and while a pop is out.
+    grp_ctl[6].doorbell_psn = psn_t'(24'h00_0400);
+    cumack[6] = psn_t'(24'h00_0100);
+    open_group(6, 24'h00_0100, 3);
+    step();
+    withdraw_pick(served, 1'b0, 1'b0, 16);
+    `CHECK(served == 6, "group 6 was offered a job before sixteen closes")
+    m_repairs[6].push_back(m_next[6] - 1'b1);
+    step();
+    withdraw_pick(served, 1'b0, 1'b1, 16);
+    `CHECK(served == 6, "group 6 had a pop out over sixteen closes")
+    withdraw_pick(served, 1'b1, 1'b0, 16);
+    `CHECK(served == 6, "group 6 was offered a job before a stop and fifteen closes")
+    close_group(6);
+
+    // A close in the cycle the DMA is ready still hands the job over, and
+    // the DMA reports it done.
+    grp_ctl[7].doorbell_psn = psn_t'(50);
+    cumack[7] = psn_t'(0);
+    open_group(7, 0, 1);
+    step();
+    `CHECK(model_pick(repair) == 7, "group 7 is the only eligible group")
+    job_ready = 1'b1;
+    step();
+    job_ready = 1'b0;
+    while (!job_valid) step();
+    job_ready = 1'b1;
+    m_waiting[7]++;
+    dma_jobs.push_back(7);
+    m_next[7] = m_next[7] + 1'b1;
+    m_data_notice = 1;
+    m_data_group = group_t'(7);
+    close_group(7);
+    job_ready = 1'b0;
+    `CHECK(!job_valid && !disable_done[7], "a job taken in the close cycle is waited for")
+    dma_done(7);
+    step();
+    step();
+    `CHECK(disable_done[7], "disable done once the job taken at the close is done")
+    while (dma_jobs.size() != 0) begin
+      dma_done_any();
+      step();
+    end
+  endtask
+
   // TEST: RANDOM TRAFFIC
   task automatic random_event();
     int   g;
@@ -774,6 +1167,7 @@ module tb_sched #(
       end
       2:  grp_ctl[g].share = 4'($urandom_range(15, 0));
       2:  gcfg.park_limit = 3'($urandom_range(4, 0));
+      6:  room[g] = chance(70);
     endcase
   endtask
 
@@ -813,6 +1207,7 @@ module tb_sched #(
     gcfg.park_limit = 3'd2;
     for (int iteration = 0; iteration < 4000; iteration++) begin
       if (chance(5)) event_in_pick();
+      if (chance(4)) withdraw_pick(served, chance(30), chance(40), 0);
       repeat ($urandom_range(
           3, 0
       )) begin
@@ -853,7 +1248,7 @@ module tb_sched #(
   endtask
 
   // MAIN
-  // The test is chosen by +TEST=shares, +TEST=directed or +TEST=random.
+  // The test is chosen by +TEST=shares, directed, room, withdraw or random.
   initial begin
     string test_name;
     int    test_index;
@@ -863,8 +1258,11 @@ module tb_sched #(
       "shares":   test_index = 0;
       "directed": test_index = 1;
       "random":   test_index = 2;
+      "room":     test_index = 3;
+      "withdraw": test_index = 4;
       default: begin
-        $error("unknown test '%s', run with +TEST=shares, directed or random", test_name);
+        $error("unknown test '%s', run with +TEST=shares, directed, room, withdraw or random",
+               test_name);
         $fatal(1, "TEST FAILED");
       end
     endcase
@@ -875,6 +1273,7 @@ module tb_sched #(
     repair_jobs = 0;
     empty_pops = 0;
     events_in_pick = 0;
+    withdrawn = 0;
     rst_n = 1'b0;
     gcfg = '0;
     grp_ctl = '0;
@@ -882,6 +1281,7 @@ module tb_sched #(
     grp_close = '0;
     job_ready = 1'b0;
     inflight = '0;
+    room = '1;
     done_valid = 1'b0;
     done_group = '0;
     error_valid = 1'b0;
@@ -902,12 +1302,14 @@ module tb_sched #(
     case (test_index)
       0:       test_shares();
       1:       test_directed();
+      3:       test_room();
+      4:       test_withdraw();
       default: test_random();
     endcase
     repeat (5) step();
 
-    $display("%0d DATA jobs, %0d REPAIR jobs, %0d empty pops, %0d group events in a pick",
-             data_jobs, repair_jobs, empty_pops, events_in_pick);
+    $display("%0d DATA jobs, %0d REPAIR jobs, %0d empty pops, %0d group events in a pick, %0d withdrawn",
+             data_jobs, repair_jobs, empty_pops, events_in_pick, withdrawn);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "TEST FAILED");
