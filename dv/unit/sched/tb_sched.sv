@@ -68,6 +68,7 @@ module tb_sched #(
   int                       dma_jobs                                                  [     $];
   bit                       req_waiting;
   bit                       cycle_group_event;
+  int unsigned              empty_pops_percent;  // pops the repair engine answers empty
   logic        [GROUPS-1:0] active_expect;
   bit                       active_known;
 
@@ -399,7 +400,7 @@ module tb_sched #(
         expect_epoch = m_epoch[expect_group];
         repeat ($urandom_range(5, 1)) step();
         rsp_valid = 1'b1;
-        if (chance(12) || m_repairs[expect_group].size() == 0) begin
+        if (chance(empty_pops_percent) || m_repairs[expect_group].size() == 0) begin
           rsp_found = 1'b0;
           rsp_psn   = psn_t'($urandom);
           if (m_repairs[expect_group].size() != 0 && chance(50)) begin
@@ -563,10 +564,12 @@ module tb_sched #(
     for (int slot = 0; slot < 5; slot++) begin
       serve_slot(served, 0, 1'b0);
     end
+    empty_pops_percent = 0;
     m_repairs[1].push_back(seq_t'(4001));
     step();
     serve_slot(served, 0, 1'b0);
     `CHECK(served == 1 && job.repair, "a pending repair takes the next slot ahead of share order")
+    empty_pops_percent = 12;
     count = '{default: 0};
     for (int slot = 0; slot < 15; slot++) begin
       serve_slot(served, 0, 1'b0);
@@ -792,6 +795,7 @@ module tb_sched #(
 
     // A repair of a group without room waits behind other groups' data, and
     // goes ahead of its own data once the group fits.
+    empty_pops_percent = 0;
     m_repairs[1].push_back(seq_t'(2));
     room[1] = 1'b0;
     step();
@@ -801,6 +805,7 @@ module tb_sched #(
     step();
     serve_slot(served, 0, 1'b0);
     `CHECK(job.group == 1 && job.repair, "the repair goes first once its group fits")
+    empty_pops_percent = 12;
 
     // Room lost between the snapshot and the decision throws the pick away,
     // and the same group wins once it fits again.
@@ -1252,6 +1257,7 @@ module tb_sched #(
   initial begin
     string test_name;
     int    test_index;
+    int    seed;
     test_name = "";
     void'($value$plusargs("TEST=%s", test_name));
     case (test_name)
@@ -1266,7 +1272,9 @@ module tb_sched #(
         $fatal(1, "TEST FAILED");
       end
     endcase
-    void'($urandom(SEED + test_index));
+    seed = SEED;
+    if ($value$plusargs("SEED=%d", seed)) $display("seed %0d from the command line", seed);
+    void'($urandom(seed + test_index));
     passed = 0;
     failed = 0;
     data_jobs = 0;
@@ -1274,6 +1282,7 @@ module tb_sched #(
     empty_pops = 0;
     events_in_pick = 0;
     withdrawn = 0;
+    empty_pops_percent = 12;
     rst_n = 1'b0;
     gcfg = '0;
     grp_ctl = '0;
