@@ -284,11 +284,11 @@ module sal_frame_rx
   );
 
   // RECEIVE BUFFER BLOCK
-  // A DATA or REPAIR frame takes a block of one, two or four aligned slots at
-  // the fourth beat, where the opcode is already captured and before the first
-  // payload beat. The size comes from the IP total length of the second beat.
-  // A free names the block's first slot, and the size kept for that slot
-  // returns the whole block.
+  // A DATA or REPAIR frame takes one slot for each started KiB of payload, any
+  // free ones, at the fourth beat. The opcode is captured by then and the
+  // first payload beat is still to come. The count comes from the IP total
+  // length of the second beat. A free names the block's entry, whose list
+  // returns every slot of the block.
   assign alloc_try = RECEIVER && hdr_full
       && ((opcode_e'(hdr_q[2][OPCODE_BIT+:8]) == OP_DATA)
       || (opcode_e'(hdr_q[2][OPCODE_BIT+:8]) == OP_REPAIR));
@@ -338,8 +338,8 @@ module sal_frame_rx
     // RETURN
     // Every free is registered before the slot map, because the tracker's
     // drop choice and the frame decision would otherwise run on into the
-    // free-block flags. A block is taken again two cycles after its free.
-    // The three frees of a cycle name distinct blocks, all in use.
+    // room flags. A block is taken again two cycles after its free. The three
+    // frees of a cycle name distinct blocks, all in use.
     always_comb begin
       free_valid = {drop_slot, dma_rx_free_valid, track_rx_free_valid};
       free_slot  = {tail_s3_q.slot, dma_rx_free_slot, track_rx_free_slot};

@@ -1,6 +1,4 @@
-// Blocks of one to four slots, any free ones, in a buffer of sixteen slots.
-// A block is held by the entry of its first slot, which keeps the block's
-// list of slots until the entry is freed.
+// Blocks of one to four slots, any free ones, each listed in the entry of its first slot.
 module sal_slot_alloc #(
     parameter  int unsigned SLOTS       = 16,
     parameter  int unsigned COUNT_W     = 2,              // slots of a block, minus one
@@ -18,13 +16,13 @@ module sal_slot_alloc #(
     output logic [BLOCK_SLOTS-1:0] room,        // room[k]: k + 1 slots or more free
 
     // FREES
-    input  logic [SLOTS-1:0]                               entry_free,
-    output logic [SLOTS-1:0][BLOCK_SLOTS-1:0][ SLOT_W-1:0] entry_list,
-    output logic [SLOTS-1:0][    COUNT_W-1:0]              entry_count,
-    output logic [SLOTS-1:0]                               slot_used
+    input  logic [SLOTS-1:0]                              entry_free,
+    output logic [SLOTS-1:0][BLOCK_SLOTS-1:0][SLOT_W-1:0] entry_list,
+    output logic [SLOTS-1:0][    COUNT_W-1:0]             entry_count,
+    output logic [SLOTS-1:0]                              slot_used
 );
 
-  localparam int unsigned RANK_W = $clog2(SLOTS + 1);
+  localparam int unsigned RANK_W = $clog2(BLOCK_SLOTS + 1);
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -42,22 +40,22 @@ module sal_slot_alloc #(
   localparam list_t PICK_RESET = first_slots();
 
   // SLOTS IN USE
-  logic [      SLOTS-1:0] used_q;
-  logic [      SLOTS-1:0] used_d;
-  logic [      SLOTS-1:0] take_mask;
-  logic [      SLOTS-1:0] free_mask;
-  list_t [     SLOTS-1:0] list_q;
-  count_t [    SLOTS-1:0] count_q;
-  logic                   state_en;
+  logic   [      SLOTS-1:0] used_q;
+  logic   [      SLOTS-1:0] used_d;
+  logic   [      SLOTS-1:0] take_mask;
+  logic   [      SLOTS-1:0] free_mask;
+  list_t  [      SLOTS-1:0] list_q;
+  count_t [      SLOTS-1:0] count_q;
+  logic                     state_en;
 
   // FREE SLOTS OF THE NEXT CYCLE
   // The lowest free slots, in order, and the flags of room are registered
   // from the next state, so a take selects flops and a block freed in one
   // cycle can be taken in the next.
-  list_t                  pick_q;
-  list_t                  pick_d;
-  logic [BLOCK_SLOTS-1:0] room_q;
-  logic [BLOCK_SLOTS-1:0] room_d;
+  list_t                    pick_q;
+  list_t                    pick_d;
+  logic   [BLOCK_SLOTS-1:0] room_q;
+  logic   [BLOCK_SLOTS-1:0] room_d;
 
   // TAKE AND FREE MASKS
   // A block is taken only from free slots and freed only while in use, so
@@ -95,9 +93,9 @@ module sal_slot_alloc #(
       .q    (used_q)
   );
 
-  // Each free slot's rank is the count of free slots below it; the slot of
-  // rank k is the k-th pick. Ranks at or past the block size pick nothing,
-  // and a pick with no slot of its rank keeps the lowest free slot.
+  // The k-th pick is the free slot with k free slots below it. The count
+  // stops at the block size, since no pick or room flag looks further. A pick
+  // with too few free slots keeps the lowest free slot and is never taken.
   always_comb begin
     rank_t rank;
     rank   = '0;
@@ -110,7 +108,7 @@ module sal_slot_alloc #(
       end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!used_d[slot]) begin
+      if (!used_d[slot] && (rank != rank_t'(BLOCK_SLOTS))) begin
         for (int place = 1; place < BLOCK_SLOTS; place++) begin
           if (rank == rank_t'(place)) begin
             pick_d[place] = slot_t'(slot);
