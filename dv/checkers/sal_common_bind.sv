@@ -1,4 +1,4 @@
-// Checker binds for the common primitives.
+// Checker binds for the common primitives and the shared slot allocator.
 
 bind sal_fifo sal_fifo_checker #(
     .WIDTH(WIDTH),
@@ -77,4 +77,21 @@ bind sal_reset_sync sal_reset_sync_checker u_checker (
     .clk      (clk),
     .rst_n_in (rst_n_in),
     .rst_n_out(rst_n_out)
+);
+
+bind sal_slot_alloc sal_slot_alloc_checker #(
+    .SLOTS  (SLOTS),
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take       (take),
+    .take_count (take_count),
+    .take_entry (take_entry),
+    .room       (room),
+    .entry_free (entry_free),
+    .entry_list (entry_list),
+    .entry_count(entry_count),
+    .slot_used  (slot_used),
+    .pick       (pick_q)
 );

@@ -21,6 +21,7 @@ dv/checkers/sal_repair_checker.sv
 dv/checkers/sal_reset_sync_checker.sv
 dv/checkers/sal_sched_checker.sv
 dv/checkers/sal_skid_checker.sv
+dv/checkers/sal_slot_alloc_checker.sv
 dv/checkers/sal_timebase_checker.sv
 dv/checkers/sal_tracker_checker.sv
 dv/checkers/sal_wheel_checker.sv

@@ -24,6 +24,7 @@ dv/checkers/sal_ram_2p_checker.sv
 dv/checkers/sal_held_checker.sv
 dv/checkers/sal_timebase_checker.sv
 dv/checkers/sal_reset_sync_checker.sv
+dv/checkers/sal_slot_alloc_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_dma_checker.sv
 dv/checkers/sal_dma_read_checker.sv

@@ -21,6 +21,7 @@ dv/checkers/sal_ram_2p_checker.sv
 dv/checkers/sal_held_checker.sv
 dv/checkers/sal_timebase_checker.sv
 dv/checkers/sal_reset_sync_checker.sv
+dv/checkers/sal_slot_alloc_checker.sv
 dv/checkers/sal_common_bind.sv
 dv/checkers/sal_frame_tx_checker.sv
 dv/checkers/sal_frame_rx_checker.sv
