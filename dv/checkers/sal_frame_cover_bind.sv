@@ -3,12 +3,16 @@
 bind sal_frame_rx sal_frame_rx_cover #(
     .REASONS(REASONS)
 ) u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .counted  (counted),
-    .reasons  (reasons),
-    .up_full  (up_full),
-    .down_full(down_full)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .counted   (counted),
+    .reasons   (reasons),
+    .up_full   (up_full),
+    .down_full (down_full),
+    .alloc_try (alloc_try),
+    .alloc     (alloc),
+    .alloc_size(alloc_size),
+    .slot_used (slot_used)
 );
 
 bind sal_frame_tx sal_frame_tx_cover u_cover (

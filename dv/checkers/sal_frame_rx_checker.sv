@@ -4,32 +4,34 @@ module sal_frame_rx_checker
 #(
     parameter int unsigned BUILD = BUILD_RECEIVER
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       rx_up_ctl_valid,
-    input logic                       rx_down_ctl_valid,
-    input logic                       rx_track_seg_valid,
-    input rx_seg_t                    rx_track_seg,
-    input logic                       rx_buf_wr_en,
-    input logic      [BUF_ADDR_W-1:0] rx_buf_wr_addr,
-    input logic                       track_rx_free_valid,
-    input buf_slot_t                  track_rx_free_slot,
-    input logic                       dma_rx_free_valid,
-    input buf_slot_t                  dma_rx_free_slot,
-    input logic      [     STATS-1:0] rx_regs_stat,
-    input logic      [ BUF_SLOTS-1:0] slot_used,
-    input logic                       alloc,
-    input buf_slot_t                  alloc_slot,
-    input buf_size_t                  alloc_size,
-    input buf_slot_t                  write_slot,
-    input logic                       drop_slot,
-    input buf_slot_t                  drop_slot_index,
-    input logic                       push_up,
-    input logic                       push_down,
-    input logic                       push_seg,
-    input logic                       up_push_ready,
-    input logic                       down_push_ready,
-    input logic                       seg_push_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        rx_up_ctl_valid,
+    input logic                        rx_down_ctl_valid,
+    input logic                        rx_track_seg_valid,
+    input rx_seg_t                     rx_track_seg,
+    input logic                        rx_buf_wr_en,
+    input block_addr_t                 rx_buf_wr_addr,
+    input slot_list_t  [BUF_SLOTS-1:0] entry_list,
+    input logic                        track_rx_free_valid,
+    input buf_slot_t                   track_rx_free_slot,
+    input logic                        dma_rx_free_valid,
+    input buf_slot_t                   dma_rx_free_slot,
+    input logic        [    STATS-1:0] rx_regs_stat,
+    input logic        [BUF_SLOTS-1:0] slot_used,
+    input logic                        alloc_try,
+    input logic                        alloc,
+    input buf_slot_t                   alloc_slot,
+    input buf_size_t                   alloc_size,
+    input buf_slot_t                   write_slot,
+    input logic                        drop_slot,
+    input buf_slot_t                   drop_slot_index,
+    input logic                        push_up,
+    input logic                        push_down,
+    input logic                        push_seg,
+    input logic                        up_push_ready,
+    input logic                        down_push_ready,
+    input logic                        seg_push_ready
 );
 
   // QUEUES
@@ -51,89 +53,90 @@ module sal_frame_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_regs_stat));
 
   // RECEIVE BUFFER BLOCKS
-  // A model of the slot map, kept from the takes and the frees, holds the
-  // first slot of the block that owns each slot. A freed block stays in the
-  // map for one more cycle, while its free is registered.
+  // A model of the live entries, kept from the takes and the frees, with the
+  // slots that the allocator lists for each. A freed entry stays in the model
+  // for one more cycle, while its free is registered.
   if (BUILD == BUILD_RECEIVER) begin : g_slots
-    logic      [BUF_SLOTS-1:0] model_used;
-    buf_slot_t [BUF_SLOTS-1:0] model_first;
+    localparam int unsigned FREE_W = $clog2(BUF_SLOTS + 1);
+    localparam int unsigned PLACE_W = BLOCK_BEAT_W - BUF_SLOT_BEAT_W;
+
+    typedef logic [FREE_W-1:0] free_t;
+
+    logic      [BUF_SLOTS-1:0] model_live;
+    buf_size_t [BUF_SLOTS-1:0] model_count;
     logic      [BUF_SLOTS-1:0] freed;
     logic      [BUF_SLOTS-1:0] freed_q;
-    logic      [BUF_SLOTS-1:0] alloc_block;
-    logic                      alloc_block_free;
-    buf_slot_t                 write_at;
-
-    function automatic logic block_head(input logic [BUF_SLOTS-1:0] used,
-                                        input buf_slot_t [BUF_SLOTS-1:0] first,
-                                        input buf_slot_t slot);
-      return used[slot] && (first[slot] == slot);
-    endfunction
+    logic      [BUF_SLOTS-1:0] held;
+    logic      [BUF_SLOTS-1:0] held_slots;
+    free_t                     free_count;
+    logic                      room_for_take;
+    buf_slot_t                 write_entry;
+    logic      [  PLACE_W-1:0] write_place;
 
     always_comb begin
-      alloc_block = '0;
-      for (int offset = 0; offset < (1 << alloc_size); offset++) begin
-        alloc_block[alloc_slot+buf_slot_t'(offset)] = 1'b1;
-      end
-      alloc_block_free = (alloc_block & (model_used | freed_q)) == '0;
+      freed = '0;
+      if (track_rx_free_valid) freed[track_rx_free_slot] = 1'b1;
+      if (dma_rx_free_valid) freed[dma_rx_free_slot] = 1'b1;
+      if (drop_slot) freed[drop_slot_index] = 1'b1;
+      freed &= model_live;
     end
-
-    always_comb begin
-      for (int slot = 0; slot < BUF_SLOTS; slot++) begin
-        freed[slot] = model_used[slot]
-            && ((track_rx_free_valid && (model_first[slot] == track_rx_free_slot))
-            || (dma_rx_free_valid && (model_first[slot] == dma_rx_free_slot))
-            || (drop_slot && (model_first[slot] == drop_slot_index)));
-      end
-    end
-
-    assign write_at = rx_buf_wr_addr[BUF_ADDR_W-1-:BUF_SLOT_W];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        model_used  <= '0;
-        model_first <= '0;
+        model_live  <= '0;
+        model_count <= '0;
         freed_q     <= '0;
       end else begin
         freed_q <= freed;
-        for (int slot = 0; slot < BUF_SLOTS; slot++) begin
-          if (freed[slot]) begin
-            model_used[slot] <= 1'b0;
-          end
-          if (alloc && alloc_block[slot]) begin
-            model_used[slot]  <= 1'b1;
-            model_first[slot] <= alloc_slot;
-          end
+        model_live <= model_live & ~freed;
+        if (alloc) begin
+          model_live[alloc_slot]  <= 1'b1;
+          model_count[alloc_slot] <= alloc_size;
         end
       end
     end
 
+    always_comb begin
+      held = model_live | freed_q;
+      held_slots = '0;
+      for (int entry = 0; entry < BUF_SLOTS; entry++) begin
+        for (int place = 0; place < BLOCK_SLOTS; place++) begin
+          if (held[entry] && (place <= int'(model_count[entry]))) begin
+            held_slots[entry_list[entry][place]] = 1'b1;
+          end
+        end
+      end
+      free_count = free_t'(BUF_SLOTS - $countones(held_slots));
+      room_for_take = free_count > free_t'(alloc_size);
+    end
+
+    assign {write_entry, write_place} = rx_buf_wr_addr[BLOCK_ADDR_W-1:BUF_SLOT_BEAT_W];
+
     a_map_matches_model :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_used == (model_used | freed_q));
+    assert property (@(posedge clk) disable iff (!rst_n) slot_used == held_slots);
 
-    a_alloc_size_known :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_size <= BUF_SIZE_QUAD);
+    a_alloc_known :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !$isunknown(
+        {alloc_slot, alloc_size}
+    ));
 
-    a_alloc_aligned :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc |-> (alloc_slot & ((buf_slot_t'(1) << alloc_size) - 1'b1)) == '0);
+    // A segment is refused a block only when fewer slots are free than it needs.
+    a_alloc_when_room :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_try |-> (alloc == room_for_take));
 
-    a_alloc_disjoint :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_block_free);
+    a_alloc_entry_free :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !held_slots[alloc_slot]);
 
     a_track_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) track_rx_free_valid |-> block_head(
-        model_used, model_first, track_rx_free_slot
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_rx_free_valid |-> model_live[track_rx_free_slot]);
 
     a_dma_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) dma_rx_free_valid |-> block_head(
-        model_used, model_first, dma_rx_free_slot
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_rx_free_valid |-> model_live[dma_rx_free_slot]);
 
     a_drop_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) drop_slot |-> block_head(
-        model_used, model_first, drop_slot_index
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) drop_slot |-> model_live[drop_slot_index]);
 
     a_frees_distinct :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,12 +146,12 @@ module sal_frame_rx_checker
 
     a_write_in_block :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rx_buf_wr_en |-> model_used[write_at] && (model_first[write_at] == write_slot));
+        rx_buf_wr_en |-> model_live[write_entry] && (write_entry == write_slot)
+        && (write_place <= model_count[write_entry]));
 
     a_segment_block_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_track_seg_valid |-> block_head(
-        model_used, model_first, rx_track_seg.slot
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_track_seg_valid |-> model_live[rx_track_seg.slot]);
   end else begin : g_source
     a_source_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,12 +4,16 @@ module sal_frame_rx_cover
 #(
     parameter int unsigned REASONS = 16
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               counted,
-    input logic [REASONS-1:0] reasons,
-    input logic               up_full,
-    input logic               down_full
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      counted,
+    input logic      [  REASONS-1:0] reasons,
+    input logic                      up_full,
+    input logic                      down_full,
+    input logic                      alloc_try,
+    input logic                      alloc,
+    input buf_size_t                 alloc_size,
+    input logic      [BUF_SLOTS-1:0] slot_used
 );
 
   logic [STATS-1:0] drop;
@@ -79,5 +83,14 @@ module sal_frame_rx_cover
 
   c_down_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) down_full);
+
+  // RECEIVE BUFFER
+  c_refused_with_slots_free :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_try && !alloc && (slot_used != '1));
+
+  c_take_fills_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && ($countones(
+      ~slot_used
+  ) == int'(alloc_size) + 1));
 
 endmodule
