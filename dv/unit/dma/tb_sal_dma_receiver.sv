@@ -41,6 +41,7 @@ module tb_sal_dma_receiver;
     psn_t                         psn;
     int unsigned                  len;
     buf_slot_t                    slot;
+    int                           slots                                                         [$];
     bit                           ok;
     opcode_e                      opcode;
     epoch_t                       epoch;
@@ -101,8 +102,10 @@ module tb_sal_dma_receiver;
   logic                         error_valid;
   group_t                       error_group;
   psn_hold_t   [  TX_SLOTS-1:0] repair_busy;
+  logic        [    GROUPS-1:0] room;
+  slot_list_t  [  TX_SLOTS-1:0] tx_entry_list;
   logic                         buf_wr_en;
-  logic        [BUF_ADDR_W-1:0] buf_wr_addr;
+  block_addr_t                  buf_wr_addr;
   logic        [    DATA_W-1:0] buf_wr_data;
   logic                         seg_valid;
   tx_seg_t                      seg;
@@ -114,7 +117,7 @@ module tb_sal_dma_receiver;
   logic                         track_done_valid;
   place_done_t                  track_done;
   logic                         buf_rd_en;
-  logic        [BUF_ADDR_W-1:0] buf_rd_addr;
+  block_addr_t                  buf_rd_addr;
   logic        [    DATA_W-1:0] buf_rd_data;
   logic                         rx_free_valid;
   buf_slot_t                    rx_free_slot;
@@ -170,9 +173,12 @@ module tb_sal_dma_receiver;
       .dma_unit_error_valid    (error_valid),
       .dma_unit_error_group    (error_group),
       .dma_repair_busy         (repair_busy),
+      .sched_dma_active        ('0),
+      .dma_sched_room          (room),
       .dma_buf_wr_en           (buf_wr_en),
       .dma_buf_wr_addr         (buf_wr_addr),
       .dma_buf_wr_data         (buf_wr_data),
+      .dma_buf_entry_list      (tx_entry_list),
       .dma_tx_seg_valid        (seg_valid),
       .dma_tx_seg              (seg),
       .tx_dma_seg_ready        (1'b0),
@@ -382,15 +388,18 @@ module tb_sal_dma_receiver;
 
   // Slots of the block a segment of this length takes
   function automatic int block_slots(input int len);
-    if (len > 2 * BUF_SLOT_BYTES) return 4;
-    if (len > BUF_SLOT_BYTES) return 2;
-    return 1;
+    return (len > BUF_SLOT_BYTES) ? (len + BUF_SLOT_BYTES - 1) / BUF_SLOT_BYTES : 1;
+  endfunction
+
+  // Buffer word of a beat of a job's block
+  function automatic int block_word(place_job job, input int beat);
+    return job.slots[beat/BUF_SLOT_BEATS] * BUF_SLOT_BEATS + beat % BUF_SLOT_BEATS;
   endfunction
 
   function automatic place_job make_job();
     place_job made;
     group_t   group;
-    int       free_slot;
+    int       free[$];
     int       block;
 
     group = group_t'($urandom_range(groups_used - 1));
@@ -423,40 +432,28 @@ module tb_sal_dma_receiver;
       end
       made.bursts = (made.len + BURST_BYTES - 1) / BURST_BYTES;
 
-      // A block of one, two or four aligned slots by length, at a random free place
+      // A block of any free slots in random order, as many as the length needs
       block = block_slots(made.len);
-      free_slot = -1;
-      for (
-          int first = $urandom_range(BUF_SLOTS - 1) & ~(block - 1)
-          ,
-          tries = 0;
-          tries < BUF_SLOTS / block;
-          first = (first + block) % BUF_SLOTS, tries++
-      ) begin
-        bit taken;
-        taken = 1'b0;
-        for (int offset = 0; offset < block; offset++) begin
-          taken |= slot_owner[first+offset] != null;
-        end
-        if (!taken && free_slot < 0) begin
-          free_slot = first;
-        end
+      foreach (slot_owner[slot]) begin
+        if (slot_owner[slot] == null) free.push_back(slot);
       end
-      if (free_slot < 0) begin
+      if (free.size() < block) begin
         return null;
       end
-      made.slot  = buf_slot_t'(free_slot);
+      free.shuffle();
+      made.slots = free[0:block-1];
+      made.slot  = buf_slot_t'(made.slots[0]);
 
       // The frame receiver fills the whole block, so stray reads show up
       made.words = new[SEG_BEATS_MAX];
       for (int word = 0; word < SEG_BEATS_MAX; word++) begin
         made.words[word] = random_word();
         if (word < block * BUF_SLOT_BEATS) begin
-          rx_buffer[free_slot*BUF_SLOT_BEATS+word] = made.words[word];
+          rx_buffer[block_word(made, word)] = made.words[word];
         end
       end
-      for (int offset = 0; offset < block; offset++) begin
-        slot_owner[free_slot+offset] = made;
+      foreach (made.slots[index]) begin
+        slot_owner[made.slots[index]] = made;
       end
     end else begin
       made.slot = buf_slot_t'($urandom);
@@ -531,17 +528,21 @@ module tb_sal_dma_receiver;
   function automatic void serve_buffer();
     if (buf_rd_en) begin
       place_job owner;
-      owner = slot_owner[buf_rd_addr[BUF_ADDR_W-1-:BUF_SLOT_W]];
-      check(owner != null && owner.accepted, $sformatf(
-            "buffer read at %h of a slot no job holds", buf_rd_addr));
-      check(
-          (owner == null) || (int'(buf_rd_addr) - int'(owner.slot) * BUF_SLOT_BEATS
-            < (owner.len + KEEP_W - 1) / KEEP_W),
-          $sformatf("buffer read at %h past the payload", buf_rd_addr));
+      int entry;
+      int beat;
+      entry = int'(buf_rd_addr[BLOCK_BEAT_W+:BUF_SLOT_W]);
+      beat  = int'(buf_rd_addr[BLOCK_BEAT_W-1:0]);
+      owner = slot_owner[entry];
+      check(owner != null && owner.accepted && (int'(owner.slot) == entry), $sformatf(
+            "buffer read at %h of an entry no job holds", buf_rd_addr));
+      check((owner == null) || (beat < (owner.len + KEEP_W - 1) / KEEP_W),
+            $sformatf("buffer read at %h past the payload", buf_rd_addr));
       if (owner != null) begin
         owner.words_read++;
+        if (beat / BUF_SLOT_BEATS < owner.slots.size()) begin
+          buf_rd_data_next = rx_buffer[block_word(owner, beat)];
+        end
       end
-      buf_rd_data_next = rx_buffer[buf_rd_addr];
     end
 
     // Slots come back in the order their data is read, which differs from job
@@ -562,9 +563,9 @@ module tb_sal_dma_receiver;
             break;
           end
         end
-        for (int word = 0; word < block_slots(owner.len) * BUF_SLOT_BEATS; word++) begin
-          slot_owner[int'(owner.slot)+word/BUF_SLOT_BEATS] = null;
-          rx_buffer[int'(owner.slot)*BUF_SLOT_BEATS+word]  = random_word();
+        for (int word = 0; word < owner.slots.size() * BUF_SLOT_BEATS; word++) begin
+          slot_owner[owner.slots[word/BUF_SLOT_BEATS]] = null;
+          rx_buffer[block_word(owner, word)] = random_word();
         end
       end
     end

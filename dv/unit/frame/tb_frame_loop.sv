@@ -41,7 +41,7 @@ module tb_frame_loop (
   tx_seg_t                      seg;
   logic                         seg_ready;
   logic                         buf_rd_en;
-  logic        [BUF_ADDR_W-1:0] buf_rd_addr;
+  block_addr_t                  buf_rd_addr;
   logic        [    DATA_W-1:0] buf_rd_data;
   logic                         tx_free_valid;
   tx_slot_t                     tx_free_slot;
@@ -61,7 +61,9 @@ module tb_frame_loop (
   seg_seq_t                     rcv_seg_queued;
   logic                         rcv_seg_ready;
   logic                         rcv_wr_en;
-  logic        [BUF_ADDR_W-1:0] rcv_wr_addr;
+  block_addr_t                  rcv_wr_addr;
+  slot_list_t  [ BUF_SLOTS-1:0] rcv_entry_list;
+  logic        [BUF_ADDR_W-1:0] rcv_buffer_addr;
   logic        [    DATA_W-1:0] rcv_wr_data;
   logic                         track_free_valid;
   buf_slot_t                    track_free_slot;
@@ -73,7 +75,7 @@ module tb_frame_loop (
   logic                         up_ctl_ready;
   logic                         unused_seg_ready;
   logic                         unused_rd_en;
-  logic        [BUF_ADDR_W-1:0] unused_rd_addr;
+  block_addr_t                  unused_rd_addr;
   logic                         unused_free_valid;
   tx_slot_t                     unused_free_slot;
   logic        [    DATA_W-1:0] up_tdata;
@@ -91,7 +93,8 @@ module tb_frame_loop (
   rx_seg_t                      src_seg;
   seg_seq_t                     src_seg_queued;
   logic                         src_wr_en;
-  logic        [BUF_ADDR_W-1:0] src_wr_addr;
+  block_addr_t                  src_wr_addr;
+  slot_list_t  [ BUF_SLOTS-1:0] src_entry_list;
   logic        [    DATA_W-1:0] src_wr_data;
   logic        [     STATS-1:0] source_rx_stat;
 
@@ -106,7 +109,7 @@ module tb_frame_loop (
   int                           up_left;
   int                           segs_left;
   bit                           slot_busy         [ TX_SLOTS];
-  int                           block_slots_at    [ TX_SLOTS];
+  slots_t                       slot_list         [ TX_SLOTS];  // slots of the block from its entry
   int                           next_len;
   logic        [    DATA_W-1:0] tx_buffer         [BUF_WORDS];
   logic        [    DATA_W-1:0] rx_buffer         [BUF_WORDS];
@@ -172,6 +175,7 @@ module tb_frame_loop (
       .rx_aggr_seg_seq    (rcv_seg_queued),
       .rx_buf_wr_en       (rcv_wr_en),
       .rx_buf_wr_addr     (rcv_wr_addr),
+      .rx_buf_entry_list  (rcv_entry_list),
       .rx_buf_wr_data     (rcv_wr_data),
       .track_rx_free_valid(track_free_valid),
       .track_rx_free_slot (track_free_slot),
@@ -235,6 +239,7 @@ module tb_frame_loop (
       .rx_aggr_seg_seq    (src_seg_queued),
       .rx_buf_wr_en       (src_wr_en),
       .rx_buf_wr_addr     (src_wr_addr),
+      .rx_buf_entry_list  (src_entry_list),
       .rx_buf_wr_data     (src_wr_data),
       .track_rx_free_valid(1'b0),
       .track_rx_free_slot ('0),
@@ -304,8 +309,16 @@ module tb_frame_loop (
   endfunction
 
   // SOURCE SIDE
+  function automatic int tx_word(input int entry, input int beat);
+    return slot_list[entry][beat/TX_SLOT_BEATS] * TX_SLOT_BEATS + beat % TX_SLOT_BEATS;
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (buf_rd_en) buf_rd_data <= tx_buffer[buf_rd_addr];
+    if (buf_rd_en) begin
+      buf_rd_data <= tx_buffer[tx_word(
+          int'(buf_rd_addr[BLOCK_BEAT_W+:TX_SLOT_W]), int'(buf_rd_addr[BLOCK_BEAT_W-1:0])
+      )];
+    end
   end
 
   task automatic source_side();
@@ -322,11 +335,7 @@ module tb_frame_loop (
     end
 
     if (tx_free_valid) begin
-      for (
-          int s = int'(tx_free_slot); s < int'(tx_free_slot) + block_slots_at[tx_free_slot]; s++
-      ) begin
-        slot_busy[s] = 1'b0;
-      end
+      foreach (slot_list[tx_free_slot][place]) slot_busy[slot_list[tx_free_slot][place]] = 1'b0;
     end
     if (seg_valid && seg_ready) begin
       item = new();
@@ -339,7 +348,7 @@ module tb_frame_loop (
       item.len = seg.len;
       item.payload = {};
       for (int i = 0; i < int'(seg.len); i++) begin
-        item.payload.push_back(tx_buffer[int'(seg.slot)*TX_SLOT_BEATS+i/16][8*(i%16)+:8]);
+        item.payload.push_back(tx_buffer[tx_word(int'(seg.slot), i / 16)][8*(i%16)+:8]);
       end
       expected_segs.push_back(item);
       seg_valid <= 1'b0;
@@ -348,16 +357,16 @@ module tb_frame_loop (
       if (next_len < 0) begin
         next_len = ($urandom_range(3) == 0) ? SEG_BYTES_MAX : $urandom_range(300);
       end
-      slot = free_block(slot_busy, block_slots(next_len));
-      if (slot >= 0) begin
+      if (free_slots(slot_busy) >= block_slots(next_len)) begin
         tx_seg_t request;
+        slots_t list;
+        list = random_free_slots(slot_busy, block_slots(next_len));
+        slot = list[0];
+        slot_list[slot] = list;
+        foreach (list[place]) slot_busy[list[place]] = 1'b1;
         for (int w = 0; w < block_slots(next_len) * TX_SLOT_BEATS; w++) begin
-          tx_buffer[slot*TX_SLOT_BEATS+w] = {$urandom, $urandom, $urandom, $urandom};
+          tx_buffer[tx_word(slot, w)] = {$urandom, $urandom, $urandom, $urandom};
         end
-        for (int s = slot; s < slot + block_slots(next_len); s++) begin
-          slot_busy[s] = 1'b1;
-        end
-        block_slots_at[slot] = block_slots(next_len);
         request.group = group_t'($urandom);
         request.psn = psn_t'($urandom);
         request.repair = $urandom_range(3) == 0;
@@ -391,9 +400,19 @@ module tb_frame_loop (
   endtask
 
   // RECEIVER SIDE
+  sal_slot_map u_rcv_map (
+      .entry_list(rcv_entry_list),
+      .block_addr(rcv_wr_addr),
+      .buf_addr  (rcv_buffer_addr)
+  );
+
+  function automatic int rx_word(input int entry, input int beat);
+    return int'(rcv_entry_list[entry][beat/BUF_SLOT_BEATS]) * BUF_SLOT_BEATS + beat % BUF_SLOT_BEATS;
+  endfunction
+
   task automatic receiver_side();
     delivery item;
-    if (rcv_wr_en) rx_buffer[rcv_wr_addr] = rcv_wr_data;
+    if (rcv_wr_en) rx_buffer[rcv_buffer_addr] = rcv_wr_data;
 
     if (up_ctl_valid && up_ctl_ready) begin
       expected_up.push_back(from_ctl(up_ctl));
@@ -417,7 +436,7 @@ module tb_frame_loop (
               && (rcv_seg.len == item.len),
             "segment at the receiver differs");
         for (int i = 0; i < item.payload.size(); i++) begin
-          if (rx_buffer[int'(rcv_seg.slot)*BUF_SLOT_BEATS+i/16][8*(i%16)+:8] != item.payload[i]) begin
+          if (rx_buffer[rx_word(int'(rcv_seg.slot), i / 16)][8*(i%16)+:8] != item.payload[i]) begin
             check(1'b0, $sformatf("payload byte %0d differs", i));
             break;
           end

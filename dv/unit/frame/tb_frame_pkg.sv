@@ -5,25 +5,31 @@ package tb_frame_pkg;
 
   typedef byte unsigned bytes_t[$];
 
-  // A segment takes one, two or four aligned slots of 1 KiB in the transmit
-  // buffer, by its length.
+  // A segment takes one slot of 1 KiB for each started KiB of its payload,
+  // and an empty one takes one slot.
   function automatic int block_slots(input int len);
-    if (len > 2 * TX_SLOT_BYTES) return 4;
-    if (len > TX_SLOT_BYTES) return 2;
-    return 1;
+    return (len > TX_SLOT_BYTES) ? (len + TX_SLOT_BYTES - 1) / TX_SLOT_BYTES : 1;
   endfunction
 
-  // First slot of a free aligned block of the transmit buffer, or -1
-  function automatic int free_block(input bit busy[TX_SLOTS], input int slots);
-    for (int first = 0; first < TX_SLOTS; first += slots) begin
-      bit all_free;
-      all_free = 1'b1;
-      for (int s = first; s < first + slots; s++) begin
-        all_free &= !busy[s];
-      end
-      if (all_free) return first;
+  typedef int slots_t[$];
+
+  function automatic int free_slots(input bit busy[TX_SLOTS]);
+    int count;
+    count = 0;
+    foreach (busy[slot]) count += int'(!busy[slot]);
+    return count;
+  endfunction
+
+  // Free slots of the transmit buffer in random order, as many as asked
+  function automatic slots_t random_free_slots(input bit busy[TX_SLOTS], input int count);
+    slots_t free;
+    free = {};
+    foreach (busy[slot]) begin
+      if (!busy[slot]) free.push_back(slot);
     end
-    return -1;
+    free.shuffle();
+    while (free.size() > count) void'(free.pop_back());
+    return free;
   endfunction
 
   // Header fields as they appear on the wire, one variable per field.

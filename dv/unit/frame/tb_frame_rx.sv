@@ -59,21 +59,22 @@ module tb_frame_rx #(
     int       stat;
     bit       allocates;  // may take a receive-buffer block
     bit       cut;  // cut by a reset
-    int       block_first;  // first slot of the block taken, or -1
-    int       block_span;
+    bit       has_block;  // took a receive-buffer block
+    int       block_span;  // slots of the block
     bit       holds_up;
     bit       holds_down;
   endclass
 
   typedef struct {
     buf_slot_t slot;
+    int        span;
     int        due;
     bit        dma_port;
   } slot_return_t;
 
   typedef struct {
     int due;
-    int first;
+    int span;
   } block_free_t;
 
   // DUT PORTS
@@ -103,7 +104,9 @@ module tb_frame_rx #(
   epoch_t       [    GROUPS-1:0] track_epoch;
   logic                          seg_ready;
   logic                          buf_wr_en;
-  logic         [BUF_ADDR_W-1:0] buf_wr_addr;
+  block_addr_t                   buf_wr_addr;
+  slot_list_t   [ BUF_SLOTS-1:0] entry_list;
+  logic         [BUF_ADDR_W-1:0] buffer_addr;
   logic         [    DATA_W-1:0] buf_wr_data;
   logic                          track_free_valid;
   buf_slot_t                     track_free_slot;
@@ -132,12 +135,12 @@ module tb_frame_rx #(
   bit                            hold_down;
   int                            ready_percent;
   int                            return_delay_max;
-  bit                            slot_used        [BUF_SLOTS];
-  int                            slot_block       [BUF_SLOTS];  // slots of the block from its first
+  int                            slots_held;
+  int                            slot_owner       [BUF_SLOTS];  // entry of a delivered block, or -1
   block_free_t                   block_frees      [        $];
   int                            release_slots    [        $];  // freed while the others are held
   int                            slots_peak;
-  int                            block_takes      [        3];  // by log2 of the block's slots
+  int                            block_takes      [BLOCK_SLOTS];  // by slots of the block, minus one
   int                            segments_passed;  // stamped on the control events behind them
   int                            up_inflight;
   int                            up_held;
@@ -178,6 +181,7 @@ module tb_frame_rx #(
       .rx_aggr_seg_seq    (seg_queued),
       .rx_buf_wr_en       (buf_wr_en),
       .rx_buf_wr_addr     (buf_wr_addr),
+      .rx_buf_entry_list  (entry_list),
       .rx_buf_wr_data     (buf_wr_data),
       .track_rx_free_valid(track_free_valid),
       .track_rx_free_slot (track_free_slot),
@@ -506,7 +510,7 @@ module tb_frame_rx #(
       frames_ignored++;
       return;
     end
-    frame.block_first = -1;
+    frame.has_block  = 1'b0;
     frame.block_span = 0;
     if (frame.allocates) begin
       // Decided at the fourth beat, when the block is taken
@@ -545,7 +549,8 @@ module tb_frame_rx #(
     expected_up = {};
     expected_down = {};
     returns = {};
-    foreach (slot_used[slot]) slot_used[slot] = 1'b0;
+    slots_held = 0;
+    foreach (slot_owner[slot]) slot_owner[slot] = -1;
     block_frees = {};
     release_slots = {};
     if (sending != null) sending.cut = 1'b1;
@@ -558,59 +563,23 @@ module tb_frame_rx #(
   endfunction
 
   // RECEIVE BUFFER MODEL
-  // Blocks are modelled by the packing rule: one slot goes to the first free
-  // slot of the first quad with the fewest free slots, a pair to the first
-  // free pair whose partner pair is in use and otherwise the first free pair,
-  // and four slots to the first empty quad.
-  function automatic void free_block(input int first);
-    check(slot_used[first] && (slot_block[first] > 0), $sformatf(
-          "block at slot %0d freed while not taken", first));
-    for (int slot = first; slot < first + slot_block[first]; slot++) slot_used[slot] = 1'b0;
+  // A segment takes as many slots as its payload needs, any free ones, so
+  // the model keeps only the count of slots held. Which slots the receiver
+  // listed is checked when the segment is delivered.
+  sal_slot_map u_map (
+      .entry_list(entry_list),
+      .block_addr(buf_wr_addr),
+      .buf_addr  (buffer_addr)
+  );
+
+  function automatic int buffer_word(input int entry, input int beat);
+    return int'(entry_list[entry][beat/BUF_SLOT_BEATS]) * BUF_SLOT_BEATS + beat % BUF_SLOT_BEATS;
   endfunction
 
-  function automatic bit run_free(input int first, input int slots);
-    for (int slot = first; slot < first + slots; slot++) begin
-      if (slot_used[slot]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic int pick_block(input int slots);
-    int best_count;
-    int best_quad;
-    int count;
-    case (slots)
-      1: begin
-        best_count = 5;
-        best_quad  = -1;
-        for (int quad = 0; quad < BUF_SLOTS / 4; quad++) begin
-          count = 0;
-          for (int slot = 4 * quad; slot < 4 * quad + 4; slot++) count += !slot_used[slot];
-          if ((count > 0) && (count < best_count)) begin
-            best_count = count;
-            best_quad  = quad;
-          end
-        end
-        if (best_quad < 0) return -1;
-        for (int slot = 4 * best_quad; slot < 4 * best_quad + 4; slot++) begin
-          if (!slot_used[slot]) return slot;
-        end
-      end
-      2: begin
-        for (int first = 0; first < BUF_SLOTS; first += 2) begin
-          if (run_free(first, 2) && !run_free(first ^ 2, 2)) return first;
-        end
-        for (int first = 0; first < BUF_SLOTS; first += 2) begin
-          if (run_free(first, 2)) return first;
-        end
-      end
-      default: begin
-        for (int first = 0; first < BUF_SLOTS; first += 4) begin
-          if (run_free(first, 4)) return first;
-        end
-      end
-    endcase
-    return -1;
+  function automatic void free_block(input int span);
+    check(slots_held >= span, $sformatf(
+          "block of %0d slots freed with %0d slots held", span, slots_held));
+    slots_held -= span;
   endfunction
 
   // The fourth beat of a DATA or REPAIR frame takes a block sized by the IP
@@ -619,30 +588,25 @@ module tb_frame_rx #(
   // cycle serves a fourth beat driven in the next.
   function automatic void take_block(rx_frame frame);
     int payload_bytes;
-    int first;
-    int used;
     for (int i = 0; i < block_frees.size(); i++) begin
       if (block_frees[i].due <= int'(cycle)) begin
-        free_block(block_frees[i].first);
+        free_block(block_frees[i].span);
         block_frees.delete(i);
         i--;
       end
     end
     payload_bytes = int'({frame.beats[1].data[7:0], frame.beats[1].data[15:8]}) - 50;
-    frame.block_span = (payload_bytes > 2 * BUF_SLOT_BYTES) ? 4 :
-        (payload_bytes > BUF_SLOT_BYTES) ? 2 : 1;
-    first = pick_block(frame.block_span);
-    frame.block_first = first;
-    if (first >= 0) begin
-      for (int slot = first; slot < first + frame.block_span; slot++) slot_used[slot] = 1'b1;
-      slot_block[first] = frame.block_span;
-      block_takes[$clog2(frame.block_span)]++;
-      used = 0;
-      foreach (slot_used[slot]) used += slot_used[slot];
-      if (used > slots_peak) slots_peak = used;
+    frame.block_span = (payload_bytes > BUF_SLOT_BYTES) ?
+        (payload_bytes + BUF_SLOT_BYTES - 1) / BUF_SLOT_BYTES : 1;
+    if (frame.block_span > BLOCK_SLOTS) frame.block_span = BLOCK_SLOTS;
+    frame.has_block = slots_held + frame.block_span <= BUF_SLOTS;
+    if (frame.has_block) begin
+      slots_held += frame.block_span;
+      block_takes[frame.block_span-1]++;
+      if (slots_held > slots_peak) slots_peak = slots_held;
     end
 
-    if ((frame.reason == REASON_PASS) && (first < 0)) begin
+    if ((frame.reason == REASON_PASS) && !frame.has_block) begin
       frame.reason = int'(ST_DROP_NO_BUFFER);
     end
     if (frame.reason == REASON_PASS) begin
@@ -653,6 +617,27 @@ module tb_frame_rx #(
       segments_passed++;
     end else begin
       frame.stat = frame.reason;
+    end
+  endfunction
+
+  // A delivered block lists its entry first and as many distinct slots as
+  // the segment needs, none of them held by another delivered block.
+  function automatic void own_block(input int entry, input int span);
+    int slot;
+    check(int'(entry_list[entry][0]) == entry, $sformatf(
+          "block at entry %0d lists slot %0d first", entry, entry_list[entry][0]));
+    for (int place = 0; place < span; place++) begin
+      slot = int'(entry_list[entry][place]);
+      check(slot_owner[slot] < 0, $sformatf(
+            "slot %0d of the block at entry %0d is held by the block at entry %0d",
+            slot, entry, slot_owner[slot]));
+      slot_owner[slot] = entry;
+    end
+  endfunction
+
+  function automatic void release_block(input int entry, input int span);
+    for (int place = 0; place < span; place++) begin
+      slot_owner[entry_list[entry][place]] = -1;
     end
   endfunction
 
@@ -684,9 +669,9 @@ module tb_frame_rx #(
         take_block(sending);
       end
       // A dropped frame's block returns when its decision is made
-      if ((beat_index == sending.beats.size() - 1) && (sending.block_first >= 0)
+      if ((beat_index == sending.beats.size() - 1) && sending.has_block
           && (sending.reason != REASON_PASS)) begin
-        block_frees.push_back('{due: int'(cycle) + 5, first: sending.block_first});
+        block_frees.push_back('{due: int'(cycle) + 5, span: sending.block_span});
       end
     end
     if (sending != null) begin
@@ -749,16 +734,16 @@ module tb_frame_rx #(
               && (seg.group == frame.evt.group) && (seg.psn == frame.evt.psn)
               && (seg.len == frame.len) && (seg.epoch == track_epoch[frame.evt.group]),
             "segment record differs");
-        check(int'(seg.slot) == frame.block_first, $sformatf(
-              "segment in the block at slot %0d, expected %0d", seg.slot, frame.block_first));
+        own_block(int'(seg.slot), frame.block_span);
         for (int i = 0; i < frame.payload.size(); i++) begin
-          if (rx_buffer[int'(seg.slot)*BUF_SLOT_BEATS+i/16][8*(i%16)+:8] != frame.payload[i]) begin
+          if (rx_buffer[buffer_word(int'(seg.slot), i / 16)][8*(i%16)+:8] != frame.payload[i]) begin
             check(1'b0, $sformatf("payload byte %0d of PSN %h differs", i, seg.psn));
             break;
           end
         end
         passed++;
         item.slot = seg.slot;
+        item.span = frame.block_span;
         item.due = int'(cycle) + $urandom_range(return_delay_max);
         item.dma_port = 1'($urandom_range(1));
         returns.push_back(item);
@@ -798,14 +783,16 @@ module tb_frame_rx #(
           track_free_valid <= 1'b1;
           track_free_slot  <= returns[i].slot;
           track_used = 1'b1;
-          block_frees.push_back('{due: int'(cycle) + 1, first: int'(returns[i].slot)});
+          release_block(int'(returns[i].slot), returns[i].span);
+          block_frees.push_back('{due: int'(cycle) + 1, span: returns[i].span});
           returns.delete(i);
           i--;
         end else if (returns[i].dma_port && !dma_used) begin
           dma_free_valid <= 1'b1;
           dma_free_slot  <= returns[i].slot;
           dma_used = 1'b1;
-          block_frees.push_back('{due: int'(cycle) + 1, first: int'(returns[i].slot)});
+          release_block(int'(returns[i].slot), returns[i].span);
+          block_frees.push_back('{due: int'(cycle) + 1, span: returns[i].span});
           returns.delete(i);
           i--;
         end
@@ -823,7 +810,7 @@ module tb_frame_rx #(
       $fatal(1, "cycle %0d: test did not finish", cycle);
     end
     if (buf_wr_en) begin
-      rx_buffer[buf_wr_addr] = buf_wr_data;
+      rx_buffer[buffer_addr] = buf_wr_data;
     end
     if (!rst_n) begin
       clear_model();
@@ -869,6 +856,27 @@ module tb_frame_rx #(
            || (expected_segs.size() > 0)) begin
       @(posedge clk);
     end
+  endtask
+
+  // Returns count held blocks and keeps the rest held. With one_per_quad
+  // the blocks are single slots filling the buffer, and the one kept in each
+  // group of four slots is chosen at random.
+  task automatic release_held(input int count, input bit one_per_quad);
+    int keep[BUF_SLOTS / 4];
+    int held;
+    foreach (keep[quad]) keep[quad] = 4 * quad + $urandom_range(3);
+    release_slots = {};
+    foreach (returns[i]) begin
+      if (release_slots.size() < count
+          && (!one_per_quad || !(int'(returns[i].slot) inside {keep}))) begin
+        release_slots.push_back(int'(returns[i].slot));
+      end
+    end
+    check(release_slots.size() == count, $sformatf(
+          "%0d held blocks to return, %0d asked", release_slots.size(), count));
+    held = returns.size() - count;
+    while (returns.size() > held) @(posedge clk);
+    release_slots = {};
   endtask
 
   // DATA whose IP total length names 64 payload bytes over a longer payload
@@ -997,17 +1005,20 @@ module tb_frame_rx #(
         end
         wait_drained();
       end
-      check(block_takes[0] > 0 && block_takes[1] > 0 && block_takes[2] > 0, $sformatf(
-            "blocks taken: %0d of one slot, %0d of two, %0d of four",
+      check(block_takes[0] > 0 && block_takes[1] > 0 && block_takes[2] > 0 && block_takes[3] > 0,
+            $sformatf(
+            "blocks taken: %0d of one slot, %0d of two, %0d of three, %0d of four",
             block_takes[0],
             block_takes[1],
-            block_takes[2]
+            block_takes[2],
+            block_takes[3]
             ));
       check(slots_peak == BUF_SLOTS, $sformatf("at most %0d slots were in use", slots_peak));
 
-      // Eight pairs fill the buffer, and freeing one pair of each quad leaves
-      // eight free slots but no free quad
-      phase("full segment with no free quad");
+      // Eight two-slot segments fill the buffer and four of them are freed.
+      // The eight free slots take a four-slot and a three-slot segment, then
+      // refuse a two-slot one and take a single slot.
+      phase("segments taken while enough slots are free");
       hold_slots = 1'b1;
       return_delay_max = 0;
       for (int i = 0; i < BUF_SLOTS / 2; i++) begin
@@ -1016,31 +1027,51 @@ module tb_frame_rx #(
             1, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES + 1 + $urandom_range(BUF_SLOT_BYTES - 1)));
       end
       wait_decided();
-      release_slots = {0, 4, 8, 12};
-      while (returns.size() > BUF_SLOTS / 4) @(posedge clk);
-      release_slots = {};
+      release_held(BUF_SLOTS / 4, 0);
       no_buffer_before = stat_seen[ST_DROP_NO_BUFFER];
-      stimulus.push_back(make_frame(
-                         1,
-                         BREAK_NONE,
-                         BREAK_NONE,
-                         2 * BUF_SLOT_BYTES + 1 + $urandom_range(
-                             SEG_BYTES_MAX - 2 * BUF_SLOT_BYTES - 1)
-                         ));
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, SEG_BYTES_MAX));
+      stimulus.push_back(make_frame(2, BREAK_NONE, BREAK_NONE, 3 * BUF_SLOT_BYTES));
       wait_decided();
-      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
-            "a full segment was not dropped with no free quad");
-      stimulus.push_back(make_frame(2, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES + 1));
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before,
+            "a four-slot or three-slot segment was dropped with eight slots free");
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, BUF_SLOT_BYTES + 1));
       stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, 1));
       wait_decided();
       check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
-            "a pair or a single slot was dropped with free pairs left");
+            "a two-slot segment was not dropped with one slot free, or the single slot was");
       hold_slots = 1'b0;
       wait_drained();
       stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, SEG_BYTES_MAX));
       wait_drained();
       check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
             "a full segment was dropped with the buffer empty");
+
+      // Single-slot segments fill the buffer, and one of them stays held in
+      // each group of four slots. The twelve free slots take three full
+      // segments although no four neighbouring slots are free.
+      phase("full segments around held single slots");
+      hold_slots = 1'b1;
+      for (int i = 0; i < BUF_SLOTS; i++) begin
+        stimulus.push_back(make_frame(1 + $urandom_range(1), BREAK_NONE, BREAK_NONE,
+                                      1 + $urandom_range(BUF_SLOT_BYTES - 1)));
+      end
+      wait_decided();
+      release_held(BUF_SLOTS - BUF_SLOTS / 4, 1);
+      no_buffer_before = stat_seen[ST_DROP_NO_BUFFER];
+      for (int i = 0; i < 3; i++) begin
+        stimulus.push_back(make_frame(1 + $urandom_range(1), BREAK_NONE, BREAK_NONE,
+                                      3 * BUF_SLOT_BYTES + 1 + $urandom_range(BUF_SLOT_BYTES - 1)));
+      end
+      wait_decided();
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before, $sformatf(
+            "%0d full segments dropped with twelve slots free around four held ones",
+            stat_seen[ST_DROP_NO_BUFFER] - no_buffer_before));
+      stimulus.push_back(make_frame(1, BREAK_NONE, BREAK_NONE, 1));
+      wait_decided();
+      check(stat_seen[ST_DROP_NO_BUFFER] == no_buffer_before + 1,
+            "a segment was not dropped with every slot held");
+      hold_slots = 1'b0;
+      wait_drained();
 
       // A frame whose IP total length claims one slot but that carries three
       // takes one slot, between two held segments whose payload must survive

@@ -42,7 +42,7 @@ module tb_frame_tx #(
   tx_seg_t                       seg;
   logic                          seg_ready;
   logic                          buf_rd_en;
-  logic         [BUF_ADDR_W-1:0] buf_rd_addr;
+  block_addr_t                   buf_rd_addr;
   logic         [    DATA_W-1:0] buf_rd_data;
   logic                          free_valid;
   tx_slot_t                      free_slot;
@@ -72,6 +72,7 @@ module tb_frame_tx #(
   bit                            slot_busy        [ TX_SLOTS];
   int                            slot_reads       [ TX_SLOTS];
   int                            slot_len         [ TX_SLOTS];
+  slots_t                        slot_list        [ TX_SLOTS];  // slots of the block from its entry
   bit                            slot_withdrawn   [ TX_SLOTS];
   bit                            last_ok_random;
   int                            slots_in_order   [        $];
@@ -240,9 +241,23 @@ module tb_frame_tx #(
   endtask
 
   // SEGMENTS AND TRANSMIT BUFFER
+  function automatic int buffer_word(input int entry, input int beat);
+    return slot_list[entry][beat/TX_SLOT_BEATS] * TX_SLOT_BEATS + beat % TX_SLOT_BEATS;
+  endfunction
+
+  // A read past the block's list returns unknown data.
+  function automatic logic [DATA_W-1:0] read_word(input block_addr_t addr);
+    int entry;
+    int beat;
+    entry = int'(addr[BLOCK_BEAT_W+:TX_SLOT_W]);
+    beat  = int'(addr[BLOCK_BEAT_W-1:0]);
+    if (beat / TX_SLOT_BEATS >= slot_list[entry].size()) return 'x;
+    return buffer[buffer_word(entry, beat)];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (buf_rd_en) begin
-      buf_rd_data <= buffer[buf_rd_addr];
+      buf_rd_data <= read_word(buf_rd_addr);
     end
   end
 
@@ -265,6 +280,7 @@ module tb_frame_tx #(
         slot_busy[s]      = 1'b0;
         slot_reads[s]     = 0;
         slot_withdrawn[s] = 1'b0;
+        slot_list[s]      = {};
       end
     end else begin
       // Buffer reads stay inside the block of the oldest segment handed
@@ -275,7 +291,7 @@ module tb_frame_tx #(
               "read at %0d with no segment handed over", buf_rd_addr));
         if (slot >= 0) begin
           check(
-              int'(buf_rd_addr) == slot * TX_SLOT_BEATS + slot_reads[slot]
+              int'(buf_rd_addr) == (slot << BLOCK_BEAT_W) + slot_reads[slot]
                 && slot_reads[slot] < block_slots(
               slot_len[slot]) * TX_SLOT_BEATS, $sformatf(
               "read at %0d, expected beat %0d of the block at slot %0d",
@@ -301,11 +317,7 @@ module tb_frame_tx #(
         if (slots_in_order.size() > 0) begin
           void'(slots_in_order.pop_front());
         end
-        for (
-            int s = int'(free_slot); s < int'(free_slot) + block_slots(slot_len[free_slot]); s++
-        ) begin
-          slot_busy[s] = 1'b0;
-        end
+        foreach (slot_list[free_slot][place]) slot_busy[slot_list[free_slot][place]] = 1'b0;
         slot_withdrawn[free_slot] = 1'b0;
       end
 
@@ -329,7 +341,7 @@ module tb_frame_tx #(
             '0
         );
         for (int i = 0; i < int'(seg.len); i++) begin
-          frame.bytes.push_back(buffer[int'(seg.slot)*TX_SLOT_BEATS+i/16][8*(i%16)+:8]);
+          frame.bytes.push_back(buffer[buffer_word(int'(seg.slot), i / 16)][8*(i%16)+:8]);
         end
         expected.push_back(frame);
         slots_in_order.push_back(int'(seg.slot));
@@ -338,20 +350,21 @@ module tb_frame_tx #(
       end
 
       if ((!seg_valid || seg_ready) && (seg_requests.size() > 0)) begin
-        slot = free_block(slot_busy, block_slots(seg_requests[0].len));
         if (seg_wait > 0) begin
           seg_wait--;
-        end else if (slot >= 0) begin
+        end else if (free_slots(slot_busy) >= block_slots(seg_requests[0].len)) begin
           seg_request_t request;
+          slots_t list;
           request = seg_requests.pop_front();
+          list = random_free_slots(slot_busy, block_slots(request.len));
+          slot = list[0];
+          slot_list[slot] = list;
+          foreach (list[place]) slot_busy[list[place]] = 1'b1;
           payload = random_bytes(SEG_BYTES_MAX);
           for (int w = 0; w < block_slots(request.len) * TX_SLOT_BEATS; w++) begin
             for (int i = 0; i < 16; i++) begin
-              buffer[slot*TX_SLOT_BEATS+w][8*i+:8] = payload[16*w+i];
+              buffer[buffer_word(slot, w)][8*i+:8] = payload[16*w+i];
             end
-          end
-          for (int s = slot; s < slot + block_slots(request.len); s++) begin
-            slot_busy[s] = 1'b1;
           end
           slot_reads[slot] = 0;
           slot_len[slot]   = request.len;
