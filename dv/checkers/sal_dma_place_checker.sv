@@ -102,26 +102,25 @@ module sal_dma_place_checker
   assert property (@(posedge clk) disable iff (!checks_on) !(wdata_free_valid && zero_free));
 
   // Every payload burst reads inside the block that the segment's length
-  // takes in the receive buffer, and the block starts on its own size. The
-  // fields are read by upward reference to the bound unit.
-  buf_slot_t                burst_slot;
-  len_t                     burst_seg_len;
-  logic      [        11:0] burst_last_beat;
-  logic      [        11:0] block_beats;
-  logic      [BUF_SLOT_W:0] block_slots;
+  // takes in the receive buffer. The fields are read by upward reference to
+  // the bound unit.
+  len_t                burst_seg_len;
+  logic [        11:0] burst_last_beat;
+  logic [        11:0] block_beats;
+  logic [BUF_SLOT_W:0] block_slots;
 
-  assign burst_slot = sal_dma_place.pay_job.slot;
   assign burst_seg_len = sal_dma_place.pay_job.len;
   assign burst_last_beat = 12'(sal_dma_place.pay_burst_q) * 12'(BURST_BEATS)
       + 12'(sal_dma_place.pay_len);
 
+  // A block holds one slot for each started KiB of the segment, and one for
+  // an empty segment.
   always_comb begin
-    if (burst_seg_len > len_t'(2 * BUF_SLOT_BYTES)) begin
-      block_slots = (BUF_SLOT_W + 1)'(4);
-    end else if (burst_seg_len > len_t'(BUF_SLOT_BYTES)) begin
-      block_slots = (BUF_SLOT_W + 1)'(2);
-    end else begin
-      block_slots = (BUF_SLOT_W + 1)'(1);
+    block_slots = (BUF_SLOT_W + 1)'(1);
+    for (int count = 2; count <= BLOCK_SLOTS; count++) begin
+      if (burst_seg_len > len_t'((count - 1) * BUF_SLOT_BYTES)) begin
+        block_slots = (BUF_SLOT_W + 1)'(count);
+      end
     end
     block_beats = 12'(block_slots) * 12'(BUF_SLOT_BEATS);
   end
@@ -129,10 +128,6 @@ module sal_dma_place_checker
   a_payload_read_in_block :
   assert property (@(posedge clk) disable iff (!checks_on)
       pay_push |-> burst_last_beat < block_beats);
-
-  a_payload_block_aligned :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      pay_push |-> ((BUF_SLOT_W + 1)'(burst_slot) & (block_slots - 1'b1)) == '0);
 
   // CLOSED GROUPS
   // A job is old when its group is closed or opened after the job was

@@ -4,31 +4,31 @@ module sal_frame_tx_checker
 #(
     parameter int unsigned BUILD = BUILD_SOURCE
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      unit_tx_ctl_valid,
-    input tx_ctl_t                   unit_tx_ctl,
-    input logic                      tx_unit_ctl_ready,
-    input logic                      dma_tx_seg_valid,
-    input tx_seg_t                   dma_tx_seg,
-    input logic                      tx_dma_seg_ready,
-    input logic                      tx_buf_rd_en,
-    input logic     [BUF_ADDR_W-1:0] tx_buf_rd_addr,
-    input logic                      tx_dma_free_valid,
-    input logic     [    DATA_W-1:0] tx_mac_tdata,
-    input logic     [    KEEP_W-1:0] tx_mac_tkeep,
-    input logic                      tx_mac_tvalid,
-    input logic                      tx_mac_tlast,
-    input logic                      mac_tx_tready,
-    input logic     [     STATS-1:0] tx_regs_stat,
-    input logic                      alive,
-    input logic                      gen_active,
-    input tx_slot_t                  gen_slot,
-    input logic     [           8:0] gen_last,
-    input logic                      gen_start,
-    input logic                      pace_ok,
-    input logic                      ret_valid,
-    input logic                      out_push_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     unit_tx_ctl_valid,
+    input tx_ctl_t                  unit_tx_ctl,
+    input logic                     tx_unit_ctl_ready,
+    input logic                     dma_tx_seg_valid,
+    input tx_seg_t                  dma_tx_seg,
+    input logic                     tx_dma_seg_ready,
+    input logic                     tx_buf_rd_en,
+    input block_addr_t              tx_buf_rd_addr,
+    input logic                     tx_dma_free_valid,
+    input logic        [DATA_W-1:0] tx_mac_tdata,
+    input logic        [KEEP_W-1:0] tx_mac_tkeep,
+    input logic                     tx_mac_tvalid,
+    input logic                     tx_mac_tlast,
+    input logic                     mac_tx_tready,
+    input logic        [ STATS-1:0] tx_regs_stat,
+    input logic                     alive,
+    input logic                     gen_active,
+    input tx_slot_t                 gen_slot,
+    input logic        [       8:0] gen_last,
+    input logic                     gen_start,
+    input logic                     pace_ok,
+    input logic                     ret_valid,
+    input logic                     out_push_ready
 );
 
   logic tlast_handshake;
@@ -107,30 +107,22 @@ module sal_frame_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n) tx_buf_rd_en |-> gen_active);
 
   // TRANSMIT BUFFER BLOCKS
-  // A segment of up to 1, 2 or 4 KiB sits in one, two or four aligned slots
-  // from its first slot, and every read stays inside the payload there.
+  // A segment holds one slot for each started KiB of payload, and every read
+  // addresses the segment's own entry inside the payload and the block.
   function automatic int block_slots(input int beats);
-    if (beats > 2 * TX_SLOT_BEATS) return 4;
-    if (beats > TX_SLOT_BEATS) return 2;
-    return 1;
+    return (beats > TX_SLOT_BEATS) ? (beats + TX_SLOT_BEATS - 1) / TX_SLOT_BEATS : 1;
   endfunction
 
   int payload_beats;
-  int read_offset;
+  int read_beat;
 
   assign payload_beats = int'(gen_last) + 1 - HDR_BEATS;
-  assign read_offset   = int'(tx_buf_rd_addr) - int'(gen_slot) * TX_SLOT_BEATS;
-
-  a_segment_block_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_tx_seg_valid |->
-      int'(dma_tx_seg.slot) % block_slots(
-      (int'(dma_tx_seg.len) + KEEP_W - 1) / KEEP_W
-  ) == 0);
+  assign read_beat     = int'(tx_buf_rd_addr[BLOCK_BEAT_W-1:0]);
 
   a_read_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) tx_buf_rd_en |->
-      read_offset >= 0 && read_offset < payload_beats
-      && read_offset < block_slots(
+      tx_buf_rd_addr[BLOCK_BEAT_W+:TX_SLOT_W] == gen_slot
+      && read_beat < payload_beats && read_beat < block_slots(
       payload_beats
   ) * TX_SLOT_BEATS);
 
