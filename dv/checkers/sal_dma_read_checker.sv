@@ -139,11 +139,12 @@ module sal_dma_read_checker
   // SHARE OF THE TAGS
   // A group is active while the scheduler says so or while it has a job that
   // has not issued every read. A group that holds reads takes another only
-  // below its cap, ceil(12 / n) for n active groups, and only while more tags
-  // are free than active groups hold none. A group that holds none takes a
-  // free tag at once.
+  // below its cap, ceil(12 / n) for n groups with a job that has not issued
+  // every read, and only while more tags are free than active groups hold
+  // none. A group that holds none takes a free tag at once.
   logic [GROUPS-1:0] group_active;
-  int                active_count;
+  logic [GROUPS-1:0] group_reading;
+  int                reading_count;
   int                waiting_count;
   int                tags_free;
   int                read_cap;
@@ -151,20 +152,21 @@ module sal_dma_read_checker
   logic              idle_may_take;
 
   always_comb begin
-    group_active = sched_active;
+    group_reading = '0;
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (slot_fetch[slot] && !slot_issue_done[slot]) begin
-        group_active[slot_job[slot].group] = 1'b1;
+        group_reading[slot_job[slot].group] = 1'b1;
       end
     end
-    active_count  = 0;
+    group_active  = sched_active | group_reading;
+    reading_count = 0;
     waiting_count = 0;
     for (int group = 0; group < GROUPS; group++) begin
-      active_count += int'(group_active[group]);
+      reading_count += int'(group_reading[group]);
       waiting_count += int'(group_active[group] && inflight[group] == '0);
     end
     tags_free = int'(READS_MAX) - int'(tags_open);
-    read_cap = (active_count <= 1) ? int'(READS_CAP) : (int'(READS_CAP) + active_count - 1) / active_count;
+    read_cap = (reading_count <= 1) ? int'(READS_CAP) : (int'(READS_CAP) + reading_count - 1) / reading_count;
     holder_take = ar_push && inflight[issue_group] != '0;
     idle_may_take = issue_valid && !issue_cancel && inflight[issue_group] == '0 && tags_free != 0
         && ar_in_ready;

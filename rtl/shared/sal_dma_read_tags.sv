@@ -111,13 +111,13 @@ module sal_dma_read_tags
   // SHARE OF THE TAGS
   // A group that holds no tag takes any free one. A group that holds tags
   // takes another only while it holds fewer than its cap, ceil(12 / n) for n
-  // active groups, and while more tags are free than there are active groups
-  // holding none.
+  // groups with reads still to issue, and while more tags are free than there
+  // are active groups holding none.
   logic         [GROUPS-1:0] group_idle;
   logic         [GROUPS-1:0] active_next;
   logic         [GROUPS-1:0] active_q;
   logic                      active_rise;
-  group_count_t              active_count;
+  group_count_t              reading_count;
   group_count_t              waiting_count;  // active groups that hold no tag
   free_t                     tags_free_q;
   logic                      spare_idle;
@@ -169,18 +169,19 @@ module sal_dma_read_tags
   // flops. The bounds take as active this cycle's scheduler groups and every
   // group with a job still to issue or taken, take each group's reads and the
   // free tags after this cycle's issue, and count no return. They can only
-  // overstate the active groups and the reads held and understate the free
-  // tags, except for a group that the scheduler turns active in the next
-  // cycle, so holders take nothing in a cycle in which any group turns
-  // active. A take by a holder then never passes its cap, nor leaves fewer
-  // free tags than active groups holding none.
+  // overstate the groups and the reads held and understate the free tags,
+  // except for a group that the scheduler turns active in the next cycle, so
+  // holders take nothing in a cycle in which any group turns active. A take
+  // by a holder then never passes its cap, nor leaves fewer free tags than
+  // active groups holding none. The cap counts only groups with reads to
+  // issue, so a group whose active peers are between jobs keeps its rate.
   assign active_next    = sched_tags_active | read_tags_wanted;
-  assign active_count   = count_of(active_next);
+  assign reading_count  = count_of(read_tags_wanted);
   assign waiting_count  = count_of(active_next & group_idle);
   assign spare_idle     = tags_free_q > FREE_W'(waiting_count);
   assign spare_issue    = tags_free_q > FREE_W'(waiting_count) + 1'b1;
   assign holder_spare_d = issue_tags_valid ? spare_issue : spare_idle;
-  assign read_cap       = cap_of(active_count);
+  assign read_cap       = cap_of(reading_count);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_cap
     logic below_idle;
@@ -198,7 +199,7 @@ module sal_dma_read_tags
   ) u_share (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   ({sched_tags_active, below_cap_d, holder_spare_d} != {active_q, below_cap_q, holder_spare_q}),
       .d    ({sched_tags_active, below_cap_d, holder_spare_d}),
       .q    ({active_q, below_cap_q, holder_spare_q})
   );

@@ -2146,17 +2146,20 @@ module tb_sal_dma_source;
           SHARE_FAST_JOBS,
           fast_cycles
           ));
+    // The first slow group reads alone, so its cap is 12, and it stops when
+    // the free tags reach the five other active groups that hold none. Each
+    // later slow group takes one tag while it holds none, and the last free
+    // tag stays for the sixth group.
     foreach (SHARE_SLOW_GROUPS[slow]) begin
-      check(slow_peak[slow] <= read_cap(SLOW_COUNT + 1), $sformatf(
-            "share: slow group %0d held %0d reads, at most %0d allowed",
+      int unsigned expected;
+      expected = (slow == 0) ? READS_MAX - SLOW_COUNT : 1;
+      check(slow_peak[slow] == expected, $sformatf(
+            "share: slow group %0d held %0d reads, expected %0d",
             SHARE_SLOW_GROUPS[slow],
             slow_peak[slow],
-            read_cap(SLOW_COUNT + 1)
+            expected
             ));
     end
-    check(slow_peak[0] == read_cap(SLOW_COUNT + 1), $sformatf(
-          "share: the first slow group held %0d reads, expected %0d", slow_peak[0],
-          read_cap(SLOW_COUNT + 1)));
     slow_done = 0;
     foreach (SHARE_SLOW_GROUPS[index]) slow_done += done_count[SHARE_SLOW_GROUPS[index]];
     check(slow_done == slow_done_mark, "share: a slow job retired");
