@@ -24,6 +24,7 @@ sal_post_init.tcl
 ../rtl/common/sal_reg_nr.sv
 sal_ram_1p_formal.sv
 ../rtl/common/sal_fifo.sv
+../rtl/common/sal_fifo_stale.sv
 ../rtl/receiver/sal_tracker_pkg.sv
 ../rtl/receiver/sal_tracker.sv
 ../rtl/receiver/sal_tracker_issue.sv
@@ -42,6 +43,7 @@ sal_reg.sv
 sal_reg_nr.sv
 sal_ram_1p_formal.sv
 sal_fifo.sv
+sal_fifo_stale.sv
 sal_tracker_pkg.sv
 sal_tracker.sv
 sal_tracker_issue.sv

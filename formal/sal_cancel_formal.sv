@@ -82,12 +82,13 @@ module sal_cancel_formal
 
   // FRAME RECEIVER STAMPS
   // A frame takes its group's tracker epoch and, for a control frame, the
-  // count of segments ahead of it when it is first offered, and keeps both
-  // while it waits. A segment already waiting is ahead of a new control
-  // frame, and of a segment and a control frame that come together either
-  // can be first.
+  // count of frames ahead of it when it is first offered, and keeps both
+  // while it waits. Every control frame before it has been taken, a segment
+  // already waiting is ahead of it, and of a segment and a control frame
+  // that come together either can be first. No run here is long enough for
+  // an epoch to come round, so no frame is marked stale.
   epoch_t   [GROUPS-1:0] track_epoch;
-  seg_seq_t              seg_count_q;
+  seg_seq_t              frames_taken_q;
   logic                  seg_valid_q;
   logic                  seg_ready_q;
   rx_seg_t               seg_q;
@@ -109,10 +110,12 @@ module sal_cancel_formal
     seg         = seg_in;
     seg.group   = active_group(seg_in.group);
     seg.epoch   = seg_held ? seg_q.epoch : track_epoch[seg.group];
+    seg.stale   = 1'b0;
     ctl_valid   = ctl_valid_in;
     ctl         = ctl_in;
     ctl.group   = active_group(ctl_in.group);
     ctl.epoch   = ctl_held ? ctl_q.epoch : track_epoch[ctl.group];
+    ctl.stale   = 1'b0;
     ctl.seg_seq = ctl_held ? ctl_q.seg_seq : ctl_seg_seq;
     place_ready = place_ready_in;
     done_fire   = done_fire_in;
@@ -261,6 +264,7 @@ module sal_cancel_formal
   assign done.group = done_slot_q[done_rd_q].group;
   assign done.psn   = done_slot_q[done_rd_q].psn;
   assign done.epoch = done_slot_q[done_rd_q].epoch;
+  assign done.stale = 1'b0;
   assign done.error = done_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,6 +291,7 @@ module sal_cancel_formal
           group: place_job.group,
           psn: place_job.psn,
           epoch: place_job.epoch,
+          stale: 1'b0,
           error: 1'b0
       };
     end
@@ -328,13 +333,13 @@ module sal_cancel_formal
 
   assign seg_held = seg_valid_q && !seg_ready_q;
   assign ctl_held = ctl_valid_q && !ctl_ready_q;
-  assign ctl_seg_seq = seg_count_q + seg_seq_t'(seg_valid && (seg_held || !ctl_before_seg_in));
+  assign ctl_seg_seq = frames_taken_q + seg_seq_t'(seg_valid && (seg_held || !ctl_before_seg_in));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_count_q <= '0;
-    end else if (seg_valid && seg_ready) begin
-      seg_count_q <= seg_count_q + 1'b1;
+      frames_taken_q <= '0;
+    end else if ((seg_valid && seg_ready) || (ctl_valid && ctl_ready)) begin
+      frames_taken_q <= frames_taken_q + 1'b1;
     end
   end
 

@@ -5,6 +5,7 @@ rtl/common/sal_reset_sync.sv
 rtl/common/sal_ram_1p.sv
 rtl/common/sal_ram_2p.sv
 rtl/common/sal_fifo.sv
+rtl/common/sal_fifo_stale.sv
 rtl/common/sal_skid.sv
 rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv

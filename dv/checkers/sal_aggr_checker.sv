@@ -52,7 +52,9 @@ module sal_aggr_checker
     input psn_t     [  GROUPS-1:0]                    limit,
     input seg_seq_t                                   seg_taken,
     input seg_seq_t                                   seg_queued,
+    input logic     [  GROUPS-1:0]                    own_known,
     input logic                                       child_ack_issue,
+    input logic                                       child_ack_ignored,
     input ctl_evt_t                                   child_ack_event
 );
 
@@ -392,24 +394,31 @@ module sal_aggr_checker
   )) == '0)
   else failed("a_nack_union");
 
-  // CHILD ACK AFTER DATA
-  // A child ACK beyond h + 1 goes into the table only once the tracker has
-  // counted every segment queued before it.
+  // CHILD ACK AFTER DATA OR SYNC
+  // A child ACK beyond h + 1 goes into the table, and one that finds the node
+  // without a base of its own is ignored, only once the tracker has counted
+  // every segment, CONFIRM and SYNC queued before it.
   logic     child_ack_beyond;
-  seg_seq_t child_ack_segments_owed;
-  seg_seq_t child_ack_segments_open;
+  seg_seq_t child_ack_frames_owed;
+  seg_seq_t child_ack_frames_open;
+  logic     child_ack_owes;
 
   assign child_ack_beyond = (child_ack_event.psn != limit[child_ack_event.group]) && !psn_earlier(
       child_ack_event.psn, limit[child_ack_event.group]
   );
-  assign child_ack_segments_owed = child_ack_event.seg_seq - seg_taken;
-  assign child_ack_segments_open = seg_queued - seg_taken;
+  assign child_ack_frames_owed = child_ack_event.seg_seq - seg_taken;
+  assign child_ack_frames_open = seg_queued - seg_taken;
+  assign child_ack_owes = (child_ack_frames_owed != '0) && (child_ack_frames_owed <= child_ack_frames_open);
 
-  a_child_ack_after_segments :
+  a_child_ack_after_frames :
   assert property (@(posedge clk) disable iff (!checks_on)
-      child_ack_issue && child_ack_beyond |->
-      (child_ack_segments_owed == '0) || (child_ack_segments_owed > child_ack_segments_open))
-  else failed("a_child_ack_after_segments");
+      child_ack_issue && child_ack_beyond |-> !child_ack_owes)
+  else failed("a_child_ack_after_frames");
+
+  a_child_ack_base_after_frames :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      child_ack_ignored && !own_known[child_ack_event.group] |-> !child_ack_owes)
+  else failed("a_child_ack_base_after_frames");
 
   // RESTART GATE
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate

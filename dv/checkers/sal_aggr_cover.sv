@@ -18,6 +18,7 @@ module sal_aggr_cover
     input logic              nack_out_valid,
     input logic              nack_out_ready,
     input logic              child_ack_waits,
+    input logic              child_ack_waits_base,
     input logic              frame_withdrawn,
     input logic              queued_nack_dropped
 );
@@ -52,9 +53,12 @@ module sal_aggr_cover
   c_nack_forward_held :
   cover property (@(posedge clk) disable iff (!rst_n) nack_out_valid && !nack_out_ready);
 
-  // CHILD ACK AFTER DATA
+  // CHILD ACK AFTER DATA OR SYNC
   c_child_ack_waits :
   cover property (@(posedge clk) disable iff (!rst_n) child_ack_waits);
+
+  c_child_ack_waits_for_base :
+  cover property (@(posedge clk) disable iff (!rst_n) child_ack_waits_base);
 
   // GROUP CLOSE
   c_close_withdraws_frame :

@@ -17,6 +17,8 @@ bind sal_aggr sal_aggr_cover u_cover (
     .nack_out_valid     (aggr_tx_ctl_valid && (aggr_tx_ctl.opcode == OP_NACK)),
     .nack_out_ready     (tx_aggr_ctl_ready),
     .child_ack_waits    (u_table.s2_valid_q && u_table.s2_wait && !u_table.s2_drop),
+    .child_ack_waits_base(u_table.s2_valid_q && u_table.s2_wait && !u_table.s2_drop
+                          && !own_known[u_table.s2_event_q.group]),
     .frame_withdrawn    (out_withdraw && !tx_aggr_ctl_ready),
     .queued_nack_dropped(nack_out_valid && !nack_out_live)
 );

@@ -1,4 +1,4 @@
-// Checker bind for the receive tracker.
+// Checker binds for the receive tracker and the stale-marking queues of the receive path.
 
 bind sal_tracker sal_tracker_checker u_checker (
     .clk                  (clk),
@@ -11,7 +11,13 @@ bind sal_tracker sal_tracker_checker u_checker (
     .rx_track_ctl         (rx_track_ctl),
     .track_rx_ctl_ready   (track_rx_ctl_ready),
     .track_aggr_seg_seq   (track_aggr_seg_seq),
-    .seg_taken            (seg_taken_q),
+    .seg_taken            (frames_taken_q),
+    .ack_first_pending    (ack_first_pending),
+    .pipe_done_stale      (u_pipe.s4_q.ev.stale),
+    .place_load           (u_place.load_fifo),
+    .place_head_stale     (u_place.head_stale),
+    .lost_load            (u_place.load_lost),
+    .lost_stale           (u_place.lost_stale),
     .seg_issue            (u_issue.pick_seg),
     .ctl_issue            (u_issue.pick_ctl),
     .dma_track_done_valid (dma_track_done_valid),
@@ -58,4 +64,37 @@ bind sal_tracker sal_tracker_checker u_checker (
     .regs_track_grp_ctl   (regs_track_grp_ctl),
     .ack_pipe_ring_limit  (ack_pipe_ring_limit),
     .ack_pipe_ring_log2   (ack_pipe_ring_log2)
+);
+
+bind sal_fifo_stale sal_fifo_checker #(
+    .WIDTH($bits(ENTRY_T)),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count),
+    .wr_ptr   (wr_ptr_q),
+    .rd_ptr   (rd_ptr_q)
+);
+
+bind sal_fifo_stale sal_fifo_stale_checker #(
+    .DEPTH(DEPTH)
+) u_stale_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .epoch_low(epoch_low),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_group (in_data.group),
+    .in_mark  (in_data.epoch[0]),
+    .in_stale (in_stale),
+    .out_valid(out_valid),
+    .out_stale(out_stale),
+    .wr_ptr   (wr_ptr_q),
+    .rd_ptr   (rd_ptr_q)
 );

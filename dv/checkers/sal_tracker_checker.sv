@@ -14,6 +14,12 @@ module sal_tracker_checker
     input logic                        track_rx_ctl_ready,
     input seg_seq_t                    track_aggr_seg_seq,
     input seg_seq_t                    seg_taken,
+    input logic                        ack_first_pending,
+    input logic                        pipe_done_stale,
+    input logic                        place_load,
+    input logic                        place_head_stale,
+    input logic                        lost_load,
+    input logic                        lost_stale,
     input logic                        seg_issue,
     input logic                        ctl_issue,
     input logic                        dma_track_done_valid,
@@ -167,19 +173,35 @@ module sal_tracker_checker
 
   // EPOCHS
   // The segment at write back is still the queue head, and no other event of
-  // its group has changed the epoch since the fetch.
+  // its group has changed the epoch since the fetch. A head marked stale is
+  // of an old epoch whatever its epoch field says.
   a_stale_segment_freed :
   assert property (@(posedge clk) disable iff (!checks_on)
-      pipe_seg_retire && rx_track_seg_valid && (rx_track_seg.epoch != groups_epoch[rx_track_seg.group])
+      pipe_seg_retire && rx_track_seg_valid
+      && (rx_track_seg.stale || (rx_track_seg.epoch != groups_epoch[rx_track_seg.group]))
       |-> track_rx_seg_ready && pipe_place_free_valid && !pipe_place_push && !pipe_ram_write && !pipe_seg_wait
       && !pipe_groups_update.mode_en && !pipe_groups_update.base_en && !pipe_groups_update.high_en);
 
   a_stale_control_ignored :
   assert property (@(posedge clk) disable iff (!checks_on)
-      pipe_ctl_retire && rx_track_ctl_valid && (rx_track_ctl.epoch != groups_epoch[rx_track_ctl.group])
+      pipe_ctl_retire && rx_track_ctl_valid
+      && (rx_track_ctl.stale || (rx_track_ctl.epoch != groups_epoch[rx_track_ctl.group]))
       |-> track_rx_ctl_ready && !pipe_ram_write && !pipe_ctl_wait && !pipe_place_lost_push && !pipe_nack_push
       && !track_aggr_sync_valid && !pipe_groups_update.mode_en && !pipe_groups_update.base_en
       && !pipe_groups_update.high_en);
+
+  a_stale_done_ignored :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_stage_valid[PIPE_STAGES-1] && (pipe_stage_kind[PIPE_STAGES-1] == EV_DONE) && pipe_done_stale
+      |-> !pipe_ram_write && !pipe_groups_update.mode_en && !pipe_groups_update.base_en
+      && !pipe_groups_update.epoch_step && !pipe_groups_update.error_set);
+
+  // A placement or LOST job marked stale is never offered to the host DMA.
+  a_stale_job_dropped :
+  assert property (@(posedge clk) disable iff (!checks_on) place_load |-> !place_head_stale);
+
+  a_stale_lost_dropped :
+  assert property (@(posedge clk) disable iff (!checks_on) lost_load |-> !lost_stale);
 
   // ARRIVAL ORDER
   // A control event stamped with more segments than were taken has those
@@ -203,16 +225,19 @@ module sal_tracker_checker
   assert property (@(posedge clk) disable iff (!checks_on)
       seg_issue || track_rx_seg_ready |-> !(rx_track_ctl_valid && (ctl_segs_ahead == '0)));
 
-  // SEGMENTS TAKEN
-  // The count moves with every segment that leaves the queue, in the cycle
-  // the segment's effect on the highest PSN shows, and reaches the
-  // aggregator one cycle later.
+  // FRAMES TAKEN
+  // The count moves with every segment, CONFIRM and SYNC that leaves its
+  // queue, in the cycle the frame's effect on the highest PSN shows, and
+  // reaches the aggregator one cycle later, or once every group that has
+  // just become active has sent its first own ACK.
   a_seg_taken_counts :
   assert property (@(posedge clk) disable iff (!checks_on)
-      1'b1 |=> seg_taken == $past(seg_taken + seg_seq_t'(rx_track_seg_valid && track_rx_seg_ready)));
+      1'b1 |=> seg_taken == $past(seg_taken + seg_seq_t'(rx_track_seg_valid && track_rx_seg_ready)
+                                  + seg_seq_t'(rx_track_ctl_valid && track_rx_ctl_ready)));
 
   a_seg_seq_after_high :
-  assert property (@(posedge clk) disable iff (!checks_on) 1'b1 |=> track_aggr_seg_seq == $past(seg_taken));
+  assert property (@(posedge clk) disable iff (!checks_on)
+      1'b1 |=> track_aggr_seg_seq == $past(ack_first_pending ? track_aggr_seg_seq : seg_taken));
 
   a_seg_high_when_taken :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -19,7 +19,9 @@ module sal_tracker_cover
     input logic     seg_wait,
     input logic     ctl_wait,
     input logic     decided_valid,
-    input decided_t decided
+    input decided_t decided,
+    input logic     place_drop_marked,
+    input logic     lost_retire_marked
 );
 
   logic decided_ctl;
@@ -73,5 +75,25 @@ module sal_tracker_cover
 
   c_duplicate_segment :
   cover property (@(posedge clk) disable iff (!rst_n) decided_valid && decided.stat_duplicate);
+
+  // STALE MARKS
+  c_stale_segment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decided_valid && (decided.ev.kind == EV_SEG) && decided.ev.stale);
+
+  c_stale_control :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decided_ctl && decided.ev.stale);
+
+  c_stale_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decided_valid && (decided.ev.kind == EV_DONE) && decided.ev.stale);
+
+  // Jobs whose epoch field has come round to the group's again
+  c_place_drop_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) place_drop_marked);
+
+  c_lost_retire_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_retire_marked);
 
 endmodule

@@ -17,5 +17,9 @@ bind sal_tracker sal_tracker_cover u_cover (
     .seg_wait      (u_pipe.pipe_seg_wait),
     .ctl_wait      (u_pipe.pipe_ctl_wait),
     .decided_valid (u_pipe.s4_valid_q),
-    .decided       (u_pipe.s4_q)
+    .decided       (u_pipe.s4_q),
+    .place_drop_marked(u_place.head_drop && u_place.head_marked
+                       && (u_place.head.epoch == groups_epoch[u_place.head.group])),
+    .lost_retire_marked(u_place.lost_retire && u_place.lost_marked_q
+                        && (u_place.lost_q.epoch == groups_epoch[u_place.lost_q.group]))
 );

@@ -10,6 +10,7 @@ dv/checkers/sal_dma_checker.sv
 dv/checkers/sal_dma_place_checker.sv
 dv/checkers/sal_dma_read_checker.sv
 dv/checkers/sal_fifo_checker.sv
+dv/checkers/sal_fifo_stale_checker.sv
 dv/checkers/sal_frame_rx_checker.sv
 dv/checkers/sal_frame_tx_checker.sv
 dv/checkers/sal_held_checker.sv

@@ -30,7 +30,7 @@ package sal_pkg;
   localparam int unsigned SEG_BEATS_MAX = SEG_BYTES_MAX / KEEP_W;
   localparam int unsigned WIRE_OVERHEAD_BYTES = 24;  // FCS, preamble and gap
   localparam int unsigned EPOCH_W = 4;
-  localparam int unsigned SEG_SEQ_W = 5;  // wraps well past the segments a receiver holds
+  localparam int unsigned SEG_SEQ_W = 6;  // wraps well past the frames queued for a tracker and not yet counted
 
   // HOST MEMORY
   localparam int unsigned BURST_BYTES = 256;
@@ -371,7 +371,8 @@ package sal_pkg;
     bitmap_t  bitmap;
     ip_t      src_ip;
     epoch_t   epoch;    // tracker epoch of the group at the header check
-    seg_seq_t seg_seq;  // segments queued to the tracker before this event
+    logic     stale;    // that epoch has moved on since, marked by the queue to the tracker
+    seg_seq_t seg_seq;  // segments, CONFIRMs and SYNCs queued to the tracker before this event
   } ctl_evt_t;
 
   typedef struct packed {
@@ -382,6 +383,7 @@ package sal_pkg;
     len_t      len;
     buf_slot_t slot;
     epoch_t    epoch;  // tracker epoch of the group at the header check
+    logic      stale;  // that epoch has moved on since, marked by the segment queue
   } rx_seg_t;
 
   typedef enum logic [1:0] {
@@ -406,6 +408,7 @@ package sal_pkg;
     group_t group;
     psn_t   psn;
     epoch_t epoch;
+    logic   stale;  // the group was closed, opened or stopped while the job was held
     logic   error;
   } place_done_t;
 

@@ -115,8 +115,8 @@ module sal_aggr
   // TRACKER LIMIT
   // The next PSN to expect (h + 1) is registered here, so no compare waits on
   // the increment or on the tracker's logic ahead of its highest PSN. The
-  // count of segments taken is registered with it, so the two stay in step,
-  // and so is the frame receiver's count of segments queued.
+  // tracker's count of frames taken is registered with it, so the two stay in
+  // step, and so is the frame receiver's count of frames queued.
   seg_seq_t seg_taken_q;
   seg_seq_t seg_queued_q;
 

@@ -103,8 +103,9 @@ module sal_aggr_table
   logic     s2_heard;
   psn_t     s2_limit;
   logic     s2_beyond;
-  seg_seq_t s2_segments_owed;
-  seg_seq_t s2_segments_open;
+  seg_seq_t s2_frames_owed;
+  seg_seq_t s2_frames_open;
+  logic     s2_owed;
   logic     s2_wait;
 
   sal_aggr_address u_address (
@@ -131,15 +132,15 @@ module sal_aggr_table
   // address check
   logic unused_s2_fields;
 
-  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
+  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.stale, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
                               s2_event_q.level, s2_event_q.src_ip};
 
-  // An ACK that arrives before the node has a base of its own cannot be
-  // placed against a reported value, so it is ignored and the child's next
-  // keepalive brings it in.
+  // An ACK that finds the node without a base of its own, once the frames
+  // queued before it are taken, cannot be placed against a reported value,
+  // so it is ignored and the child's next keepalive brings it in.
   assign s2_is_ack = s2_event_q.opcode == OP_ACK;
   assign s2_drop   = !s2_address_ok_q ||
-                     (s2_is_ack && !send_table_own_known[s2_event_q.group]) ||
+                     (s2_is_ack && !send_table_own_known[s2_event_q.group] && !s2_wait) ||
                      (!s2_is_ack && (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0));
 
   assign table_filter_nack_valid = s2_valid_q && !s2_drop && !s2_is_ack;
@@ -150,23 +151,26 @@ module sal_aggr_table
   // A NACK from the configured address shows the child is there
   assign s2_heard = s2_take && s2_address_ok_q && !s2_is_ack;
 
-  // CHILD ACK AFTER DATA
-  // The tracker raises h only as it takes DATA from its segment queue, which
-  // may lag the frames behind it. A child ACK beyond h + 1 therefore waits
-  // here until the tracker has counted every segment queued before it, and
-  // is judged after that. Events behind it wait in arrival order, and the own
-  // tracker's ACKs and NACKs do not pass this stage, so they are still taken.
+  // CHILD ACK AFTER DATA OR SYNC
+  // The tracker moves h and sets a joining group's base only as it takes
+  // DATA, REPAIR, CONFIRM and SYNC frames from its queues, which may lag the
+  // frames behind them. A child ACK beyond h + 1, or one that finds no own
+  // base, therefore waits here until the tracker has counted every such
+  // frame queued before it, and is judged after that. Events behind it wait
+  // in arrival order, and the own tracker's ACKs and NACKs do not pass this
+  // stage, so they are still taken.
   assign s2_limit = send_table_limit[s2_event_q.group];
   assign s2_beyond = (s2_event_q.psn != s2_limit) && !psn_earlier(s2_event_q.psn, s2_limit);
-  // The ACK still owes segments while its stamp lies after the count taken
-  // and at or before the count queued. Fewer than 2^SEG_SEQ_W segments are
-  // ever queued and not taken, so a stamp that has fallen a whole wrap of the
-  // count behind, while the ACK sat in the frame receiver, waits at most until
-  // the segments queued now are taken.
-  assign s2_segments_owed = s2_event_q.seg_seq - send_table_seg_taken;
-  assign s2_segments_open = send_table_seg_queued - send_table_seg_taken;
-  assign s2_wait = s2_is_ack && s2_beyond && (s2_segments_owed != '0)
-      && (s2_segments_owed <= s2_segments_open);
+  // The ACK still owes frames while its stamp lies after the count taken and
+  // at or before the count queued. Fewer than 2^SEG_SEQ_W frames are ever
+  // queued and not counted (24 in the queues, and fewer than 20 taken while
+  // the tracker holds its count for a first own ACK), so a stamp that has
+  // fallen a whole wrap of the count behind, while the ACK sat in the frame
+  // receiver, waits at most until the frames queued now are taken.
+  assign s2_frames_owed = s2_event_q.seg_seq - send_table_seg_taken;
+  assign s2_frames_open = send_table_seg_queued - send_table_seg_taken;
+  assign s2_owed = (s2_frames_owed != '0) && (s2_frames_owed <= s2_frames_open);
+  assign s2_wait = s2_is_ack && s2_owed && (s2_beyond || !send_table_own_known[s2_event_q.group]);
 
   // CHILD TABLE PIPELINE
   child_state_t [GROUPS-1:0] state_q;

@@ -68,6 +68,7 @@ module sal_tracker
   psn_t [GROUPS-1:0] groups_base;
   psn_t [GROUPS-1:0] groups_high;
   epoch_t [GROUPS-1:0] groups_epoch;
+  logic [GROUPS-1:0] groups_epoch_low;
   logic [GROUPS-1:0] groups_error;
   block_mask_t [GROUPS-1:0] groups_live;
   prefix_t [GROUPS-1:0][WINDOW_BLOCKS-1:0] groups_prefix;
@@ -97,7 +98,8 @@ module sal_tracker
   event_t issue_event;
   logic issue_ram_read;
   logic issue_done_pop;
-  seg_seq_t seg_taken_q;
+  seg_seq_t frames_taken_q;
+  logic ack_first_pending;
   range_index_t issue_ram_addr;
   logic [PIPE_STAGES-1:0] pipe_stage_valid;
   event_e [PIPE_STAGES-1:0] pipe_stage_kind;
@@ -188,12 +190,13 @@ module sal_tracker
       .rx_track_seg         (rx_track_seg),
       .rx_track_ctl_valid   (rx_track_ctl_valid),
       .rx_track_ctl         (rx_track_ctl),
-      .seg_taken            (seg_taken_q),
+      .frames_taken         (frames_taken_q),
       .wheel_track_exp_valid(wheel_track_exp_valid),
       .wheel_track_exp      (wheel_track_exp),
       .track_wheel_exp_ready(track_wheel_exp_ready),
       .dma_track_done_valid (dma_track_done_valid),
       .dma_track_done       (dma_track_done),
+      .groups_epoch_low     (groups_epoch_low),
       .dma_track_error_valid(dma_track_error_valid),
       .dma_track_error_group(dma_track_error_group),
       .regs_track_grp_open  (regs_track_grp_open),
@@ -348,6 +351,7 @@ module sal_tracker
       .groups_base         (groups_base),
       .track_aggr_ack_valid(track_aggr_ack_valid),
       .track_aggr_ack      (track_aggr_ack),
+      .ack_first_pending   (ack_first_pending),
       .ack_pipe_ring_limit (ack_pipe_ring_limit),
       .ack_pipe_ring_log2  (ack_pipe_ring_log2)
   );
@@ -369,6 +373,10 @@ module sal_tracker
   );
 
   // STATUS
+  for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
+    assign groups_epoch_low[g] = groups_epoch[g][0];
+  end
+
   assign track_aggr_highest = groups_high;
   assign track_rx_epoch     = groups_epoch;
   assign track_regs_base    = groups_base;
@@ -385,26 +393,30 @@ module sal_tracker
 
   assign track_regs_irq = '0;
 
-  // SEGMENTS TAKEN
+  // FRAMES TAKEN
+  // Segments, CONFIRMs and SYNCs alike, each as it leaves its queue. Only one
+  // event writes back in a cycle.
   sal_reg #(
       .WIDTH(SEG_SEQ_W)
-  ) u_seg_taken (
+  ) u_frames_taken (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (rx_track_seg_valid && track_rx_seg_ready),
-      .d    (seg_taken_q + 1'b1),
-      .q    (seg_taken_q)
+      .en   ((rx_track_seg_valid && track_rx_seg_ready) || (rx_track_ctl_valid && track_rx_ctl_ready)),
+      .d    (frames_taken_q + 1'b1),
+      .q    (frames_taken_q)
   );
 
   // The aggregator compares with its own registered copy of h + 1, so the
-  // count it sees moves one cycle after the highest PSN.
+  // count it sees moves one cycle after the highest PSN. It also waits while
+  // a group that has just joined or opened has not sent its first own ACK,
+  // so a child ACK behind the joining frame finds the node's base.
   sal_reg #(
       .WIDTH(SEG_SEQ_W)
   ) u_seg_seq (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (seg_taken_q != track_aggr_seg_seq),
-      .d    (seg_taken_q),
+      .en   ((frames_taken_q != track_aggr_seg_seq) && !ack_first_pending),
+      .d    (frames_taken_q),
       .q    (track_aggr_seg_seq)
   );
 

@@ -11,6 +11,7 @@ module sal_tracker_ack
     input  psn_t       [GROUPS-1:0]                  groups_base,
     output logic                                     track_aggr_ack_valid,
     output group_psn_t                               track_aggr_ack,
+    output logic                                     ack_first_pending,
     output psn_t       [GROUPS-1:0]                  ack_pipe_ring_limit,
     output logic       [GROUPS-1:0][RING_LOG2_W-1:0] ack_pipe_ring_log2
 );
@@ -19,6 +20,7 @@ module sal_tracker_ack
 
   psn_t   [GROUPS-1:0] own_value;
   logic   [GROUPS-1:0] own_pending;
+  logic   [GROUPS-1:0] own_first;
   logic   [GROUPS-1:0] own_send;
   group_t              send_group;
   logic                send_any;
@@ -131,6 +133,7 @@ module sal_tracker_ack
     );
 
     assign own_value[g] = held_valid_q ? held_q : base_q;
+    assign own_first[g] = (groups_mode[g] == MODE_ACTIVE) && !sent_valid_q;
     assign own_pending[g] = (groups_mode[g] == MODE_ACTIVE) && active_q
                             && (!sent_valid_q || (sent_q != own_value[g]));
 
@@ -154,16 +157,25 @@ module sal_tracker_ack
   end
 
   // ONE CHANGE PER CYCLE
+  // A group's first own ACK goes ahead of the others, because the count of
+  // frames taken waits for it.
   always_comb begin
+    logic first_any;
+    first_any  = (own_pending & own_first) != '0;
     send_group = '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (own_pending[g]) begin
+      if (own_pending[g] && (own_first[g] || !first_any)) begin
         send_group = group_t'(g);
       end
     end
   end
 
   assign send_any = own_pending != '0;
+
+  // A group that has just joined or opened has no own ACK at the aggregator
+  // yet, which a child ACK behind the joining frame needs. It waits at most
+  // two cycles and one more for each other group in the same state.
+  assign ack_first_pending = own_first != '0;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_send
     assign own_send[g] = send_any && (send_group == group_t'(g));

@@ -72,7 +72,7 @@ module sal_tracker_classify
     classified.state = state;
     classified.seen = fetched.seen;
     classified.done = fetched.done;
-    classified.epoch_ok = ev.epoch == state.epoch;
+    classified.epoch_ok = (ev.epoch == state.epoch) && !ev.stale;
     classified.position = ev.block - block_idx(state.base);
     classified.window_block = state.base[PSN_W-1:BLOCK_SHIFT];
     classified.target = target;

@@ -12,12 +12,13 @@ module sal_tracker_issue
     input  rx_seg_t                  rx_track_seg,
     input  logic                     rx_track_ctl_valid,
     input  ctl_evt_t                 rx_track_ctl,
-    input  seg_seq_t                 seg_taken,
+    input  seg_seq_t                 frames_taken,
     input  logic                     wheel_track_exp_valid,
     input  expiry_t                  wheel_track_exp,
     output logic                     track_wheel_exp_ready,
     input  logic                     dma_track_done_valid,
     input  place_done_t              dma_track_done,
+    input  logic        [GROUPS-1:0] groups_epoch_low,
     input  logic                     dma_track_error_valid,
     input  group_t                   dma_track_error_group,
     input  logic        [GROUPS-1:0] regs_track_grp_open,
@@ -59,16 +60,17 @@ module sal_tracker_issue
   logic        [              GROUPS-1:0] busy;
   logic                                   gate;
 
-  // The done queue never fills, and a control event carries only the fields
-  // the tracker acts on.
+  // The done queue never fills, and a control event or a done event carries
+  // only the fields the tracker acts on.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                   done_in_ready;
   logic        [$clog2(DONE_DEPTH+1)-1:0] done_count;
   ctl_evt_t                               ctl_head;
+  place_done_t                            done_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                   done_valid;
-  place_done_t                            done_head;
+  logic                                   done_stale;
 
   logic        [              GROUPS-1:0] open_pend_q;
   logic        [              GROUPS-1:0] close_pend_q;
@@ -157,19 +159,22 @@ module sal_tracker_issue
   // PLACEMENT DONE QUEUE
   // A placement counts as outstanding until its done event leaves this
   // queue, and outstanding placements are limited to the queue depth, so the
-  // queue never fills.
-  sal_fifo #(
-      .WIDTH($bits(place_done_t)),
-      .DEPTH(DONE_DEPTH)
+  // queue never fills. A done event the host DMA marks stale stays stale.
+  sal_fifo_stale #(
+      .ENTRY_T(place_done_t),
+      .DEPTH  (DONE_DEPTH)
   ) u_done_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .epoch_low(groups_epoch_low),
       .in_valid (dma_track_done_valid),
       .in_ready (done_in_ready),
       .in_data  (dma_track_done),
+      .in_stale (dma_track_done.stale),
       .out_valid(done_valid),
       .out_ready(issue_done_pop),
       .out_data (done_head),
+      .out_stale(done_stale),
       .count    (done_count)
   );
 
@@ -241,10 +246,10 @@ module sal_tracker_issue
 
   // ARRIVAL ORDER
   // Segments and control frames go in the order the frame receiver queued
-  // them. The control head is the older one exactly when every segment
-  // queued before it has left the segment queue, so a segment that waits for
-  // a sweep holds back the control frames behind it, whatever their group.
-  assign ctl_first = rx_track_ctl_valid && (rx_track_ctl.seg_seq == seg_taken);
+  // them. The control head is the older one exactly when every frame queued
+  // before it has been taken, so a segment that waits for a sweep holds back
+  // the control frames behind it, whatever their group.
+  assign ctl_first = rx_track_ctl_valid && (rx_track_ctl.seg_seq == frames_taken);
 
   // Against an expiry, each head remembers which other heads were already
   // waiting when it came. Heads that come together go segment, then control,
@@ -312,6 +317,7 @@ module sal_tracker_issue
       issue_event.psn   = done_head.psn;
       issue_event.block = block_idx(done_head.psn);
       issue_event.epoch = done_head.epoch;
+      issue_event.stale = done_stale;
       issue_event.error = done_head.error;
     end else if (pick_sweep) begin
       issue_event.kind  = EV_SWEEP;
@@ -326,6 +332,7 @@ module sal_tracker_issue
       issue_event.flags  = ctl_head.flags;
       issue_event.bitmap = ctl_head.bitmap;
       issue_event.epoch  = ctl_head.epoch;
+      issue_event.stale  = ctl_head.stale;
       issue_event.swept  = ctl_swept_q;
     end else if (pick_exp) begin
       issue_event.kind  = EV_EXP;
@@ -341,6 +348,7 @@ module sal_tracker_issue
       issue_event.len      = rx_track_seg.len;
       issue_event.buf_slot = rx_track_seg.slot;
       issue_event.epoch    = rx_track_seg.epoch;
+      issue_event.stale    = rx_track_seg.stale;
       issue_event.resumed  = seg_resumed_q;
       issue_event.swept    = seg_swept_q;
     end

@@ -64,6 +64,7 @@ package sal_tracker_pkg;
     buf_slot_t          buf_slot;
     logic [WHEEL_W-1:0] slot;
     epoch_t             epoch;
+    logic               stale;     // its group's epoch moved while it waited
     logic               error;
     logic               resumed;   // segment issued again, already counted
     logic               swept;     // issued again after its own sweep

@@ -34,18 +34,24 @@ module sal_tracker_place
   place_done_t                     done_seen;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic        [       GROUPS-1:0] epoch_low;
   logic                            head_valid;
   place_job_t                      head;
+  logic                            head_marked;
   logic                            head_stale;
   logic                            head_pop;
   logic                            head_drop;
 
   logic                            lost_queue_valid;
   lost_req_t                       lost_queue_head;
+  logic                            lost_queue_marked;
+  logic                            lost_queue_moved;
   logic                            lost_queue_pop;
   logic                            lost_valid_q;
   lost_req_t                       lost_q;
   lost_req_t                       lost_d;
+  logic                            lost_marked_q;
+  logic                            lost_moved;
   logic                            lost_stale;
   logic                            lost_ready;
   logic                            lost_retire;
@@ -63,44 +69,69 @@ module sal_tracker_place
 
   assign done_seen = dma_track_done;
 
+  for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
+    assign epoch_low[g] = groups_epoch[g][0];
+  end
+
   // ACCEPTED SEGMENTS
-  sal_fifo #(
-      .WIDTH($bits(place_job_t)),
-      .DEPTH(PLACE_DEPTH)
+  // A job behind another group's job can wait while its own group is closed
+  // and opened many times, so it keeps a mark of every epoch step.
+  sal_fifo_stale #(
+      .ENTRY_T(place_job_t),
+      .DEPTH  (PLACE_DEPTH)
   ) u_place_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .epoch_low(epoch_low),
       .in_valid (pipe_place_push),
       .in_ready (place_in_ready),
       .in_data  (pipe_place_job),
+      .in_stale (1'b0),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
+      .out_stale(head_marked),
       .count    (place_pipe_count)
   );
 
   // A job of a closed or stopped group is dropped here and its buffer slot freed.
-  assign head_stale = head.epoch != groups_epoch[head.group];
+  assign head_stale = head_marked || (head.epoch != groups_epoch[head.group]);
   assign head_drop  = head_valid && head_stale && !pipe_place_free_valid;
   assign head_pop   = load_fifo || head_drop;
 
   // LOST RECORDS
-  sal_fifo #(
-      .WIDTH($bits(lost_req_t)),
-      .DEPTH(LOST_DEPTH)
+  // LOST requests are not counted against the group's disable, so they too
+  // keep a mark of every epoch step while they wait.
+  sal_fifo_stale #(
+      .ENTRY_T(lost_req_t),
+      .DEPTH  (LOST_DEPTH)
   ) u_lost_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .epoch_low(epoch_low),
       .in_valid (pipe_place_lost_push),
       .in_ready (lost_in_ready),
       .in_data  (pipe_place_lost),
+      .in_stale (1'b0),
       .out_valid(lost_queue_valid),
       .out_ready(lost_queue_pop),
       .out_data (lost_queue_head),
+      .out_stale(lost_queue_marked),
       .count    (place_pipe_lost_count)
   );
 
-  assign lost_stale     = lost_q.epoch != groups_epoch[lost_q.group];
+  assign lost_queue_moved = lost_queue_head.epoch[0] != epoch_low[lost_queue_head.group];
+  assign lost_moved       = lost_q.epoch[0] != epoch_low[lost_q.group];
+
+  sal_reg u_lost_marked (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (lost_queue_pop || (lost_moved && !lost_marked_q)),
+      .d    (!lost_queue_pop || lost_queue_marked || lost_queue_moved),
+      .q    (lost_marked_q)
+  );
+
+  assign lost_stale     = lost_marked_q || (lost_q.epoch != groups_epoch[lost_q.group]);
   assign lost_ready     = lost_valid_q && !lost_stale && (lost_q.mask != '0);
   assign lost_retire    = lost_valid_q && (lost_stale || (lost_q.mask == '0));
   assign lost_queue_pop = lost_queue_valid && (!lost_valid_q || lost_retire);
@@ -148,6 +179,8 @@ module sal_tracker_place
   // event leaves the done queue, so that queue can never overflow. The
   // queue drains only while its group is out of the pipeline, so during a
   // sweep the done events of LOST records arrive faster than they leave.
+  // A job still offered here when its group is closed or opened again is
+  // dropped by the host DMA, which watches the enable bit itself.
   assign out_take = !out_valid_q || dma_track_place_ready;
   assign room = outstanding_q < OUTSTANDING_W'(DONE_DEPTH);
   assign load_fifo = out_take && room && head_valid && !head_stale && (!lost_ready || !prefer_lost_q);

@@ -535,12 +535,25 @@ module sal_dma_place
   assign place_error_count = error_count_q;
 
   // RETIREMENT
-  logic retire;
-  logic done_error;
-  logic done_valid_q;
+  // An entry closed, reopened or stopped by another entry's error tells the
+  // tracker so, because the tracker's epoch can have come round again by
+  // the time the last of its writes is answered.
+  logic        retire;
+  logic        done_error;
+  logic        done_valid_q;
+  place_done_t done_d;
 
   assign retire     = b_record || drop_retire;
   assign done_error = entry_error_q[track_entry] || (b_record && stop_now);
+
+  always_comb begin
+    done_d       = '0;
+    done_d.group = head_job.group;
+    done_d.psn   = head_job.psn;
+    done_d.epoch = head_job.epoch;
+    done_d.stale = entry_stale_q[track_entry] && !done_error;
+    done_d.error = done_error;
+  end
 
   sal_reg u_done_valid (
       .clk  (clk),
@@ -551,11 +564,11 @@ module sal_dma_place
   );
 
   sal_reg_nr #(
-      .WIDTH(GROUP_W + PSN_W + EPOCH_W + 1)
+      .WIDTH($bits(place_done_t))
   ) u_done (
       .clk(clk),
       .en (retire),
-      .d  ({head_job.group, head_job.psn, head_job.epoch, done_error}),
+      .d  (done_d),
       .q  (dma_track_done)
   );
 

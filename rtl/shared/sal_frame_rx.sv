@@ -122,6 +122,7 @@ module sal_frame_rx
   ctl_evt_t                                  check_evt;
   len_t                                      check_len;
   epoch_t                                    check_epoch;
+  logic                                      check_stale;
   logic                                      check_segment;
   logic                                      check_up;
   logic                                      check_down;
@@ -163,7 +164,7 @@ module sal_frame_rx
   logic                                      stat_valid_q;
   rx_seg_t                                   seg_d;
   ctl_evt_t                                  ctl_d;
-  seg_seq_t                                  seg_pushed_q;
+  seg_seq_t                                  track_queued_q;
 
   // INPUT STAGE
   // After reset the stream is entered only at a frame boundary: an idle
@@ -278,6 +279,7 @@ module sal_frame_rx
       .check_rx_evt        (check_evt),
       .check_rx_len        (check_len),
       .check_rx_epoch      (check_epoch),
+      .check_rx_stale      (check_stale),
       .check_rx_segment    (check_segment),
       .check_rx_up         (check_up),
       .check_rx_down       (check_down)
@@ -551,7 +553,7 @@ module sal_frame_rx
   always_comb begin
     ctl_d = check_evt;
     ctl_d.epoch = check_epoch;
-    ctl_d.seg_seq = seg_pushed_q;
+    ctl_d.seg_seq = track_queued_q;
   end
   logic up_push_ready;
 
@@ -581,57 +583,86 @@ module sal_frame_rx
   assign seg_d.len = check_len;
   assign seg_d.slot = tail_s3_q.slot;
   assign seg_d.epoch = check_epoch;
-  assign rx_aggr_seg_seq = seg_pushed_q;
+  assign seg_d.stale = 1'b0;  // marked by the segment queue
+  assign rx_aggr_seg_seq = track_queued_q;
 
   if (RECEIVER) begin : g_receiver_queues
-    logic [CTL_COUNT_W-1:0] down_count;
-    logic [SEG_COUNT_W-1:0] seg_count;
-    logic                   unused_count;
+    logic     [     GROUPS-1:0] epoch_low;
+    logic     [CTL_COUNT_W-1:0] down_count;
+    logic     [SEG_COUNT_W-1:0] seg_count;
+    logic                       unused_count;
+    ctl_evt_t                   down_head;
+    logic                       down_head_stale;
+    rx_seg_t                    seg_head;
+    logic                       seg_head_stale;
 
-    sal_fifo #(
-        .WIDTH($bits(ctl_evt_t)),
-        .DEPTH(CTL_DEPTH)
+    // A frame queued for the tracker is stale once its group's epoch moves,
+    // however long it waits.
+    for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
+      assign epoch_low[g] = track_rx_epoch[g][0];
+    end
+
+    sal_fifo_stale #(
+        .ENTRY_T(ctl_evt_t),
+        .DEPTH  (CTL_DEPTH)
     ) u_down_queue (
         .clk      (clk),
         .rst_n    (rst_n),
+        .epoch_low(epoch_low),
         .in_valid (push_down),
         .in_ready (down_queue_ready),
         .in_data  (ctl_d),
+        .in_stale (check_stale),
         .out_valid(rx_down_ctl_valid),
         .out_ready(down_rx_ctl_ready),
-        .out_data (rx_down_ctl),
+        .out_data (down_head),
+        .out_stale(down_head_stale),
         .count    (down_count)
     );
+
+    always_comb begin
+      rx_down_ctl       = down_head;
+      rx_down_ctl.stale = down_head_stale;
+    end
 
     assign down_full = down_count == CTL_COUNT_W'(CTL_DEPTH);
 
     // One entry per slot, so a committed segment always finds room.
-    sal_fifo #(
-        .WIDTH($bits(rx_seg_t)),
-        .DEPTH(SEG_DEPTH)
+    sal_fifo_stale #(
+        .ENTRY_T(rx_seg_t),
+        .DEPTH  (SEG_DEPTH)
     ) u_seg_queue (
         .clk      (clk),
         .rst_n    (rst_n),
+        .epoch_low(epoch_low),
         .in_valid (push_seg),
         .in_ready (seg_queue_ready),
         .in_data  (seg_d),
+        .in_stale (check_stale),
         .out_valid(rx_track_seg_valid),
         .out_ready(track_rx_seg_ready),
-        .out_data (rx_track_seg),
+        .out_data (seg_head),
+        .out_stale(seg_head_stale),
         .count    (seg_count)
     );
 
-    assign unused_count = ^seg_count;
+    always_comb begin
+      rx_track_seg       = seg_head;
+      rx_track_seg.stale = seg_head_stale;
+    end
 
-    // Segments queued so far, stamped on each control event behind them
+    assign unused_count = ^{seg_count, down_head.stale, seg_head.stale};
+
+    // Frames queued for the tracker so far (segments, CONFIRMs and SYNCs),
+    // stamped on each control event behind them
     sal_reg #(
         .WIDTH(SEG_SEQ_W)
-    ) u_seg_pushed (
+    ) u_track_queued (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (push_seg),
-        .d    (seg_pushed_q + 1'b1),
-        .q    (seg_pushed_q)
+        .en   (push_seg || push_down),
+        .d    (track_queued_q + 1'b1),
+        .q    (track_queued_q)
     );
   end else begin : g_source_queues
     logic unused_ports;
@@ -643,7 +674,7 @@ module sal_frame_rx
     assign down_full = 1'b0;
     assign down_queue_ready = 1'b0;
     assign seg_queue_ready = 1'b0;
-    assign seg_pushed_q = '0;
+    assign track_queued_q = '0;
     assign unused_ports = ^{
       down_rx_ctl_ready,
       track_rx_seg_ready,
@@ -654,7 +685,8 @@ module sal_frame_rx
       seg_d,
       alloc_try,
       drop_slot,
-      push_down
+      push_down,
+      check_stale
     };
   end
 

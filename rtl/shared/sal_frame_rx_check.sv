@@ -18,6 +18,7 @@ module sal_frame_rx_check
     output ctl_evt_t check_rx_evt,
     output len_t check_rx_len,
     output epoch_t check_rx_epoch,
+    output logic check_rx_stale,  // the group's epoch has moved since the check
     output logic check_rx_segment,
     output logic check_rx_up,
     output logic check_rx_down
@@ -144,6 +145,18 @@ module sal_frame_rx_check
         check_rx_up,
         check_rx_down
       })
+  );
+
+  // The frame's end can come a whole segment after the check. The epoch only
+  // steps by one, so a flip of its low bit in any cycle meanwhile shows that
+  // the group was closed or stopped.
+  sal_reg u_stale (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rx_check_go || (!check_rx_stale
+          && (check_rx_epoch[0] != rx_check_epoch[check_rx_evt.group][0]))),
+      .d    (!rx_check_go),
+      .q    (check_rx_stale)
   );
 
   sal_reg_nr #(

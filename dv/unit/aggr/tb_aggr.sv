@@ -64,14 +64,17 @@ module tb_aggr_bench;
   typedef struct {
     ctl_evt_t evt;
     int       delay;  // cycles after the previous frame was offered
-    int       stamp;  // segments queued to the tracker before the frame
+    int       stamp;  // frames queued to the tracker before the frame
   } rx_item_t;
 
   typedef struct {
     int   group;
     seq_t high;
     bit   last;
-    int   index;  // place in the segment stream
+    bit   sync;   // a SYNC, which raises h without a DATA
+    bit   joins;  // sets a joining group's base, whose first own ACK is own
+    seq_t own;
+    int   index;  // place in the stream of frames to the tracker
   } data_item_t;
 
   typedef struct {
@@ -191,14 +194,18 @@ module tb_aggr_bench;
   rx_item_t rx_queue[$];
   int rx_stamp;  // stamp of the frame now offered
   int rx_offer_cycle;
-  // The data queue stands for the tracker's segment queue. A DATA counts as
-  // queued when it is pushed and as taken when it reaches the ports, and the
-  // tracker leaves seg_keep of them queued, as it does while placement has no
-  // room.
+  // The data queue stands for the tracker's segment and control queues. A
+  // DATA or SYNC counts as queued when it is pushed and as taken when it
+  // reaches the ports, and the tracker leaves seg_keep of them queued, as it
+  // does while placement has no room. A frame that sets a joining group's
+  // base holds the count until the group's first own ACK is out.
   int seg_queued;
   int seg_taken;
   int seg_keep;
+  int count_hold;
   seg_seq_t seg_taken_count;
+  bit join_owed[GROUPS];  // a joining frame was taken, its own ACK not yet out
+  seq_t join_value[GROUPS];
   bit rx_accepted;
   nack_t own_nack_queue[$];
   bit own_nack_accepted;
@@ -611,13 +618,30 @@ module tb_aggr_bench;
     return high;
   endfunction
 
+  // Whether a frame queued before the stamp sets the joining group's base
+  function automatic bit joins_before(input int g, input int stamp);
+    if (join_owed[g]) return 1'b1;
+    foreach (data_queue[index]) begin
+      if (data_queue[index].index < stamp && data_queue[index].group == g && data_queue[index].joins) begin
+        join_value[g] = data_queue[index].own;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit model_child_ack(input int g, input int c, input seq_t value,
                                          input bit partial, input int stamp);
     seq_t next_high;
     next_high = high_after(g, stamp) + 1'b1;
     if (m_join[g] && !m_own_known[g]) begin
-      m_stat[ST_ACK_IGNORED]++;
-      return 1'b0;
+      // An ACK behind the frame that sets the base is judged once the base is
+      // known.
+      if (!joins_before(g, stamp)) begin
+        m_stat[ST_ACK_IGNORED]++;
+        return 1'b0;
+      end
+      model_own_ack(g, join_value[g]);
     end
     if (value != next_high && !earlier(value, next_high)) begin
       m_stat[ST_ACK_IGNORED]++;
@@ -901,6 +925,8 @@ module tb_aggr_bench;
     seg_taken = 0;
     seg_taken_count = '0;
     seg_keep = 0;
+    count_hold = 0;
+    for (int g = 0; g < GROUPS; g++) join_owed[g] = 1'b0;
     rx_stamp = 0;
     sync_queue.delete();
     sw_queue.delete();
@@ -1338,11 +1364,28 @@ module tb_aggr_bench;
     data_valid = 1'b0;
     if (data_queue.size() > seg_keep) begin
       data_item = data_queue.pop_front();
-      data_valid = 1'b1;
-      data_group = group_t'(data_item.group);
-      data_last = data_item.last;
+      if (data_item.sync) begin
+        sync_queue.push_back(data_item.group);
+      end else begin
+        data_valid = 1'b1;
+        data_group = group_t'(data_item.group);
+        data_last = data_item.last;
+      end
       highest[data_item.group] = psn_t'(data_item.high);
       seg_taken++;
+      if (data_item.joins) begin
+        group_psn_t own;
+        own.group = group_t'(data_item.group);
+        own.psn = psn_t'(data_item.own);
+        w_own[data_item.group] = data_item.own;
+        own_ack_queue.push_front(own);
+        join_owed[data_item.group] = 1'b1;
+        count_hold = 2;
+      end
+    end
+    if (count_hold != 0) begin
+      count_hold--;
+    end else begin
       seg_taken_count = seg_seq_t'(seg_taken);
     end
     sync_valid = 1'b0;
@@ -1414,7 +1457,10 @@ module tb_aggr_bench;
         );
       model_nack(PORT_OWN, int'(own_nack.group), seq_t'(own_nack.base), own_nack.bitmap);
     end
-    if (own_ack_valid) model_own_ack(int'(own_ack.group), seq_t'(own_ack.psn));
+    if (own_ack_valid) begin
+      join_owed[own_ack.group] = 1'b0;
+      model_own_ack(int'(own_ack.group), seq_t'(own_ack.psn));
+    end
     if (data_valid) model_data(int'(data_group), data_last);
     if (sync_valid) model_sync(int'(sync_group));
     if (req_valid) model_sw_issue(sw_current);
@@ -1517,9 +1563,31 @@ module tb_aggr_bench;
     item.group = g;
     item.high  = high;
     item.last  = last;
+    item.sync  = 1'b0;
+    item.joins = 1'b0;
+    item.own   = '0;
     item.index = seg_queued;
     seg_queued++;
     data_queue.push_back(item);
+  endfunction
+
+  // A SYNC s or a DATA taken by the tracker, which raises h to high and in
+  // join mode may set the base, whose first own ACK is own.
+  function automatic void push_tracker_frame(input int g, input seq_t high, input bit sync, input bit joins,
+                                             input seq_t own);
+    data_item_t item;
+    w_high[g] = high;
+    if (earlier(w_src[g], high + 1'b1)) w_src[g] = high + 1'b1;
+    item.group = g;
+    item.high  = high;
+    item.last  = 1'b0;
+    item.sync  = sync;
+    item.joins = joins;
+    item.own   = own;
+    item.index = seg_queued;
+    seg_queued++;
+    data_queue.push_back(item);
+    if (joins) join_value[g] = own;
   endfunction
 
   function automatic void push_sync(input int g);
@@ -2702,6 +2770,67 @@ module tb_aggr_bench;
     settle();
   endtask
 
+  // The child's ACK of s arrives right behind k DATA and a SYNC s, which
+  // still wait in the tracker's queues. The SYNC raises h to s - 1, so the
+  // ACK is taken. A SYNC or DATA that sets a joining group's base must also
+  // be taken, with its first own ACK out, before the ACK behind it is judged.
+  task automatic case_ack_after_sync();
+    seq_t base;
+    seq_t sync_psn;
+    int   ignored;
+    if (trace) $display("trace %0d/%0d: case_ack_after_sync", cycle, now_tick);
+    base = 24'h00003d;
+    open_group(9, base, 8'b0000_0001, 1'b0);
+    child_ack(9, 0, base);
+    settle();
+    for (int count = 1; count <= 6; count++) begin
+      for (int gap = 1; gap <= 5; gap++) begin
+        ignored  = seen_stat[ST_ACK_IGNORED];
+        seg_keep = count + 1;
+        for (int k = 0; k < count; k++) push_data(9, base + seq_t'(k), 1'b0);
+        sync_psn = base + seq_t'(count + gap);
+        push_tracker_frame(9, sync_psn - 1'b1, 1'b1, 1'b0, '0);
+        run(gap);
+        child_ack(9, 0, sync_psn);
+        run(40);
+        seg_keep = 0;
+        base = sync_psn;
+        push_own_ack(9, base);
+        settle();
+        check(seen_stat[ST_ACK_IGNORED] == ignored, $sformatf(
+              "ack after sync: ACK of SYNC %0d behind %0d DATA ignored", gap, count));
+        check(m_ack[9][0] == base, $sformatf(
+              "ack after sync: model took the ACK of SYNC %0d behind %0d DATA", gap, count));
+      end
+    end
+    check_rest("ack after sync");
+    close_group(9);
+    settle();
+
+    for (int round = 0; round < 2; round++) begin
+      bit by_sync;
+      by_sync = round == 1;
+      base = by_sync ? 24'h000143 : 24'h000141;
+      open_group(8, 24'h000100, 8'b0000_0001, 1'b1);
+      settle();
+      ignored  = seen_stat[ST_ACK_IGNORED];
+      seg_keep = 1;
+      push_tracker_frame(8, by_sync ? base - 1'b1 : base, by_sync, 1'b1, base);
+      run(4);
+      child_ack(8, 0, by_sync ? base : base + 1'b1);
+      run(40);
+      seg_keep = 0;
+      settle();
+      check(seen_stat[ST_ACK_IGNORED] == ignored, $sformatf(
+            "ack after sync: ACK behind the joining %s ignored", by_sync ? "SYNC" : "DATA"));
+      check(m_known[8][0], $sformatf("ack after sync: child reported behind the joining %s",
+                                     by_sync ? "SYNC" : "DATA"));
+      check_rest("ack after joining");
+      close_group(8);
+      settle();
+    end
+  endtask
+
   task automatic case_reset();
     if (trace) $display("trace %0d/%0d: case_reset", cycle, now_tick);
     active.push_back(10);
@@ -2738,6 +2867,7 @@ module tb_aggr_bench;
     case_burst();
     case_close_pending();
     case_ack_after_data();
+    case_ack_after_sync();
     case_reset();
   endtask
 

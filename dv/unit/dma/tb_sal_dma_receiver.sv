@@ -59,6 +59,7 @@ module tb_sal_dma_receiver;
     bit                           accepted;
     bit                           stale;  // taken after its group was closed
     bit                           old;  // taken or left over from before a close or open
+    bit                           marked;  // taken stale, or its group closed, opened or stopped since
     bit                           failed;  // its payload write failed and stopped the group
     bit                           record_stop;  // its record write failed and stopped the group
     int                           stop_writes;  // write addresses taken when its group stopped
@@ -287,6 +288,8 @@ module tb_sal_dma_receiver;
   logic            [GROUPS-1:0] close_next = '0;
   logic            [GROUPS-1:0] open_next = '0;
   int unsigned                  dropped_jobs = 0;
+  int unsigned                  stale_done = 0;  // completions marked stale
+  int unsigned                  stale_before;
   bit                           group_stopped        [   GROUPS];
   longint unsigned              stopped_at           [   GROUPS];
   bit                           recovering           [   GROUPS];
@@ -501,6 +504,7 @@ module tb_sal_dma_receiver;
       if (group_stopped[presented.group]) begin
         presented.stale = 1'b1;
       end
+      presented.marked = presented.stale;
       if (presented.stale) begin
         presented.no_record  = 1'b1;
         presented.no_payload = 1'b1;
@@ -759,6 +763,9 @@ module tb_sal_dma_receiver;
   endfunction
 
   function automatic void monitor_done();
+    if (track_done_valid) begin
+      stale_done += int'(track_done.stale);
+    end
     if (track_done_valid && retire_order.size() != 0 && retire_order[0].no_record) begin
       place_job owner;
       owner = retire_order.pop_front();
@@ -767,6 +774,11 @@ module tb_sal_dma_receiver;
             && track_done.error == (owner.failed && !owner.old),
           $sformatf("completion %p for job %0d of a closed or stopped group", track_done, owner.id
           ));
+      // The tracker's epoch may have come round again, so the completion
+      // says that the job's group was closed, opened or stopped.
+      check(track_done.stale == (owner.marked && !track_done.error), $sformatf(
+            "completion of job %0d of a closed or stopped group marked stale %0d", owner.id,
+            track_done.stale));
       if (owner.failed) begin
         error_jobs++;
       end
@@ -804,6 +816,8 @@ module tb_sal_dma_receiver;
             track_done.group == expected.job.group && track_done.psn == expected.job.psn
               && track_done.epoch == expected.job.epoch && track_done.error == failed_job,
             $sformatf("completion %p for job %0d", track_done, expected.job.id));
+        check(track_done.stale == (expected.job.marked && !failed_job), $sformatf(
+              "completion of job %0d marked stale %0d", expected.job.id, track_done.stale));
         check_memory(expected.job);
         if (failed_job) begin
           error_jobs++;
@@ -858,7 +872,8 @@ module tb_sal_dma_receiver;
   function automatic void mark_closed(group_t group);
     foreach (open_jobs[index]) begin
       if (open_jobs[index].group == group && open_jobs[index].accepted) begin
-        open_jobs[index].old = 1'b1;
+        open_jobs[index].old    = 1'b1;
+        open_jobs[index].marked = 1'b1;
       end
     end
     foreach (record_order[index]) begin
@@ -911,6 +926,11 @@ module tb_sal_dma_receiver;
     end
     group_stopped[group] = 1'b1;
     stopped_at[group] = cycle;
+    foreach (open_jobs[index]) begin
+      if (open_jobs[index].group == group && open_jobs[index].accepted) begin
+        open_jobs[index].marked = 1'b1;
+      end
+    end
     stop_expected.push_back(cycle + 2);
     stop_group_expected.push_back(group);
     stops++;
@@ -1282,6 +1302,28 @@ module tb_sal_dma_receiver;
     groups_used = GROUPS;
     check(dropped_jobs >= 12, $sformatf("reopen: %0d jobs dropped in 12 closes", dropped_jobs));
     $display("reopen: %0d jobs of closed groups retired without a record", dropped_jobs);
+
+    // Sixteen closes and opens of a group while its jobs wait for their write
+    // responses, which brings a four-bit epoch round to theirs. Every one of
+    // them completes marked stale.
+    stale_before = stale_done;
+    u_mem.latency_min = 1500;
+    u_mem.latency_max = 1500;
+    groups_used = 1;
+    run_jobs(4);
+    tracker_on = 1'b0;
+    repeat (20) @(posedge clk);
+    for (int restart = 0; restart < 16; restart++) begin
+      @(negedge clk);
+      close_next[0] = 1'b1;
+      repeat (30) @(negedge clk);
+      open_next[0] = 1'b1;
+      repeat (30) @(negedge clk);
+    end
+    drain("sixteen restarts");
+    groups_used = GROUPS;
+    check(stale_done - stale_before >= 4, $sformatf(
+          "sixteen restarts: %0d completions marked stale", stale_done - stale_before));
     job_pct = 50;
     u_mem.latency_min = 2;
     u_mem.latency_max = 40;

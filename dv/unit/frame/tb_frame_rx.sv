@@ -141,7 +141,7 @@ module tb_frame_rx #(
   int                            release_slots    [        $];  // freed while the others are held
   int                            slots_peak;
   int                            block_takes      [BLOCK_SLOTS];  // by slots of the block, minus one
-  int                            segments_passed;  // stamped on the control events behind them
+  int                            segments_passed;  // segments, CONFIRMs and SYNCs, stamped on the control events behind them
   int                            up_inflight;
   int                            up_held;
   int                            down_inflight;
@@ -533,7 +533,10 @@ module tb_frame_rx #(
           segments_passed++;
         end
         KIND_UP: expected_up.push_back(frame);
-        default: expected_down.push_back(frame);
+        default: begin
+          expected_down.push_back(frame);
+          segments_passed++;
+        end
       endcase
     end else begin
       frame.stat = frame.reason;

@@ -5,6 +5,7 @@ rtl/common/sal_reset_sync.sv
 rtl/common/sal_ram_1p.sv
 rtl/common/sal_ram_2p.sv
 rtl/common/sal_fifo.sv
+rtl/common/sal_fifo_stale.sv
 rtl/common/sal_skid.sv
 rtl/common/sal_timebase.sv
 rtl/common/sal_held.sv
@@ -19,6 +20,7 @@ rtl/receiver/sal_tracker_decide.sv
 rtl/receiver/sal_tracker_pipe.sv
 rtl/receiver/sal_tracker.sv
 dv/checkers/sal_fifo_checker.sv
+dv/checkers/sal_fifo_stale_checker.sv
 dv/checkers/sal_skid_checker.sv
 dv/checkers/sal_ram_1p_checker.sv
 dv/checkers/sal_ram_2p_checker.sv

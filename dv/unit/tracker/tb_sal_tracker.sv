@@ -401,13 +401,15 @@ module tb_sal_tracker;
   endfunction
 
   // MODEL EVENTS
-  function automatic void model_segment(input rx_seg_t s);
+  // An event is of an older epoch when its group was closed or stopped since
+  // it was stamped, counted in full here, however many times that was.
+  function automatic void model_segment(input rx_seg_t s, input int epoch);
     int g;
     int p;
     g = s.group;
     p = s.psn;
     clear_actions();
-    if (s.epoch != epoch_t'(m_epoch[g])) begin
+    if (epoch != m_epoch[g]) begin
       // Checked before the group was closed
       free_expected[s.slot]++;
       return;
@@ -472,13 +474,13 @@ module tb_sal_tracker;
     flush_actions(g);
   endfunction
 
-  function automatic void model_control(input ctl_evt_t c);
+  function automatic void model_control(input ctl_evt_t c, input int epoch);
     int g;
     int k;
     logic [63:0] missing;
     g = c.group;
     clear_actions();
-    if (c.epoch != epoch_t'(m_epoch[g])) begin
+    if (epoch != m_epoch[g]) begin
       // Checked before the group was closed
       return;
     end
@@ -608,9 +610,11 @@ module tb_sal_tracker;
         ids.push_back(id);
       end
     end
+    // LOST is counted as a record goes out, so one not yet out may never count.
     foreach (ids[i]) begin
       lost_optional[ids[i]] = 1'b1;
       lost_expected.delete(ids[i]);
+      stat_expected[ST_LOST]--;
     end
   endfunction
 
@@ -657,8 +661,14 @@ module tb_sal_tracker;
   // DRIVERS
   rx_seg_t     seg_queue           [$];
   ctl_evt_t    ctl_queue           [$];
+  int          seg_queue_epoch     [$];  // full epoch of the group when each was sent
+  int          ctl_queue_epoch     [$];
+  int          seg_epoch_full;  // that of the segment presented
+  int          ctl_epoch_full;
   expiry_t     exp_queue           [$];
   place_done_t done_queue          [$];
+  int          done_queue_epoch    [$];  // full epoch of each job's group
+  int          done_dut_epoch      [$];  // the same, of done events driven and not yet written back
   longint      done_due            [$];
   int          seg_gap;
   int          place_ready_percent;
@@ -669,12 +679,16 @@ module tb_sal_tracker;
   longint      ctl_release;
   int          ctl_segs_before     [$];  // segments sent before each queued control event
   int          segs_sent;
+  int          ctls_sent;
+  int          ctls_taken;
   int          segs_presented;
   int          ctl_head_before;  // segments sent before the control event presented
   int          segs_taken;
   int          dones_driven;
   int          dones_taken;
   bit          lost_recorded       [longint];
+  int          lost_group_seen     [GROUPS];  // LOST records offered, per group
+  int          ok_group_seen       [GROUPS];  // placements offered, per group
   int          slipped;  // reads held back by a write back
   bit          monitor_on;
   bit          seg_due;
@@ -695,7 +709,7 @@ module tb_sal_tracker;
           sal_tracker_pkg::EV_DONE: begin
             dones_taken++;
             model_done(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn,
-                       u_dut.u_pipe.s4_q.ev.epoch, u_dut.u_pipe.s4_q.ev.error);
+                       done_dut_epoch.pop_front(), u_dut.u_pipe.s4_q.ev.error);
           end
           sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s4_q.ev.group);
           sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s4_q.ev.group);
@@ -729,11 +743,12 @@ module tb_sal_tracker;
 
       if (seg_valid && seg_ready) begin
         segs_taken++;
-        model_segment(seg);
+        model_segment(seg, seg_epoch_full);
         seg_counted_beyond = 1'b0;
       end
       if (ctl_valid && ctl_ready) begin
-        model_control(ctl);
+        ctls_taken++;
+        model_control(ctl, ctl_epoch_full);
         ctl_swept = 1'b0;
       end
       if (exp_valid && exp_ready) begin
@@ -780,6 +795,7 @@ module tb_sal_tracker;
               "record of group %0d PSN %0d at or beyond the ring limit", place.group, place.psn));
         recorded[id] = 1'b1;
         if (place.status == CPL_OK) begin
+          ok_group_seen[place.group]++;
           if (ok_expected.exists(id)) begin
             check(place == ok_expected[id], $sformatf(
                   "placement of group %0d PSN %0d", place.group, place.psn));
@@ -793,16 +809,21 @@ module tb_sal_tracker;
         end else begin
           check(place.status == CPL_LOST && place.len == '0, "LOST record shape");
           lost_recorded[id] = 1'b1;
+          lost_group_seen[place.group]++;
           if (lost_expected.exists(id)) begin
             lost_expected.delete(id);
           end else begin
             check(lost_optional.exists(id), $sformatf(
                   "unexpected LOST record group %0d PSN %0d", place.group, place.psn));
             lost_optional.delete(id);
+            stat_expected[ST_LOST]++;
           end
         end
         done_queue.push_back('{group: place.group, psn: place.psn, epoch: place.epoch,
-                             error: 1'b0});
+                             stale: 1'b0, error: 1'b0});
+        // The job was stamped in the latest epoch with its low bits.
+        done_queue_epoch.push_back(m_epoch[place.group]
+                                   - ((m_epoch[place.group] - int'(place.epoch)) & ((1 << EPOCH_W) - 1)));
         done_due.push_back(cycle + longint'($urandom_range(1, done_latency)));
       end
 
@@ -873,15 +894,23 @@ module tb_sal_tracker;
       seg_due = (ctl_valid && (ctl_head_before > segs_presented))
           || ((ctl_queue.size() != 0) && (cycle >= ctl_release) && (ctl_segs_before[0] > segs_presented));
       seg_behind_ctl = (ctl_queue.size() != 0) && (ctl_segs_before[0] <= segs_presented);
+      // A frame that waits while its group's epoch steps turns stale, as in
+      // the frame receiver's queues.
       if (!(seg_valid && !seg_ready)) begin
         if ((seg_queue.size() != 0) && !seg_behind_ctl
             && (seg_due || ((cycle >= seg_release) && ($urandom_range(0, 99) >= seg_gap)))) begin
-          seg       <= seg_queue.pop_front();
+          rx_seg_t next;
+          next           = seg_queue.pop_front();
+          seg_epoch_full = seg_queue_epoch.pop_front();
+          next.stale     = seg_epoch_full != m_epoch[next.group];
+          seg       <= next;
           seg_valid <= 1'b1;
           segs_presented++;
         end else begin
           seg_valid <= 1'b0;
         end
+      end else if (seg_epoch_full != m_epoch[seg.group]) begin
+        seg.stale <= 1'b1;
       end
       if (!(ctl_valid && !ctl_ready)) begin
         // The frame receiver queues at most SEG_QUEUED segments, so a
@@ -889,12 +918,18 @@ module tb_sal_tracker;
         // before it but the last SEG_QUEUED - 1 is presented.
         if ((ctl_queue.size() != 0) && (cycle >= ctl_release) && ($urandom_range(0, 99) >= seg_gap)
             && (ctl_segs_before[0] - segs_presented < SEG_QUEUED)) begin
-          ctl       <= ctl_queue.pop_front();
+          ctl_evt_t next;
+          next           = ctl_queue.pop_front();
+          ctl_epoch_full = ctl_queue_epoch.pop_front();
+          next.stale     = ctl_epoch_full != m_epoch[next.group];
+          ctl       <= next;
           ctl_valid <= 1'b1;
           ctl_head_before = ctl_segs_before.pop_front();
         end else begin
           ctl_valid <= 1'b0;
         end
+      end else if (ctl_epoch_full != m_epoch[ctl.group]) begin
+        ctl.stale <= 1'b1;
       end
       if (!(exp_valid && !exp_ready)) begin
         if (exp_queue.size() != 0) begin
@@ -907,6 +942,7 @@ module tb_sal_tracker;
       if ((done_queue.size() != 0) && (done_due[0] <= cycle)) begin
         done       <= done_queue.pop_front();
         done_valid <= 1'b1;
+        done_dut_epoch.push_back(done_queue_epoch.pop_front());
         void'(done_due.pop_front());
       end else begin
         done_valid <= 1'b0;
@@ -943,6 +979,7 @@ module tb_sal_tracker;
     s.flags.last = last;
     s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
+    seg_queue_epoch.push_back(m_epoch[g]);
     segs_sent++;
   endtask
 
@@ -956,9 +993,11 @@ module tb_sal_tracker;
     c.bitmap         = bitmap;
     c.flags.released = released;
     c.epoch          = seg_epoch[g];
-    c.seg_seq        = seg_seq_t'(segs_sent);
+    c.seg_seq        = seg_seq_t'(segs_sent + ctls_sent);
     ctl_queue.push_back(c);
+    ctl_queue_epoch.push_back(m_epoch[g]);
     ctl_segs_before.push_back(segs_sent);
+    ctls_sent++;
   endtask
 
   // Fires the timer of a range at the slot the tracker armed it to
@@ -1053,17 +1092,27 @@ module tb_sal_tracker;
     grp_close  = '0;
     seg_queue.delete();
     ctl_queue.delete();
+    seg_queue_epoch.delete();
+    ctl_queue_epoch.delete();
     exp_queue.delete();
     done_queue.delete();
+    done_queue_epoch.delete();
+    done_dut_epoch.delete();
     done_due.delete();
     ctl_segs_before.delete();
     segs_sent      = 0;
+    ctls_sent      = 0;
+    ctls_taken     = 0;
     segs_presented = 0;
     ctl_head_before = 0;
     segs_taken     = 0;
     dones_driven   = 0;
     dones_taken    = 0;
     lost_recorded.delete();
+    for (int g = 0; g < GROUPS; g++) begin
+      lost_group_seen[g] = 0;
+      ok_group_seen[g]   = 0;
+    end
     step(3);
     for (int g = 0; g < GROUPS; g++) begin
       m_mode[g]  = M_CLOSED;
@@ -1112,6 +1161,10 @@ module tb_sal_tracker;
         list.push_back(psn);
       end
     end
+  endfunction
+
+  function automatic bit groups_sweeping(input int g);
+    return u_dut.groups_sweep_active && (int'(u_dut.groups_sweep_group) == g);
   endfunction
 
   task automatic wait_armed(input int g, input int k);
@@ -1898,14 +1951,14 @@ module tb_sal_tracker;
       end
       taken   = 0;
       limit   = 0;
-      at_port = segs_taken;
+      at_port = segs_taken + ctls_taken;
       while ((taken < bursts[i]) && (limit < 2000)) begin
         step(1);
         limit++;
         // The count follows the port one cycle behind.
         check(seg_seq == seg_seq_t'(at_port), $sformatf(
               "segment count: %0d, expected %0d taken at the port", seg_seq, seg_seq_t'(at_port)));
-        at_port = segs_taken;
+        at_port = segs_taken + ctls_taken;
         taken = int'(seg_seq_t'(seg_seq - first));
         if (taken != 0) begin
           check(!earlier(int'(highest[5]), wrap(b + taken - 1)), $sformatf(
@@ -1921,6 +1974,200 @@ module tb_sal_tracker;
     end
   endtask
 
+  // SYNC AHEAD OF A CHILD ACK
+  // A child ACK right behind a SYNC is stamped with every frame queued
+  // before it. The aggregator registers the count of frames taken and h + 1
+  // in the same cycle, so once the count reaches the stamp, h + 1 must cover
+  // the SYNC, and a group that joined on the way must have sent its first
+  // own ACK.
+  task automatic await_stamp(input int g, input int stamp, input int ack_psn, input string what);
+    int  limit;
+    bit  reached;
+    limit   = 0;
+    reached = 1'b0;
+    while (!reached && (limit < 2000)) begin
+      step(1);
+      limit++;
+      if (seg_seq == seg_seq_t'(stamp)) begin
+        reached = 1'b1;
+        check(!earlier(wrap(int'(highest[g]) + 1), ack_psn), $sformatf(
+              "%s: frames counted with h + 1 at %0d, before the child's ACK of %0d", what,
+              wrap(int'(highest[g]) + 1), ack_psn));
+        check(ack_seen_valid[g] || (ack_valid && (int'(ack.group) == g)), $sformatf(
+              "%s: frames counted before the group's first own ACK", what));
+      end
+    end
+    check(reached, $sformatf("%s: count of frames taken reaches the ACK's stamp %0d", what, stamp));
+  endtask
+
+  task automatic test_sync_count();
+    int b;
+    int sync_psn;
+    int list[$];
+    reset_all();
+    open_group(1, 'h3d);
+    compare_state("sync count: group open");
+    b = 'h3d;
+    for (int count = 1; count <= 6; count++) begin
+      for (int gap = 1; gap <= 5; gap++) begin
+        for (int confirm = 0; confirm < 2; confirm++) begin
+          string what;
+          what = $sformatf("sync count: %0d DATA, SYNC %0d on%s", count, gap, confirm ? ", CONFIRM" : "");
+          for (int n = 0; n < count; n++) begin
+            send_seg(1, wrap(b + n));
+          end
+          if (confirm) begin
+            send_ctl(1, OP_CONFIRM, window_start(1), '1);
+          end
+          sync_psn = wrap(b + count + gap);
+          send_ctl(1, OP_SYNC, sync_psn);
+          await_stamp(1, segs_sent + ctls_sent, sync_psn, what);
+          compare_state(what);
+          check(int'(highest[1]) == wrap(sync_psn - 1), $sformatf("%s: highest PSN %0d, expected %0d", what,
+                                                               highest[1], wrap(sync_psn - 1)));
+          missing_list(1, list);
+          foreach (list[i]) begin
+            send_seg(1, list[i], OP_REPAIR);
+          end
+          compare_state({what, ", repaired"});
+          consume(1);
+          b = sync_psn;
+        end
+      end
+    end
+
+    // A joining group takes its base from the SYNC or the DATA ahead of the ACK.
+    open_group(2, 0, 1'b1);
+    send_ctl(2, OP_SYNC, 'h43);
+    await_stamp(2, segs_sent + ctls_sent, 'h43, "sync count: join by SYNC");
+    compare_state("sync count: join by SYNC");
+    open_group(3, 0, 1'b1);
+    send_seg(3, 'h41);
+    await_stamp(3, segs_sent + ctls_sent, 'h42, "sync count: join by DATA");
+    compare_state("sync count: join by DATA");
+  endtask
+
+  // Closes a group, waits for the disable to complete and opens it again.
+  task automatic restart_group(input int g, input int start);
+    int limit;
+    close_group(g);
+    limit = 0;
+    while (!disable_done[g] && (limit < 200)) begin
+      step(1);
+      limit++;
+    end
+    check(disable_done[g], $sformatf("group %0d closed", g));
+    open_group(g, start);
+  endtask
+
+  // OLD RUN'S SYNC AFTER SIXTEEN RESTARTS
+  // Host memory takes no job, so group 3's sweep stalls on its LOST records
+  // and group 2's old SYNC waits behind group 3's segment while group 2 is
+  // restarted sixteen times, which brings its epoch round to the SYNC's.
+  task automatic test_epoch_wrap();
+    int syncs_before;
+    int lost_before;
+    reset_all();
+    open_group(2, 1000);
+    open_group(3, 5000);
+    for (int psn = 1000; psn < 1040; psn++) begin
+      send_seg(2, psn);
+    end
+    send_seg(3, 5000);
+    compare_state("epoch wrap: groups open");
+    place_ready_percent = 0;
+    send_seg(3, 8000);
+    send_ctl(2, OP_SYNC, 3000);
+    step(300);
+    check(groups_sweeping(3) && ctl_valid && !ctl_ready, "epoch wrap: SYNC waits behind a stalled sweep");
+    for (int restart = 0; restart < 16; restart++) begin
+      restart_group(2, 1000);
+    end
+    check(int'(seg_epoch[2]) == (m_epoch[2] % (1 << EPOCH_W)) && (m_epoch[2] == 16),
+          "epoch wrap: group 2's epoch back at the SYNC's");
+    syncs_before = sync_seen[2];
+    lost_before  = lost_group_seen[2];
+    place_ready_percent = 70;
+    compare_state("epoch wrap: old run's SYNC after the restarts");
+    check(sync_seen[2] == syncs_before, "epoch wrap: SYNC of the old run discarded");
+    check(lost_group_seen[2] == lost_before, $sformatf("epoch wrap: %0d LOST records of group 2",
+                                                       lost_group_seen[2] - lost_before));
+    check(int'(regs_base[2]) == 1000 && int'(highest[2]) == 999, $sformatf(
+          "epoch wrap: base %0d and highest %0d, expected 1000 and 999", regs_base[2], highest[2]));
+    send_seg(2, 1000);
+    compare_state("epoch wrap: new run");
+    check(recorded.exists(key(2, 1000)) && !lost_recorded.exists(key(2, 1000)),
+          "epoch wrap: DATA 1000 of the new run placed");
+  endtask
+
+  // OLD RUN'S LOST REQUEST AFTER SIXTEEN RESTARTS
+  // Group 2's released CONFIRM leaves a LOST request behind group 3's, which
+  // host memory does not take, while group 2 is restarted sixteen times.
+  task automatic test_lost_wrap();
+    int lost_before;
+    reset_all();
+    open_group(2, 1000);
+    open_group(3, 5000);
+    send_seg(2, 1000);
+    send_seg(2, 1003);
+    send_seg(3, 5000);
+    send_seg(3, 5005);
+    compare_state("lost wrap: groups open");
+    place_ready_percent = 0;
+    step(2);
+    send_ctl(3, OP_CONFIRM, 4992, 64'h1E00, 1'b1);
+    send_ctl(2, OP_CONFIRM, 960, 64'h3 << 41, 1'b1);
+    step(100);
+    check(u_dut.u_place.lost_valid_q && (int'(u_dut.u_place.lost_q.group) == 3)
+          && (u_dut.place_pipe_lost_count == 1), "lost wrap: group 2's request waits behind group 3's");
+    for (int restart = 0; restart < 16; restart++) begin
+      restart_group(2, 1000);
+    end
+    lost_before = lost_group_seen[2];
+    place_ready_percent = 70;
+    compare_state("lost wrap: old run's LOST request after the restarts");
+    check(lost_group_seen[2] == lost_before, $sformatf("lost wrap: %0d LOST records of group 2's old run",
+                                                       lost_group_seen[2] - lost_before));
+    for (int psn = 1000; psn < 1004; psn++) begin
+      send_seg(2, psn);
+    end
+    compare_state("lost wrap: new run");
+  endtask
+
+  // OLD RUN'S PLACEMENT AFTER SIXTEEN RESTARTS
+  // Group 2's placement waits behind group 3's, which host memory does not
+  // take, while group 2 is closed and opened sixteen times without waiting
+  // for the disable to complete.
+  task automatic test_place_wrap();
+    int placed_before;
+    reset_all();
+    open_group(2, 1000);
+    open_group(3, 5000);
+    send_seg(2, 1000);
+    send_seg(3, 5000);
+    compare_state("place wrap: groups open");
+    place_ready_percent = 0;
+    step(2);
+    send_seg(3, 5001);
+    send_seg(3, 5002);
+    send_seg(2, 1001);
+    step(100);
+    check(place_valid && (int'(place.group) == 3) && (u_dut.place_pipe_count == 2),
+          "place wrap: group 2's placement waits behind group 3's");
+    for (int restart = 0; restart < 16; restart++) begin
+      close_group(2);
+      open_group(2, 1000);
+    end
+    placed_before = ok_group_seen[2];
+    place_ready_percent = 70;
+    compare_state("place wrap: old run's placement after the restarts");
+    check(ok_group_seen[2] == placed_before, $sformatf("place wrap: %0d placements of group 2's old run",
+                                                       ok_group_seen[2] - placed_before));
+    send_seg(2, 1000);
+    send_seg(2, 1001);
+    compare_state("place wrap: new run");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "pipeline_gaps": test_pipeline_gaps();
@@ -1929,6 +2176,10 @@ module tb_sal_tracker;
       "done_flood": test_done_flood();
       "stale_control": test_stale_control();
       "seg_count": test_seg_count();
+      "sync_count": test_sync_count();
+      "epoch_wrap": test_epoch_wrap();
+      "lost_wrap": test_lost_wrap();
+      "place_wrap": test_place_wrap();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -1975,7 +2226,8 @@ module tb_sal_tracker;
     bit known;
     known = name == "all";
     // Run by name only
-    if (name inside {"pipeline_gaps", "sweep_queued", "arrival_order", "done_flood", "stale_control", "seg_count"}) begin
+    if (name inside {"pipeline_gaps", "sweep_queued", "arrival_order", "done_flood", "stale_control", "seg_count",
+                     "sync_count", "epoch_wrap", "lost_wrap", "place_wrap"}) begin
       known = 1'b1;
       run_test(name);
     end
