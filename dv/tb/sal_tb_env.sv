@@ -477,6 +477,10 @@ module sal_tb_env
     target[group] = psn_add(target[group], count);
   endtask
 
+  task automatic add_segments(input int unsigned group, input int unsigned count);
+    software.add_segments(group, count);
+  endtask
+
   function automatic bit group_done(input int unsigned group);
     return software.group_done(group);
   endfunction

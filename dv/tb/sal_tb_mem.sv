@@ -44,7 +44,6 @@ module sal_tb_mem
   sal_tb_random    random;
   sal_tb_burst     w_pending[$];
   sal_tb_burst     r_current;
-  longint unsigned id_ready[1<<AXI_ID_W];
 
   // previous cycle, for the stability checks
   logic                 aw_hold;
@@ -70,7 +69,6 @@ module sal_tb_mem
     w_hold = 1'b0;
     ar_hold = 1'b0;
     random = new(64'(NODE) * 64'd104729 + 64'd5);
-    foreach (id_ready[i]) id_ready[i] = 0;
   end
 
   function automatic bit burst_ok(input string channel, input logic [ADDR_W-1:0] addr,
@@ -211,9 +209,13 @@ module sal_tb_mem
         burst.beats = int'(arlen) + 1;
         burst.id = int'(arid);
         burst.resp = mem.response_for(araddr, burst.beats * 16, 1'b0);
+        // An ARID answers in order, so a burst is never due before an open one of its ARID
         burst.ready_cycle = read_latency(int'(arid));
-        if (burst.ready_cycle < id_ready[arid]) burst.ready_cycle = id_ready[arid];
-        id_ready[arid] = burst.ready_cycle;
+        foreach (mem.reads[i]) begin
+          if (mem.reads[i].id == burst.id && mem.reads[i].ready_cycle > burst.ready_cycle) begin
+            burst.ready_cycle = mem.reads[i].ready_cycle;
+          end
+        end
         mem.reads.push_back(burst);
         if (mem.reads.size() > READS_MAX) fail($sformatf("node %0d has over 16 reads open", NODE));
         if (mem.reads.size() > mem.peak_reads) mem.peak_reads = mem.reads.size();

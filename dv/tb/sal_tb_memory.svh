@@ -147,6 +147,11 @@ class sal_tb_memory;
     id_latency_high[id] = latency_high;
   endfunction
 
+  // Open bursts of an ARID fall due now, still in their order
+  function void answer_now(input int unsigned id);
+    foreach (reads[i]) if (reads[i].id == id && reads[i].ready_cycle > cycle) reads[i].ready_cycle = cycle;
+  endfunction
+
   // READS IN FLIGHT OF ONE ARID
   // Peaks by ARID, taken as each read address is accepted. A test clears them
   // to measure a stretch of its own.
@@ -163,6 +168,16 @@ class sal_tb_memory;
     int unsigned open;
     open = reads_of(id);
     if (!peak_reads_of.exists(id) || open > peak_reads_of[id]) peak_reads_of[id] = open;
+  endfunction
+
+  // Open reads by ARID, for a test's log
+  function string reads_text();
+    string text;
+    text = "";
+    for (int unsigned id = 0; id < (1 << AXI_ID_W); id++) begin
+      if (reads_of(id) != 0) text = {text, $sformatf(" ARID %0d %0d", id, reads_of(id))};
+    end
+    return text;
   endfunction
 
   function int unsigned peak_of(input int unsigned id);

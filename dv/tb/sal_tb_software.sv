@@ -346,6 +346,19 @@ package sal_tb_software_pkg;
       return mix32(salt_epoch[group] ^ 32'(psn) ^ (32'(group) << 26));
     endfunction
 
+    // Fills the next count ring slots of the group and writes its DOORBELL once,
+    // for tests that keep the producer off
+    task automatic add_segments(input int unsigned group, input int unsigned count);
+      psn_t first;
+      first = model.producer[group];
+      for (int unsigned i = 0; i < count; i++) begin
+        model.ring_write(group, psn_add(first, i), salt_for(group, psn_add(first, i)));
+      end
+      model.set_producer(group, psn_add(first, count));
+      target[group] = model.producer[group];
+      reg_write(0, group_reg(group, G_DOORBELL), 32'(model.producer[group]));
+    endtask
+
     // One pass of the producer over every group
     task automatic produce();
       for (int g = 0; g < GROUPS; g++) begin
