@@ -59,6 +59,10 @@
 `include "sal_test_buffer_mix.svh"
 `include "sal_test_buffer_repair.svh"
 `include "sal_test_rx_mix.svh"
+`include "sal_test_slow_quads.svh"
+`include "sal_test_slow_reads.svh"
+`include "sal_test_disable_offered.svh"
+`include "sal_test_epoch_wrap_source.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -119,6 +123,10 @@ task automatic run_test(input string name);
     "buffer_repair": fork test_buffer_repair(); join_none
     "rx_mix": fork test_rx_mix(); join_none
     "rx_run": fork test_rx_run(); join_none
+    "slow_quads": fork test_slow_quads(); join_none
+    "slow_reads": fork test_slow_reads(); join_none
+    "disable_offered": fork test_disable_offered(); join_none
+    "epoch_wrap_source": fork test_epoch_wrap_source(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
