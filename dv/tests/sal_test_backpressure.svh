@@ -23,8 +23,6 @@ task automatic test_backpressure();
   for (int g = 0; g < BACKPRESSURE_GROUPS; g++) model.final_check(g, 0);
   check(memory[0].peak_reads > 4, $sformatf("only %0d reads were open at once", memory[0].peak_reads));
   expect_clean(0);
-  // The receiver's host memory answers up to 300 cycles late, so a segment
-  // can find no receive-buffer room and is repaired (Budgets, segments received).
-  expect_clean(1, 1'b1);
+  expect_clean(1);
   finish();
 endtask
