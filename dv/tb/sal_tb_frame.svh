@@ -21,6 +21,7 @@ class sal_tb_frame;
     other.corrupt = corrupt;
     other.short_keep_beat = short_keep_beat;
     other.src_node = src_node;
+    other.offer_cycle = offer_cycle;
     return other;
   endfunction
 
