@@ -65,6 +65,7 @@
 `include "sal_test_epoch_wrap_source.svh"
 `include "sal_test_sync_ack.svh"
 `include "sal_test_epoch_wrap.svh"
+`include "sal_test_epoch_acks.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -131,6 +132,7 @@ task automatic run_test(input string name);
     "epoch_wrap_source": fork test_epoch_wrap_source(); join_none
     "sync_ack": fork test_sync_ack(); join_none
     "epoch_wrap": fork test_epoch_wrap(); join_none
+    "epoch_acks": fork test_epoch_acks(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
