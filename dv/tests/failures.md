@@ -315,3 +315,55 @@ segments; with 128-byte segments 3, with 256-byte segments none). The
 specification now promises any mix of lengths from 256 bytes, and
 `top_rx_mix` uses 512 in place of 64. `top_rx_run` checks runs of 256-byte
 segments behind full ones.
+
+## F19. A child's ACK right behind a SYNC is ignored (`top_sync_ack`)
+
+- Stimulus: group 1 of a receiver with one virtual child, RING_LOG2 12, 16-byte
+  segments from the testbench and host memory answering within 4 cycles. DATA
+  0x3d to 0x41 back to back, SYNC 0x43 and the child's ACK of 0x43 right behind
+  it, then 0x42 repaired. Then 24 rounds of one to six DATA, a gap of one to five
+  PSNs, SYNC s and the ACK of s 0 to 8 cycles after the SYNC's last beat.
+- Expected: the SYNC makes every PSN up to s - 1 seen, so the ACK of s is at
+  h + 1 and counts (specification, "Requests that meet", two events of one
+  group). ACK_IGNORED stays 0, and once the gap is repaired the node's ACK and
+  STATUS_C reach s with the child counted.
+- Seen: in the first round STATUS_B reads 0x42 but ACK_IGNORED counts the ACK,
+  and the node's last ACK stays at 0x3d. With the test's seed 12 of the 24
+  random rounds ignore the ACK as well. The child then misses intervals and is
+  dropped four times and readmitted three times.
+
+## F20. A SYNC or a placement of a receiver group's old run acts after sixteen restarts (`top_epoch_wrap`)
+
+- Stimulus: group 2 (START_PSN 1,000, RING_LOG2 12, 64-byte segments) has
+  placed 1,000 to 1,039. While host memory holds every B response, group 3's
+  sweep stalls the tracker and the old run's SYNC 3,000 waits behind it. Group
+  2 is disabled, enabled and disabled 15 more times with GROUP_DISABLE_DONE
+  read set after each disable, and enabled at 1,000, and then the B responses
+  return. In a second case the record of PSN 1,040 and the payload of PSN
+  1,041 are open on the bus with their B responses held through the sixteen
+  restarts, so GROUP_DISABLE_DONE reads clear each time.
+- Expected: a frame whose header arrived before the disable is discarded, and
+  no write of the group starts after the disable (specification, "Reset,
+  initialisation and group disable"). The new run writes no LOST record and
+  takes 1,000 to 1,047 as placed.
+- Seen: the old SYNC sweeps the new run. Group 2 writes a LOST record for PSN
+  1,000 at cycle 7,000 and 1,496 in all, its window base reads 0x680 before the
+  new run's first segment, and the new run's segments count as duplicates. In
+  the second case no record of PSN 1,041 is written, but the new run counts
+  its DATA 1,041 as a duplicate, never writes a record for it and ACKs 1,048.
+
+## F21. A DATA of a receiver group's old run is tracked after sixteen restarts (`top_epoch_acks`)
+
+- Stimulus: group 4 with one virtual child has placed 5,000 to 5,039 and the
+  child's ACK of 5,040 is taken. While group 5's sweep stalls the tracker,
+  DATA 5,040, the child's ACK of 5,042 and its NACK for 5,041 arrive. Group 4
+  is restarted sixteen times with GROUP_DISABLE_DONE read set after each
+  disable, the last time at 5,100, and the B responses return. A second case
+  holds the MAC's tready low under group 7's ACK while group 6's ACK for a
+  SYNC waits behind it through sixteen restarts.
+- Expected: the DATA is discarded and counts only in RX_DATA, the child's ACK
+  and NACK have no effect, and nothing of group 4 or group 6 leaves before the
+  new run gives cause (specification, "Reset, initialisation and group
+  disable").
+- Seen: DUPLICATE counts DATA 5,040 in the new run. The child's ACK is ignored,
+  the NACK is not forwarded and group 6's ACK never leaves.
