@@ -31,14 +31,15 @@ The scheduler holds 16 resident contexts, one per group, in flops. Whenever
 a transmit-buffer slot is free it picks an eligible context by smooth weighted
 round robin on credits, with ties to the context with the fewest reads in
 flight. A context with a repair pending goes first and is still charged. A
-context whose jobs wait on host memory parks and gives up its slots, so one
-slow group never blocks the others.
+context whose jobs wait on host memory parks and gives up its slots, and a
+context whose segment would have to wait for such jobs' slots is passed over,
+so one slow group never blocks the others.
 
 The host DMA reads each segment in 256-byte bursts with ARID equal to the
-group, at most 16 in flight and 12 per group, into the 16 KiB transmit
-buffer. The buffer has sixteen 1 KiB slots, and a segment takes one, two or
-four aligned slots by its length. Reads of one group return in order, reads
-of different groups interleave. A segment is offered to the frame transmitter only once all of
+group, at most 16 in flight, into the 16 KiB transmit buffer. The reads are
+shared so that every active group keeps one. The buffer has sixteen 1 KiB
+slots, and a segment takes as many as its length needs, any free ones. Reads
+of one group return in order, reads of different groups interleave. A segment is offered to the frame transmitter only once all of
 its data is in the buffer, because the MAC must see ``tvalid`` held for the
 whole frame. A job whose group was disabled or stopped in the meantime holds
 its slot until every read has returned and is then dropped.
@@ -268,19 +269,24 @@ Frame engine:
   payload beats follow with no gap.
 - Flags and bitmap are cleaned per opcode on transmit. A received frame's
   byte count is the sum of its ``tkeep`` bits.
-- The receive buffer holds sixteen 1 KiB slots and uses the transmit
-  buffer's packing rules through ``sal_slot_alloc``. The frame receiver
-  registers a DATA or REPAIR frame's block size from the IP total length in
-  its second beat. It takes the block at the fourth beat if the registered
-  flag for that size is set, and otherwise drops the frame
-  (DROP_NO_BUFFER). Payload beats are written at the first slot followed by
-  six zero bits, ORed with the payload beat. No beat past the block is
-  written, so a frame whose length field is too short writes only its own
-  block before the length check drops it. The segment carries the block's
-  first slot. A free from the tracker, from placement or from the
-  receiver's own drop returns the whole block. Each free is registered
-  before it reaches the slot map, so a freed block can be taken two cycles
-  later.
+- The receive buffer holds sixteen 1 KiB slots and shares ``sal_slot_alloc``
+  with the transmit buffer. A block is one to four slots, the lowest free
+  ones, listed in the entry of its first slot. The frame receiver registers
+  a DATA or REPAIR frame's slot count from the IP total length in its second
+  beat. It takes the block at the fourth beat if the registered room flag
+  for that count is set, and otherwise drops the frame (DROP_NO_BUFFER).
+  The unit writes at the block's entry and payload beat, and the buffer
+  port maps that through the entry's list (``sal_slot_map``). No beat past
+  the block is written, so a frame whose length field is too short writes
+  only its own slots before the length check drops it. The segment carries
+  the entry. A free from the tracker, from placement or from the receiver's
+  own drop returns every slot of the list. Each free is registered before it
+  reaches the slot map, so a freed block can be taken two cycles later.
+- The allocator registers its four lowest free slots and its room flags
+  from the next state of the slot map, so a take only selects flops. Short
+  segments that arrive while a full segment's placement holds its slots
+  still fill all sixteen slots one by one, so lists do not change the
+  budget for runs of short segments.
 - After reset the receiver starts on a frame only after an idle cycle or a
   ``tlast``, so the tail of a frame cut by reset is never counted.
 
@@ -449,10 +455,22 @@ Repair engine:
 Slot scheduler:
 
 - The snapshot takes every credit with its weight already added. Only
-  eligible contexts write it back, and an ineligible key loses on its top
-  bit, so eligibility steers no credit bit. The eligible total is summed from
+  credited contexts write it back, and an ineligible key loses on its top
+  bit, so eligibility steers no credit bit. The credited total is summed from
   the snapshot's weights in the first tournament cycle, since it is first
   used at the decision.
+- A context with work but no room in the transmit buffer is still credited
+  its weight at each pick, and the winner pays for it, while its credit is
+  below twice the total of the last pick. It wins once it fits and makes up
+  about two slots at most. Frozen credits lost it about 21 slots in 600
+  picks when it missed room three picks in eight, and unbounded credits let
+  a long wait on host memory buy a run of up to 50 slots.
+- The winner's room is checked again at the decision, and a pick whose
+  winner lost room is thrown away uncharged.
+- A close or read error of the offered job's group ends the offer at the
+  edge that steps the epoch, with no handshake. A repair pop out at that
+  time is dropped by a flag. The scheduler keeps no epoch of a job across a
+  wait, so the 4-bit epoch can wrap without reviving a job.
 - Each four-way maximum of the tournament compares all six pairs at once and
   selects with a one-hot mask. The result is the same as a two-level
   tournament, the highest key with the lowest group among equal keys.
@@ -524,7 +542,10 @@ Host DMA:
   no returning beat reaches the release queue's ready, and through it the
   repair engine, in the cycle it arrives.
 - Each read slot compares its job's epoch with the scheduler's, and issue,
-  retirement and the segment queue only select that flag. Each tag keeps in
+  retirement, the segment queue and the error report only select that flag.
+  The flag holds from the first cycle the epochs differ until the slot is
+  taken again, because the 4-bit epoch wraps and a job that waited through
+  sixteen closes would match again. Each tag keeps in
   a flop whether its sequence number is the next one its group expects. The
   flag is loaded at allocation, counting a burst of the group that ends in
   that cycle, and again whenever a burst of the group ends. The path from a
@@ -532,10 +553,21 @@ Host DMA:
   With the compare left combinational, that path missed 96 MHz by 0.34 ns
   in the netlist as written.
 - The read count per group runs up to two bursts ahead of the AR handshake.
-- A group that holds a read tag takes another only while more than four are
-  free. The tag unit counts the tags in use, so the check is one compare. A
-  lone group keeps 12 reads out. With sixteen jobs all 16 tags can be in
-  use, and a burst then waits for a free tag.
+- A group that holds no read tag takes any free one. A group that holds tags
+  takes another only below its cap, ceil(12 / n) for n groups with reads to
+  issue, and while more tags are free than active groups hold none. Active
+  groups come from the scheduler (enabled, not stopped, with data or a
+  repair to send) and from the job table. The cap counts only groups with
+  reads to issue, because with the scheduler's active groups a group of 4 KiB
+  segments among six held two reads and lost its share in ``top_buffer_mix``
+  while its peers were between jobs.
+- Both tests of the rule are registered from bounds on the next cycle: this
+  cycle's active groups, every group's reads and the free tags after this
+  cycle's issue, and no return. The bounds only overstate what is held,
+  except for a group that the scheduler turns active in the next cycle, so
+  holders take nothing in a cycle in which any group turns active. A take
+  by a holder then never leaves fewer free tags than active groups holding
+  none, which the checker asserts.
 - Reads issue by slot age, not from a queue. Each slot keeps a mask of the
   slots taken before it, written when its job is taken. The oldest slot that
   is canceled or has tag room issues, so a slot waiting for room does not
@@ -546,30 +578,27 @@ Host DMA:
   burst issues in the choice cycle is chosen once more and then idles a
   cycle. With the choice in the issue cycle, that path missed 96 MHz by
   0.62 ns in the netlist as written.
-- The transmit buffer holds sixteen 1 KiB slots. A job takes one slot for up
-  to 1 KiB of payload (a zero-length job too), an aligned pair for up to
-  2 KiB and an aligned quad for up to 4 KiB. The job table has one entry per
-  slot, and a job sits in the entry of its block's first slot. The buffer
-  address is the first slot followed by six zero bits, ORed with the payload
-  beat, and a free returns the whole block.
-- Each group's block size is registered from its SEG_LEN. Three registered
-  flags tell whether a free slot, pair or quad exists. They are formed from
-  the next state of the slot map, so they include the take and the frees of
-  the same cycle. The ready to the scheduler is the flag of the offered
-  job's size, or the slot flag while no job is offered. A job that does not
-  fit waits at the head, and no later job passes it.
-- A one-slot job takes the first free slot of the first quad with the
-  fewest free slots. A pair takes the first free pair whose partner pair is
-  in use, and otherwise the first pair of an empty quad. A quad takes the
-  first empty quad. Small blocks therefore fill quads that are already
-  broken up, and a quad job waits only for the sends already queued.
-- The setup cuts a job's length to its block. A SEG_LEN written while a job
-  of a disabled group waits at the head therefore never lets that job write
-  past its block, and such a job is stale and never sent.
+- The transmit buffer holds sixteen 1 KiB slots. A job takes one slot per
+  started KiB of payload (one for a zero-length job), the lowest free ones,
+  listed in the entry of its first slot. The job table has one entry per
+  slot, and a job sits in its block's entry. The DMA writes at the entry and
+  the beat within the block, and the buffer port maps that through the
+  entry's list. A free returns every slot of the list.
+- Each group's slot count is registered from its SEG_LEN. The ready to the
+  scheduler is the registered room flag for the offered job's count, or for
+  one slot while no job is offered.
+- The room bit of each group for the scheduler is set while the group's
+  slot count fits in the slots that are free or held by jobs whose reads
+  have all returned. It is registered with the take of the cycle
+  subtracted. A job therefore waits for room only behind frames on their
+  way to the MAC, never behind a host read.
+- The setup cuts a job's length to its slots. A SEG_LEN write taken up to
+  two cycles after the job therefore never lets that job write past its
+  slots.
 - Every free is registered before it reaches the slot table and the
   allocation. A disable write reaches the frame transmitter's free within
   its cycle, and the retirement choice spans sixteen jobs, so either would
-  otherwise run on into the free-block flags. A block, and a REPAIR's fetch
+  otherwise run on into the room flags. A block, and a REPAIR's fetch
   hold, clear one cycle after the free.
 - Retirement keeps job order within a group. A complete slot waits while an
   older slot of its group that is not stale is still fetching. Slots of
@@ -580,9 +609,9 @@ Host DMA:
   the B handshake. The scheduler holds GROUP_DISABLE_DONE clear while the
   count is not zero.
 - The source read path is split in three modules. ``sal_dma_read_alloc``
-  holds the group sizes and the head's ready. The slot map, the free-block
-  flags and the packing choice are in ``sal_slot_alloc``, which also serves
-  the receive buffer. ``sal_dma_read_tags`` holds the tag table, the beat stage, the
+  holds the group sizes, the head's ready and the room bits. The slot map,
+  the entry lists and the room flags are in ``sal_slot_alloc``, which also
+  serves the receive buffer. ``sal_dma_read_tags`` holds the tag table, the beat stage, the
   buffer write and the read counts of each group. ``sal_dma_read`` keeps the
   job table and its setup, the job ages, the error report, retirement and
   the segment queue.
@@ -676,14 +705,23 @@ Receive tracker and timer wheel:
   a group closed and enabled again never takes it as new data. A segment
   checked after the enable but before the tracker handled the close is
   dropped too.
+- Every place that holds a frame or job with a group's epoch keeps a stale
+  mark: the header check, the LOST register, and the segment, control,
+  placement, LOST and done queues (``sal_fifo_stale``, one mark per entry).
+  The mark sets when the low bit of the group's epoch differs from the
+  item's in any cycle the item is held, and a marked item counts as old.
+  The epoch steps by one, so the mark catches every step, and sixteen
+  closes while an item waits never make it current again. The host DMA
+  marks the done event of an entry that was closed, opened or stopped.
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception there, so a receiver that missed more than a window
   recovers without software.
 - Segments and control frames are taken in the order the frame receiver
-  queued them. Each control event carries the count of segments queued
-  before it, and the control head goes first exactly when that count equals
-  the count of segments taken, so one order holds across groups and a head
-  that waits for a sweep holds everything behind it. Expiries keep their
+  queued them. Each control event carries the count of frames queued for
+  the tracker before it (DATA, REPAIR, CONFIRM and SYNC), the tracker counts
+  every frame it takes from either queue, and the control head goes first
+  exactly when its stamp equals that count. One order then holds across
+  groups, and a head that waits for a sweep holds everything behind it. Expiries keep their
   place by age against the frame heads, and ties go to the segment, so a
   repair is seen before an expiry that arrives with it.
 - A placement or LOST record counts against the eight the tracker may have
@@ -694,9 +732,11 @@ Receive tracker and timer wheel:
   that the pipeline takes, about one every five cycles.
 - Control events carry the group's epoch from the header check, as segments
   do. A CONFIRM or SYNC of an older epoch is taken with no effect.
-- The count of segments taken goes to the aggregator one cycle after the
+- The count of frames taken goes to the aggregator one cycle after the
   take, so it never moves before the aggregator's registered *h* + 1 covers
-  the segment.
+  the frame. After a group opens or joins, the count holds until the
+  group's first own ACK has left, and that ACK goes ahead of the others, so
+  an ACK released by the count always meets the group's base.
 - The delay draw is a 16-bit Galois LFSR (taps 0xB400) mixed with the node IP,
   so nodes do not draw in lockstep. Draws and the retry delay are capped at
   254 µs. SUPP_INTERVAL times the group's level is registered when a work
@@ -793,14 +833,15 @@ Aggregator:
   kept beside the tag FIFO and the NACK queue drop the group's entries when
   they come out. NACKs of a group that is not enabled are taken and dropped
   before the filter.
-- The address stage holds a child ACK beyond the registered *h* + 1 while a
-  segment queued before it has not been counted by the tracker. The frame
-  receiver stamps each control event with its count of segments queued, and
-  the ACK waits while its stamp lies between the tracker's count of
-  segments taken and the frame receiver's count of segments queued. At most
-  16 segments are ever queued but not taken, so a 5-bit count orders
-  them, and an ACK whose stamp is older than every queued segment never
-  waits.
+- The address stage holds a child ACK beyond the registered *h* + 1, or
+  one that finds a joining group without a base, while a frame queued for
+  the tracker before it has not been counted. The frame receiver stamps
+  each control event with its count of frames queued for the tracker, and
+  the ACK waits while its stamp lies between the tracker's count of frames
+  taken and the frame receiver's count of frames queued. The hold after an
+  open lets up to about 44 frames be queued but not counted, so a 6-bit
+  count orders them, and an ACK whose stamp is older than every queued
+  frame never waits.
 
 Held-PSN table:
 

@@ -417,13 +417,16 @@ Aggregator
 
   An ignored ACK does not count as hearing the child and changes nothing
   else.
-- A child ACK that is not at or before *h* + 1 when it arrives is judged only
-  after the tracker has taken every segment the node queued before it. Until
-  then it waits, the child ACKs and NACKs behind it wait in arrival order,
-  and the node's own ACKs and NACKs are still taken. At most 16 segments
-  can be queued ahead of it (one per receive-buffer slot), so the wait is
-  nil while placement keeps up and otherwise lasts until host memory has
-  taken those segments' writes. Child frames that arrive while the control
+- A child ACK that is not at or before *h* + 1 when it arrives, or that
+  finds a joining group without a base, is judged only after the tracker
+  has taken every DATA, REPAIR, CONFIRM and SYNC frame the node queued
+  before it. If one of those frames set the group's base, the group's first
+  own ACK must also have reached the aggregator. Until then the ACK waits,
+  the child ACKs and NACKs behind it wait in arrival order, and the node's
+  own ACKs and NACKs are still taken. At most 24 frames can be queued ahead
+  of it (16 segments and 8 control frames), so the wait is nil while
+  placement keeps up and otherwise lasts until host memory has taken those
+  segments' writes. Child frames that arrive while the control
   queue is full are dropped (DROP_NO_BUFFER).
 - A child's first report since the enable may be up to 512 PSNs before *r*
   and counts as it is, so the first ACK after a restart may be before
