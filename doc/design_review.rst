@@ -503,11 +503,10 @@ column also names what covers the row on the RTL.
        It waits at the head for the slow reads, and every job behind it
        waits too, repairs included.
      - high
-     - Not fixed. Small blocks pack into quads already in use, which keeps
-       quads free unless slow jobs land in all four. A job holding a list
-       of any free slots would remove the case and was not built (Known
-       issues).
-     - none; listed in the known issues
+     - Fixed by row E1: a block is any free slots, listed in its entry, and
+       a group is picked only when its segment has room that no host read
+       holds.
+     - ``top_slow_quads``; ``dma_source_scatter``
    * - B2
      - The frame receiver's segment queue held four entries while sixteen
        segments can hold receive blocks, so a fifth good segment behind a
@@ -552,15 +551,17 @@ column also names what covers the row on the RTL.
        GROUP_DISABLE_DONE clear behind a stalled MAC, and then takes a block
        only to be dropped as stale.
      - medium
-     - Not fixed. The specification states the wait (Known issues).
-     - none; listed in the known issues
+     - Fixed by row E1: an offered job whose group is closed or stopped is
+       withdrawn.
+     - ``top_disable_offered``; ``sched_withdraw``
    * - B8
      - With sixteen jobs, four groups holding one read each can take the
        last four reads, so "a group with none can always start one" is false.
      - medium
-     - The specification now says a group with none starts one whenever a
-       read is free.
-     - ``top_buffer_mix`` (12 per group, 16 in all)
+     - The specification said a group with none starts one whenever a read
+       is free. Row E2 replaced the rule so that every active group keeps a
+       read.
+     - ``top_buffer_mix``; ``top_slow_reads``
    * - B9
      - A SEG_LEN write to an enabled group cannot apply to a job already
        sitting in a smaller block, so the rule for configuration writes was
@@ -575,3 +576,72 @@ column also names what covers the row on the RTL.
      - Corrected.
      - none
 
+
+Review of the last repairs
+--------------------------
+
+Both builds were run against the requirements and the specification after
+the repairs above. The faults below came from causes that earlier rows had
+mended only in the case shown, and each was mended wherever its cause
+occurred. Each row names the test that failed before the fix and passes
+after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Four slow groups each hold a one-slot job in a different quad. A
+       4 KiB job of another group finds no aligned quad although twelve
+       slots are free, waits at the head, and the DATA and REPAIR behind it
+       wait 3,400 to 4,000 cycles for the slow reads. A job offered before
+       its group's disable waits the same way and holds
+       GROUP_DISABLE_DONE clear.
+     - high
+     - A block is any free slots, listed in the entry of its first slot,
+       and both buffers map block addresses through the list. A group is
+       eligible only while its segment fits in slots that are free or held
+       by jobs whose reads have all returned, so a job waits only for
+       frames on their way to the MAC. An offered job is withdrawn when its
+       group is closed or stopped.
+     - ``top_slow_quads``, ``top_disable_offered``; ``dma_source_scatter``,
+       ``sched_room``, ``sched_withdraw``
+   * - E2
+     - Group 4 holds 12 reads and groups 7 to 10 one each, all waiting 30,000
+       cycles on host memory, so group 11 sends 0 to 4 DATA in 29,000
+       cycles.
+     - high
+     - Every active group keeps a read: a holder takes another only below
+       ceil(12 / n) for n groups with reads to issue and while more reads
+       are free than active groups hold none.
+     - ``top_slow_reads``; ``dma_source_share``; ``a_holder_leaves_waiting_tags``
+   * - E3
+     - A child ACK right behind a SYNC is judged against the *h* of before
+       the SYNC and ignored (ACK_IGNORED), 3 to 13 times in 24 rounds.
+     - high
+     - Control events carry the count of every frame queued for the
+       tracker, CONFIRMs and SYNCs included, and a child ACK waits for all
+       of them. A joining group's ACK also waits for the group's base.
+     - ``top_sync_ack``; ``tracker_sync_count``, ``aggr_directed``
+   * - E4
+     - An old run's SYNC queued behind another group's sweep is applied after
+       16 restarts, because the 4-bit epoch wraps, and sweeps the new run.
+       A source job that waits through 16 restarts is sent in the new run.
+     - high
+     - Every place that holds an item with a group's epoch keeps a stale
+       mark set at the first epoch step, in both builds.
+     - ``top_epoch_wrap``, ``top_epoch_acks``, ``top_epoch_wrap_source``;
+       ``tracker_epoch_wrap``, ``tracker_lost_wrap``, ``tracker_place_wrap``,
+       ``dma_source_epoch_wrap``, ``dma_receiver``
+   * - E5
+     - ``top_backpressure`` accepted and counted receiver drops for want of
+       a receive block, where release 1.0 expected none.
+     - medium
+     - The original check is back. With lists the receiver drops nothing
+       in that test.
+     - ``top_backpressure``
