@@ -202,6 +202,8 @@ module sal_dma_read_checker
   int unsigned free_count;
   logic [TX_SLOTS-1:0] slot_settled;
   logic ready_expected;
+  logic accept_last_q;
+  int unsigned free_count_q;
   logic take_fits;
   logic write_in_block;
   tx_slot_t write_entry;
@@ -223,7 +225,7 @@ module sal_dma_read_checker
       slot_settled[entry] = slot_busy[entry] && (!slot_fetch[entry]
           || (slot_issue_done[entry] && slot_returned[entry] == slot_issued[entry]));
     end
-    ready_expected = running && free_count > (job_valid ? int'(job_size) : 0);
+    ready_expected = running && !accept_last_q && free_count_q > (job_valid ? int'(job_size) : 0);
     take_fits = alloc_size == job_size && alloc_size >= size_of(job_seg_len)
         && free_count > int'(alloc_size);
     {write_addr_entry, write_place} = buf_wr_addr[BLOCK_ADDR_W-1:TX_SLOT_BEAT_W];
@@ -243,8 +245,19 @@ module sal_dma_read_checker
     assert property (@(posedge clk) disable iff (!checks_on) slot_cover[slot] == int'(slot_used[slot]));
   end
 
-  // The DMA is ready exactly when the head job's count of slots is free, or
-  // any slot with no job offered.
+  // The DMA is ready exactly when the head job's count of slots was free in
+  // the cycle before, or any slot with no job offered, but for the cycle
+  // after a take, in which the allocator's room flags catch up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_last_q <= 1'b0;
+      free_count_q  <= TX_SLOTS;
+    end else begin
+      accept_last_q <= job_accept;
+      free_count_q  <= free_count;
+    end
+  end
+
   a_ready_when_room :
   assert property (@(posedge clk) disable iff (!checks_on) job_ready == ready_expected);
 

@@ -70,6 +70,8 @@ module sal_frame_rx_checker
     logic      [BUF_SLOTS-1:0] held_slots;
     free_t                     free_count;
     logic                      room_for_take;
+    logic      [BUF_SLOTS-1:0] held_slots_q;
+    logic                      alloc_q;
     buf_slot_t                 write_entry;
     logic      [  PLACE_W-1:0] write_place;
 
@@ -86,7 +88,11 @@ module sal_frame_rx_checker
         model_live  <= '0;
         model_count <= '0;
         freed_q     <= '0;
+        held_slots_q <= '0;
+        alloc_q     <= 1'b0;
       end else begin
+        held_slots_q <= held_slots;
+        alloc_q <= alloc;
         freed_q <= freed;
         model_live <= model_live & ~freed;
         if (alloc) begin
@@ -106,8 +112,8 @@ module sal_frame_rx_checker
           end
         end
       end
-      free_count = free_t'(BUF_SLOTS - $countones(held_slots));
-      room_for_take = free_count > free_t'(alloc_size);
+      free_count = free_t'(BUF_SLOTS - $countones(held_slots_q));
+      room_for_take = !alloc_q && (free_count > free_t'(alloc_size));
     end
 
     assign {write_entry, write_place} = rx_buf_wr_addr[BLOCK_ADDR_W-1:BUF_SLOT_BEAT_W];
@@ -120,7 +126,8 @@ module sal_frame_rx_checker
         {alloc_slot, alloc_size}
     ));
 
-    // A segment is refused a block only when fewer slots are free than it needs.
+    // A segment is refused a block only when fewer slots were free than it
+    // needs in the cycle before, whose count the allocator's flags hold.
     a_alloc_when_room :
     assert property (@(posedge clk) disable iff (!rst_n) alloc_try |-> (alloc == room_for_take));
 

@@ -36,6 +36,8 @@ module sal_slot_alloc_checker #(
   free_t                               live_slot_count;
   free_t                               free_count;
   logic  [BLOCK_SLOTS-1:0]             room_expected;
+  logic  [      SLOTS-1:0]             last_used;
+  free_t                               last_free_count;
   logic                                picks_ok;
   logic                                block_scattered;
   logic                                single_between;
@@ -44,9 +46,11 @@ module sal_slot_alloc_checker #(
     if (!rst_n) begin
       live_q    <= '0;
       last_take <= 1'b0;
+      last_used <= '0;
     end else begin
       live_q    <= (live_q & ~entry_free) | (take ? (SLOTS'(1) << take_entry) : '0);
       last_take <= take;
+      last_used <= slot_used;
     end
   end
 
@@ -77,8 +81,9 @@ module sal_slot_alloc_checker #(
     end
     live_slots_set = free_t'($countones(live_slots));
     free_count = free_t'(SLOTS - $countones(slot_used));
+    last_free_count = free_t'(SLOTS - $countones(last_used));
     for (int place = 0; place < BLOCK_SLOTS; place++) begin
-      room_expected[place] = free_count > free_t'(place);
+      room_expected[place] = last_free_count > free_t'(place);
     end
   end
 
@@ -120,8 +125,13 @@ module sal_slot_alloc_checker #(
   a_take_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> free_count > free_t'(take_count));
 
+  // The flags count the free slots of the cycle before, and read clear in
+  // the cycle after a take.
   a_room_is_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) room == room_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) room == (last_take ? '0 : room_expected));
+
+  a_no_take_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) last_take |-> !take);
 
   a_picks_free_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> picks_ok);

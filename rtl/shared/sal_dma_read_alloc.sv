@@ -134,7 +134,7 @@ module sal_dma_read_alloc
   ) u_room (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (1'b1),
+      .en   (group_room_d != group_room),
       .d    (group_room_d),
       .q    (group_room)
   );

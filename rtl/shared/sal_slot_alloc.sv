@@ -9,7 +9,8 @@ module sal_slot_alloc #(
     input logic rst_n,
 
     // TAKE
-    // A take of count + 1 slots is allowed only while room[count] is set.
+    // A take of count + 1 slots is allowed only while room[count] is set,
+    // which is never in the cycle after a take.
     input  logic                   take,
     input  logic [    COUNT_W-1:0] take_count,
     output logic [     SLOT_W-1:0] take_entry,
@@ -22,11 +23,9 @@ module sal_slot_alloc #(
     output logic [SLOTS-1:0]                              slot_used
 );
 
-  localparam int unsigned RANK_W = $clog2(BLOCK_SLOTS + 1);
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [RANK_W-1:0] rank_t;
   typedef logic [BLOCK_SLOTS-1:0][SLOT_W-1:0] list_t;
 
   function automatic list_t first_slots();
@@ -46,16 +45,22 @@ module sal_slot_alloc #(
   logic   [      SLOTS-1:0] free_mask;
   list_t  [      SLOTS-1:0] list_q;
   count_t [      SLOTS-1:0] count_q;
+  logic                     take_q;
   logic                     state_en;
 
-  // FREE SLOTS OF THE NEXT CYCLE
+  // FREE SLOTS
   // The lowest free slots, in order, and the flags of room are registered
-  // from the next state, so a take selects flops and a block freed in one
-  // cycle can be taken in the next.
+  // from the slots in use alone, so a take selects flops. Through the frees
+  // or the take of the same cycle the rank missed 96 MHz by more than 2 ns
+  // in the netlist as written. The flags therefore follow the slots in use a
+  // cycle late. After a free they understate the room for a cycle, and after
+  // a take they would overstate it, so they read as clear in that cycle.
+  // Takes come at least four cycles apart at both users.
   list_t                    pick_q;
   list_t                    pick_d;
   logic   [BLOCK_SLOTS-1:0] room_q;
   logic   [BLOCK_SLOTS-1:0] room_d;
+  logic                     changed_q;
 
   // TAKE AND FREE MASKS
   // A block is taken only from free slots and freed only while in use, so
@@ -93,34 +98,40 @@ module sal_slot_alloc #(
       .q    (used_q)
   );
 
-  // The k-th pick is the free slot with k free slots below it. The count
-  // stops at the block size, since no pick or room flag looks further. A pick
-  // with too few free slots keeps the lowest free slot and is never taken.
+  // The k-th pick is the free slot with k free slots below it, each rank
+  // counted on its own so that no chain runs through the sixteen slots. A
+  // pick with too few free slots is never taken.
   always_comb begin
-    rank_t rank;
-    rank   = '0;
+    logic [SLOTS-1:0] free;
+    free   = ~used_q;
     pick_d = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (!used_d[slot]) begin
-        for (int place = 0; place < BLOCK_SLOTS; place++) begin
-          pick_d[place] = slot_t'(slot);
-        end
-      end
-    end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!used_d[slot] && (rank != rank_t'(BLOCK_SLOTS))) begin
-        for (int place = 1; place < BLOCK_SLOTS; place++) begin
-          if (rank == rank_t'(place)) begin
-            pick_d[place] = slot_t'(slot);
-          end
+      for (int place = 0; place < BLOCK_SLOTS; place++) begin
+        if (free[slot] && ($countones(free & ((SLOTS'(1) << slot) - 1'b1)) == place)) begin
+          pick_d[place] |= slot_t'(slot);
         end
-        rank = rank + 1'b1;
       end
     end
     for (int place = 0; place < BLOCK_SLOTS; place++) begin
-      room_d[place] = rank > rank_t'(place);
+      room_d[place] = $countones(free) > place;
     end
   end
+
+  sal_reg u_changed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (state_en || changed_q),
+      .d    (state_en),
+      .q    (changed_q)
+  );
+
+  sal_reg u_take (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (take || take_q),
+      .d    (take),
+      .q    (take_q)
+  );
 
   sal_reg #(
       .WIDTH      (BLOCK_SLOTS * SLOT_W),
@@ -128,7 +139,7 @@ module sal_slot_alloc #(
   ) u_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (state_en),
+      .en   (changed_q),
       .d    (pick_d),
       .q    (pick_q)
   );
@@ -139,7 +150,7 @@ module sal_slot_alloc #(
   ) u_room (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (state_en),
+      .en   (changed_q),
       .d    (room_d),
       .q    (room_q)
   );
@@ -158,7 +169,7 @@ module sal_slot_alloc #(
   end
 
   assign take_entry  = pick_q[0];
-  assign room        = room_q;
+  assign room        = take_q ? '0 : room_q;
   assign entry_list  = list_q;
   assign entry_count = count_q;
   assign slot_used   = used_q;
