@@ -158,6 +158,31 @@ The test column names the unit tests that hit the point in the last run.
      - A segment for a PSN already received is discarded as DUPLICATE
      - Errors and their outcome (duplicate or old segment)
      - ``tracker``
+   * - ``c_stale_segment``
+     - tracker
+     - A segment marked stale by an epoch step is taken with no effect
+     - E4
+     - ``tracker_epoch_wrap``
+   * - ``c_stale_control``
+     - tracker
+     - A control event marked stale by an epoch step is taken with no effect
+     - E4
+     - ``tracker_epoch_wrap``
+   * - ``c_stale_done``
+     - tracker
+     - A placement done marked stale is taken with no effect
+     - E4
+     - ``tracker_place_wrap``
+   * - ``c_place_drop_marked``
+     - tracker
+     - A placement job whose epoch has come round to its group's again is dropped by its mark
+     - E4
+     - ``tracker_place_wrap``
+   * - ``c_lost_retire_marked``
+     - tracker
+     - A LOST job whose epoch has come round to its group's again is retired by its mark
+     - E4
+     - ``tracker_lost_wrap``
    * - ``c_tick_during_drain``
      - wheel
      - A tick arrives while a slot is still being drained
@@ -258,6 +283,11 @@ The test column names the unit tests that hit the point in the last run.
      - A close drops a NACK of the group queued behind the filter
      - D10
      - ``aggr_directed``
+   * - ``c_child_ack_waits_for_base``
+     - aggr
+     - A child ACK that finds a joining group without a base waits for the frames queued before it
+     - E3
+     - ``aggr_directed``
    * - ``c_confirm_merge``
      - repair
      - A CONFIRM merges into a queued CONFIRM with the same RELEASED flag
@@ -325,7 +355,7 @@ The test column names the unit tests that hit the point in the last run.
      - ``sched_directed``, ``sched_random``
    * - ``c_repair_pop_dropped``
      - sched
-     - A repair pop is dropped because its epoch changed or nothing was found
+     - A repair pop is dropped because its group was closed or stopped, or nothing was found
      - R3
      - ``sched_random``
    * - ``c_job_offer_held``
@@ -358,6 +388,31 @@ The test column names the unit tests that hit the point in the last run.
      - A group stopped by an error waits while another group runs on
      - R3; Errors (AXI error response)
      - ``sched_random``
+   * - ``c_passed_over_for_room``
+     - sched
+     - A group with work is passed over because its segment has no room
+     - E1
+     - ``sched_room``, ``sched_random``
+   * - ``c_room_credit_capped``
+     - sched
+     - A group passed over for room stops gaining credit at twice the last pick's total
+     - E1
+     - ``sched_room``
+   * - ``c_offer_withdrawn``
+     - sched
+     - An offered DATA job is withdrawn at its group's close or error
+     - E1, B7
+     - ``sched_withdraw``, ``sched_random``
+   * - ``c_repair_offer_withdrawn``
+     - sched
+     - An offered REPAIR job is withdrawn at its group's close or error
+     - E1, B7
+     - ``sched_withdraw``
+   * - ``c_found_pop_dropped``
+     - sched
+     - A repair pop that found a PSN is dropped because its group was closed or stopped
+     - E4
+     - ``sched_withdraw``
    * - ``c_stale_job_cut``
      - dma
      - A job of an old epoch stops reading after some of its bursts were issued
@@ -398,16 +453,36 @@ The test column names the unit tests that hit the point in the last run.
      - The scheduler offers a job that the DMA cannot take yet
      - R6
      - ``dma_source``
-   * - ``c_block_wait``
+   * - ``c_job_waits_for_room``
      - dma
-     - A job waits for a block of its size while smaller blocks are free
+     - The offered job waits for its count of slots
      - Budgets (transmit buffer)
      - ``dma_source``
-   * - ``c_pair_in_broken_quad``
+   * - ``c_block_scattered``
      - dma
-     - A pair goes into a quad that is already in use
+     - A block's slots are not neighbours
      - Budgets (transmit buffer)
+     - ``dma_source``, ``dma_source_scatter``
+   * - ``c_four_slots_among_slow_singles``
+     - dma
+     - A four-slot job is taken while one-slot jobs waiting on host memory sit in every run of four slots
+     - E1
+     - ``dma_source``, ``dma_source_scatter``
+   * - ``c_room_clear_with_slots_free``
+     - dma
+     - A group's room bit is clear while slots are free, because jobs waiting on host memory hold the rest
+     - E1
      - ``dma_source``
+   * - ``c_waiting_group_reads_beside_many``
+     - dma
+     - An active group that holds no read takes one while another group holds many
+     - E2
+     - ``dma_source``, ``dma_source_share``
+   * - ``c_stale_epoch_matches_again``
+     - dma
+     - A stale job's epoch matches its group's again and the held flag keeps it stale
+     - E4
+     - ``dma_source``, ``dma_source_epoch_wrap``
    * - ``c_sixteen_segments``
      - dma
      - Sixteen jobs hold the transmit buffer
@@ -507,6 +582,16 @@ The test column names the unit tests that hit the point in the last run.
      - frame_rx
      - The downstream control queue is full
      - R8
+     - ``frame_rx_receiver``
+   * - ``c_refused_with_slots_free``
+     - frame_rx
+     - A segment is refused while fewer slots than it needs, but some, are free
+     - Errors and their outcome (fewer free receive-buffer slots)
+     - ``frame_rx_receiver``
+   * - ``c_take_fills_buffer``
+     - frame_rx
+     - A take fills the last free slots of the receive buffer
+     - Budgets (receive buffer)
      - ``frame_rx_receiver``
    * - ``c_pacer_holds_data``
      - frame_tx

@@ -132,11 +132,14 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
   receive drop reason with its own counter.
 - Slot scheduler with 16 resident contexts, weighted shares, ties to the
   fewest reads in flight, repairs ahead of share order, parking, group epochs
-  and the block-aligned 512-PSN window. Token-bucket pacer.
-- Host DMA with 16 reads of 256 bytes in flight (ARID = group), at most 12
-  of them for one group, into a 16 KiB transmit buffer of sixteen 1 KiB
-  slots, where a segment takes one, two or four aligned slots by its length,
-  with each group's segments offered in job order. Placement writes
+  and the block-aligned 512-PSN window. A group is picked only when its
+  segment has room that no host read holds, and an offered job is withdrawn
+  when its group is closed or stopped. Token-bucket pacer.
+- Host DMA with 16 reads of 256 bytes in flight (ARID = group), shared so
+  that every active group keeps one (at most 12 for one group), into a
+  16 KiB transmit buffer of sixteen 1 KiB slots, where a segment takes as
+  many slots as its length needs, any free ones, with each group's segments
+  offered in job order. Placement writes
   with completion records on one AWID, and release records. A write answered
   in error stops its group and gets no OK record. A disabled or stopped
   group's frames, CONFIRMs, SYNCs, release records and placements that have
@@ -146,13 +149,14 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
   with the loss bitmap in RAM, duplicate discard, join mode,
   the ring limit, the beyond-window LOST sweep bounded by the ring limit,
   pending ranges, NACKs, CONFIRM and SYNC handling, and the discard of an old
-  run's segments and control frames by epoch. Suppression timer wheel of 256
+  run's segments, control frames and jobs by epoch, with a stale mark that
+  survives any number of restarts. Suppression timer wheel of 256
   slots that keeps its timers through a stall of any length.
 - Aggregator with the child table and child addresses in SRAM macros, the
   subtree minimum, the ACK triggers, the restart gate, readmission with
   PARTIAL, the NACK filter and child liveness. A child ACK beyond the node's
-  highest PSN waits for the segments queued before it, and a closed group's
-  queued ACKs and NACKs are withdrawn.
+  highest PSN waits for the DATA, REPAIR, CONFIRM and SYNC frames queued
+  before it, and a closed group's queued ACKs and NACKs are withdrawn.
 - Repair engine with cumulative ACK and release (held back for repairs being
   fetched), NACK classification, repair holdoff, the CONFIRM queue, and the
   tail probe by SYNC with its PARTIAL back-off and LAST spacing.
@@ -267,36 +271,24 @@ compilation.
   close pulse into the aggregator's per-group state. The receiver meets the
   clock in the layout estimate and after place and route (see Measured
   results), but this path was not moved into the RTL's own margin.
-- Transmit-buffer blocks are aligned, so jobs of slow groups can break up
-  every quad. With four one-slot jobs whose reads take 50 µs spread over the
-  four quads, a 4 KiB job finds no free quad although twelve slots are
-  free. It waits at the head for the slow reads, and every job behind it
-  waits too, repairs included (review row B1). Small blocks go into the
-  quad with the fewest free slots, which keeps quads whole unless slow jobs
-  land in all four. A job that holds a list of any free slots would remove
-  the case and was not built.
-- A job that the scheduler offered before its group's disable or read error
-  still waits at the head for a block of its size, so behind a stalled MAC
-  it holds GROUP_DISABLE_DONE clear and the jobs behind it, and then takes a
-  block only to be dropped as stale (review row B7). The specification
-  states the wait.
-- A run of segments under 256 bytes right behind a full segment can find no
-  receive block while the full segment's placement holds its quad: one full
-  and one 64-byte group at shares 1 and 15 lost 24 of 400 segments to
-  DROP_NO_BUFFER, which the repairs then recover (review row B5).
-- A group that already holds a read tag takes another only while more than
-  four are free. A group that starts while another group holds 12 tags for
-  slow reads therefore has one read in flight at a time until the other's
-  reads return, about 1 Gb/s with 2 µs of memory latency.
+- A run of segments under 256 bytes right behind a full segment can find
+  too few free receive slots while the full segment's placement holds its
+  slots: in a trial run of `top_rx_run` with 64-byte segments (not a test of
+  the suite), one full and one 64-byte group at shares 1 and 15 lost 18 and
+  17 of 400 segments at the two receivers to DROP_NO_BUFFER, and with
+  128-byte segments 3 of 400, which the repairs then recover (review row
+  B5). Each short segment
+  holds a whole 1 KiB slot, so taking any free slots did not change this.
+- Slow host memory still limits what a group can get when it starts late.
+  A group that becomes active while every read is held by groups waiting on
+  slow memory waits for one of those reads to return, and a group whose
+  segment needs more slots than jobs waiting on host memory leave is passed
+  over until they return. Software can bound both with PARK_LIMIT.
 - The tracker paces the LOST records of a sweep by the done events it
   takes, since a job counts as outstanding until its done event leaves the
   done queue. A sweep writes about one record every five cycles, where the
   host DMA could take one every two, so a long sweep holds the queues of
   every group behind it for longer.
-- A child ACK that arrives right after a SYNC of its group is not ordered
-  against the SYNC's raise of *h*, so it can still be ignored (ACK_IGNORED)
-  until the child's next ACK. Child ACKs are ordered after DATA and REPAIR
-  only.
 - After a payload write answered in error, up to two write addresses of the
   group that were queued before the stop can still start while `awready`
   is low.
@@ -323,9 +315,7 @@ compilation.
   reaches a receiver after the group was enabled again at a new START_PSN
   is taken as a segment of the new run and can complete up to a ring of its
   PSNs as LOST. The specification makes software wait for the old run to
-  leave the network before a restart. Frames that arrived before the
-  disable carry the group's epoch, which is four bits wide, so a frame held
-  in the receiver across 16 disables would pass as current.
+  leave the network before a restart.
 - Seven FIFOs whose producers never look at the input ready (the DMA's W
   queue, the tracker's NACK, work, placement and LOST queues, and the
   aggregator's tag and NACK queues) rely on counts of their own units to
