@@ -1101,8 +1101,9 @@ Clearing a group's enable bit is that group's reset. Its state is cleared,
 its queued jobs are discarded, and data already requested from host memory
 is drained and never sent or placed. A receiver discards every DATA,
 REPAIR, CONFIRM or SYNC frame whose header arrived before the enable bit was
-cleared, even when the group is enabled again, any number of times, before
-the frame is tracked. Such a frame counts only in its receive counter. A
+cleared, and every child ACK or NACK that did, even when the group is enabled
+again, any number of times, before the frame is tracked or aggregated. Such a
+frame counts only in its receive counter. A
 source never sends a job of an old run in a later one, even when software
 enables the group again before GROUP_DISABLE_DONE sets. A frame that
 arrives while the disable is still completing may be discarded as well, so

@@ -81,6 +81,8 @@ module sal_aggr_formal
     child.group    = active_group(child_in.group);
     child.child    = child_in.child & child_t'(LIVE_CHILDREN - 1);
     child.seg_seq  = SEG_STAMP;
+    child.epoch    = '0;
+    child.stale    = 1'b0;
     own_ack_valid  = own_ack_valid_in;
     own_ack        = own_ack_in;
     own_ack.group  = active_group(own_ack_in.group);
@@ -200,6 +202,7 @@ module sal_aggr_formal
       .track_aggr_sync_group(sync_group),
       .track_aggr_seg_seq   (SEG_STAMP),
       .rx_aggr_seg_seq      (SEG_STAMP),
+      .track_aggr_epoch     ('0),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx),
       .tx_aggr_ctl_ready    (tx_ready),

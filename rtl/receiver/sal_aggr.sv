@@ -32,6 +32,7 @@ module sal_aggr
     input  group_t                  track_aggr_sync_group,
     input  seg_seq_t                track_aggr_seg_seq,
     input  seg_seq_t                rx_aggr_seg_seq,
+    input  epoch_t     [GROUPS-1:0] track_aggr_epoch,
 
     // UPSTREAM FRAMES
     output logic    aggr_tx_ctl_valid,
@@ -163,6 +164,7 @@ module sal_aggr
       .regs_table_missed_limit(regs_aggr_gcfg.missed_limit),
       .regs_table_grp_open    (regs_aggr_grp_open),
       .regs_table_grp_close   (regs_aggr_grp_close),
+      .track_table_epoch      (track_aggr_epoch),
       .table_init_done        (table_init_done),
       .rx_table_ctl_valid     (rx_aggr_ctl_valid),
       .rx_table_ctl           (rx_aggr_ctl),

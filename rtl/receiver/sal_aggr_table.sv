@@ -10,6 +10,7 @@ module sal_aggr_table
     input  logic     [       3:0] regs_table_missed_limit,
     input  logic     [GROUPS-1:0] regs_table_grp_open,
     input  logic     [GROUPS-1:0] regs_table_grp_close,
+    input  epoch_t   [GROUPS-1:0] track_table_epoch,
     output logic                  table_init_done,
 
     // CHILD FRAMES
@@ -107,6 +108,7 @@ module sal_aggr_table
   seg_seq_t s2_frames_open;
   logic     s2_owed;
   logic     s2_wait;
+  logic     s2_old;
 
   sal_aggr_address u_address (
       .clk                    (clk),
@@ -132,16 +134,37 @@ module sal_aggr_table
   // address check
   logic unused_s2_fields;
 
-  assign unused_s2_fields = ^{s2_event_q.epoch, s2_event_q.stale, s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
+  assign unused_s2_fields = ^{s2_event_q.flags.reserved, s2_event_q.flags.last, s2_event_q.flags.released,
                               s2_event_q.level, s2_event_q.src_ip};
 
   // An ACK that finds the node without a base of its own, once the frames
   // queued before it are taken, cannot be placed against a reported value,
   // so it is ignored and the child's next keepalive brings it in.
   assign s2_is_ack = s2_event_q.opcode == OP_ACK;
-  assign s2_drop   = !s2_address_ok_q ||
+  assign s2_drop   = !s2_address_ok_q || s2_old ||
                      (s2_is_ack && !send_table_own_known[s2_event_q.group] && !s2_wait) ||
                      (!s2_is_ack && (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0));
+
+  // OLD RUN
+  // A child ACK or NACK that arrived before its group's close is dropped,
+  // however many times the group was opened again meanwhile. The frame
+  // receiver's queue marks it when the tracker epoch steps, and the mark is
+  // kept here while the event waits, from the low bit of the epoch, which
+  // flips at every step.
+  logic s2_moved;
+  logic s2_mark_q;
+
+  assign s2_moved = s2_event_q.epoch[0] != track_table_epoch[s2_event_q.group][0];
+  assign s2_old   = s2_event_q.stale || s2_mark_q
+      || (s2_event_q.epoch != track_table_epoch[s2_event_q.group]);
+
+  sal_reg u_s2_mark (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (s2_take || (s2_valid_q && s2_moved && !s2_mark_q)),
+      .d    (!s2_take),
+      .q    (s2_mark_q)
+  );
 
   assign table_filter_nack_valid = s2_valid_q && !s2_drop && !s2_is_ack;
   assign table_filter_nack.group = s2_event_q.group;
@@ -170,7 +193,8 @@ module sal_aggr_table
   assign s2_frames_owed = s2_event_q.seg_seq - send_table_seg_taken;
   assign s2_frames_open = send_table_seg_queued - send_table_seg_taken;
   assign s2_owed = (s2_frames_owed != '0) && (s2_frames_owed <= s2_frames_open);
-  assign s2_wait = s2_is_ack && s2_owed && (s2_beyond || !send_table_own_known[s2_event_q.group]);
+  assign s2_wait = s2_is_ack && s2_owed && !s2_old
+      && (s2_beyond || !send_table_own_known[s2_event_q.group]);
 
   // CHILD TABLE PIPELINE
   child_state_t [GROUPS-1:0] state_q;
@@ -669,7 +693,7 @@ module sal_aggr_table
     table_regs_stat[ST_CHILD_BAD_IP] = s2_take && !s2_address_ok_q;
     table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack &&
                                         (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0);
-    table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop) ||
+    table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop && !s2_old) ||
                                         (c_live && c_ignored);
     table_regs_stat[ST_CHILD_READMIT] = c_live && c_readmit;
     table_regs_stat[ST_CHILD_DROP] = c_live && c_dropped;

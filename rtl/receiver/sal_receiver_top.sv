@@ -393,6 +393,7 @@ module sal_receiver_top
     .track_aggr_sync_group (track_aggr_sync_group),
     .track_aggr_seg_seq    (track_aggr_seg_seq),
     .rx_aggr_seg_seq       (rx_aggr_seg_seq),
+    .track_aggr_epoch      (track_rx_epoch),
     .aggr_tx_ctl_valid     (aggr_tx_ctl_valid),
     .aggr_tx_ctl           (aggr_tx_ctl),
     .tx_aggr_ctl_ready     (tx_aggr_ctl_ready),

@@ -504,13 +504,15 @@ module sal_dma_read
     assign slot_retire_ready[slot] = slot_complete[slot] && !slot_retire_block[slot];
   end
 
+  // The lowest ready slot retires. Each slot tests the slots below it on its
+  // own and the one-hot result is ORed into the index, because a priority
+  // chain over sixteen slots missed 96 MHz in the netlist as written.
   always_comb begin
-    retire_any  = 1'b0;
+    retire_any  = |slot_retire_ready;
     retire_slot = '0;
-    for (int slot = TX_SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_retire_ready[slot]) begin
-        retire_any  = 1'b1;
-        retire_slot = tx_slot_t'(slot);
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      if (slot_retire_ready[slot] && !(|(slot_retire_ready & ((TX_SLOTS'(1) << slot) - 1'b1)))) begin
+        retire_slot |= tx_slot_t'(slot);
       end
     end
   end

@@ -557,21 +557,6 @@ module sal_frame_rx
   end
   logic up_push_ready;
 
-  sal_fifo #(
-      .WIDTH($bits(ctl_evt_t)),
-      .DEPTH(CTL_DEPTH)
-  ) u_up_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push_up),
-      .in_ready (up_push_ready),
-      .in_data  (ctl_d),
-      .out_valid(rx_up_ctl_valid),
-      .out_ready(up_rx_ctl_ready),
-      .out_data (rx_up_ctl),
-      .count    (up_count)
-  );
-
   // A queue counts as full from its own count, so the consumer's ready
   // never reaches the decision.
   assign up_full = up_count == CTL_COUNT_W'(CTL_DEPTH);
@@ -625,6 +610,33 @@ module sal_frame_rx
       rx_down_ctl.stale = down_head_stale;
     end
 
+    // Child ACKs and NACKs for the aggregator are marked the same way.
+    ctl_evt_t up_head;
+    logic     up_head_stale;
+
+    sal_fifo_stale #(
+        .ENTRY_T(ctl_evt_t),
+        .DEPTH  (CTL_DEPTH)
+    ) u_up_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .epoch_low(epoch_low),
+        .in_valid (push_up),
+        .in_ready (up_push_ready),
+        .in_data  (ctl_d),
+        .in_stale (check_stale),
+        .out_valid(rx_up_ctl_valid),
+        .out_ready(up_rx_ctl_ready),
+        .out_data (up_head),
+        .out_stale(up_head_stale),
+        .count    (up_count)
+    );
+
+    always_comb begin
+      rx_up_ctl       = up_head;
+      rx_up_ctl.stale = up_head_stale;
+    end
+
     assign down_full = down_count == CTL_COUNT_W'(CTL_DEPTH);
 
     // One entry per slot, so a committed segment always finds room.
@@ -651,7 +663,7 @@ module sal_frame_rx
       rx_track_seg.stale = seg_head_stale;
     end
 
-    assign unused_count = ^{seg_count, down_head.stale, seg_head.stale};
+    assign unused_count = ^{seg_count, down_head.stale, seg_head.stale, up_head.stale};
 
     // Frames queued for the tracker so far (segments, CONFIRMs and SYNCs),
     // stamped on each control event behind them
@@ -666,6 +678,22 @@ module sal_frame_rx
     );
   end else begin : g_source_queues
     logic unused_ports;
+
+    // The source takes ACKs and NACKs against its own enable bits.
+    sal_fifo #(
+        .WIDTH($bits(ctl_evt_t)),
+        .DEPTH(CTL_DEPTH)
+    ) u_up_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push_up),
+        .in_ready (up_push_ready),
+        .in_data  (ctl_d),
+        .out_valid(rx_up_ctl_valid),
+        .out_ready(up_rx_ctl_ready),
+        .out_data (rx_up_ctl),
+        .count    (up_count)
+    );
 
     assign rx_down_ctl_valid = 1'b0;
     assign rx_down_ctl = '0;

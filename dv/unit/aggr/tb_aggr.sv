@@ -290,6 +290,7 @@ module tb_aggr_bench;
       .track_aggr_sync_group(sync_group),
       .track_aggr_seg_seq   (seg_taken_count),
       .rx_aggr_seg_seq      (seg_seq_t'(seg_queued)),
+      .track_aggr_epoch     ('0),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx_ctl),
       .tx_aggr_ctl_ready    (tx_ready),
