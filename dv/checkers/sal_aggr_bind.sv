@@ -46,6 +46,7 @@ bind sal_aggr sal_aggr_checker u_checker (
     .seg_queued           (seg_queued_q),
     .own_known            (own_known),
     .child_ack_issue      (u_table.s2_take && u_table.s2_is_ack && !u_table.s2_drop),
-    .child_ack_ignored    (u_table.s2_take && u_table.s2_is_ack && u_table.s2_address_ok_q && u_table.s2_drop),
+    .child_ack_ignored    (u_table.s2_take && u_table.s2_is_ack && u_table.s2_address_ok_q && u_table.s2_drop
+                           && !u_table.s2_old),
     .child_ack_event      (u_table.s2_event_q)
 );
