@@ -842,6 +842,11 @@ Aggregator:
   open lets up to about 44 frames be queued but not counted, so a 6-bit
   count orders them, and an ACK whose stamp is older than every queued
   frame never waits.
+- Child ACKs and NACKs reach the aggregator through a stale-marking queue
+  of the frame receiver, and the address stage keeps the mark while an ACK
+  waits there, from the low bit of the group's tracker epoch. A marked event
+  is dropped without a count, so a child report from before a close never
+  acts in a later run.
 
 Held-PSN table:
 
