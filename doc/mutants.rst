@@ -67,7 +67,7 @@ Id   Unit     Line                             Class    Test               Outco
 5    dma      ``sal_dma_read.sv`` 135          control  dma_source         killed
 8    dma      ``sal_dma_place.sv`` 442         data     dma_receiver       killed
 10   tracker  ``sal_tracker_range.sv`` 100     control  tracker            killed
-15   aggr     ``sal_aggr_table.sv`` 523        data     aggr_random        killed
+15   aggr     ``sal_aggr_table.sv`` 696        data     aggr_random        killed (3)
 16   aggr     ``sal_aggr_table.sv`` 281        data     aggr_random        killed
 18   wheel    ``sal_wheel.sv`` 73              control  wheel              killed
 19   wheel    ``sal_wheel.sv`` 128             data     wheel              killed
@@ -113,7 +113,11 @@ test first.
    default ``BUILD``, the source. SEG_LEN is a source field, so the line of
    row 32 is not built in the receiver that its test ``regs_receiver``
    runs. In row 31 a sum equal to the lower bound has that bound
-   in its low bits.
+   in its low bits. Row 31 was proved again (2 min) on the scheduler as it
+   is now, after its room and withdraw changes.
+3. The line of row 15 gained a term that leaves events of an old run out of
+   the count. The row applies the same fault, the first ``&&`` made ``||``,
+   to the line as it reads now.
 
 Removed rows:
 
