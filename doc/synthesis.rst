@@ -74,14 +74,14 @@ figures was not checked on this tree.
      - Source build
      - Receiver build
    * - Cells
-     - 110,643
-     - 168,885
+     - 117,697
+     - 175,653
    * - Registers
-     - 15,654
-     - 29,074
+     - 16,049
+     - 29,482
    * - Area (um2)
-     - 3,070,720
-     - 4,597,927
+     - 3,154,687
+     - 4,677,918
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -92,17 +92,17 @@ figures was not checked on this tree.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.051
-     - +0.061
+     - +0.018
+     - +0.027
    * - Worst setup slack, netlist as written (ns)
-     - +0.4003
-     - -0.5397
+     - -0.4212
+     - -0.0549
    * - Total negative slack, netlist as written (ns)
-     - 0
-     - -32.1205
+     - -14.2270
+     - -0.2019
    * - Failing endpoints, netlist as written
-     - 0
-     - 161
+     - 70
+     - 6
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -113,22 +113,20 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.051 ns and 0.061 ns.
-In the netlist as written the source meets the clock with 0.4003 ns to
-spare. Its worst path starts at a group's epoch in the scheduler
-(``sal_sched``) and runs through the stale flag of the job slots in the host
-DMA's read path (``sal_dma_read``) and the retirement choice into the slot
-number written to the segment queue
-(``u_host_dma.g_source.u_read.u_ready_queue``). The receiver misses by
-0.5397 ns on 161 endpoints. Every one of its failing paths starts at
-``apb_sal_penable`` and runs through the group close pulse of the register
-block into the aggregator's per-group state (``u_aggr.g_state[*].u_state``
-in ``sal_aggr``), and ``summary.txt`` puts all of them in one group. They
-end in the state words of 12 of the 16 groups.
+Both builds meet 96 MHz in the layout estimate, by 0.018 ns and 0.027 ns.
+In the netlist as written the source misses by 0.4212 ns on 70 endpoints.
+Every one of its failing paths starts at the group field of a job slot in
+the host DMA's read path (``sal_dma_read``) and runs through the
+same-group compare of the other slots, into the retirement choice and the
+slot number written to the segment queue
+(``u_host_dma.g_source.u_read.u_ready_queue``, 48 endpoints), or into the
+issue choice (``u_pick`` and ``u_pick_slot``). The receiver misses by
+0.0549 ns on 6 endpoints, from ``apb_sal_pstrb[0]`` through the group close
+pulse of the register block into the aggregator's per-group state
+(``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
 
-The receiver's paths are left to the layout's sizing, and the routed
-layout below meets the clock on both builds, with +0.913 ns and +1.038 ns
-to spare. Synthesis trades spare time for area, so the worst slack of the
+Both builds' paths are left to the layout's sizing, and the routed layout
+below meets the clock on both builds. Synthesis trades spare time for area, so the worst slack of the
 layout estimate sits close to zero whenever a build meets the clock, and a
 change anywhere in a build can move its worst path to another unit.
 
@@ -149,21 +147,21 @@ that holds them (``registers.tsv`` of each build).
      - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,805
+     - 8,824
    * - ``u_aggr`` (``sal_aggr``)
      - \
-     - 5,619
+     - 5,634
    * - ``u_repair`` (``sal_repair``)
      - 3,591
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
      - 1,573
-     - 3,888
+     - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 3,698
-     - 2,611
+     - 4,056
+     - 2,612
    * - ``u_sched`` (``sal_sched``)
-     - 1,283
+     - 1,320
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
      - 1,235
@@ -175,8 +173,8 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 15,654
-     - 29,074
+     - 16,049
+     - 29,482
 
 These units hold more than 2,000 flops:
 
@@ -201,20 +199,22 @@ These units hold more than 2,000 flops:
   PSN (400) and cumulative ACK (384) of every group, the pipeline stages,
   and the two age flops of each of the 128 held-PSN entries (256).
 - ``u_frame_rx`` (receiver): the upstream and downstream control queues of
-  eight events each (1,138 and 898), the segment queue with one entry for
-  each of the sixteen buffer slots (957), the header capture (382), the
-  check stage (208), the input beat (147), the slot map
-  (``sal_slot_alloc``, 35), the three registered frees ahead of it (15) and
-  the block size taken from the IP length (2).
-- ``u_host_dma`` (source): the sixteen job slots of the read path (2,240),
+  eight events each (1,186 and 914), the segment queue with one entry for
+  each of the sixteen buffer slots (973), each queue entry with its stale
+  mark, the header capture (382), the check stage (209), the input beat
+  (147), the slot map (``sal_slot_alloc``, 326, of which 288 are the slot
+  lists and counts of the sixteen entries), the three registered frees
+  ahead of it (15) and the slot count taken from the IP length (2).
+- ``u_host_dma`` (source): the sixteen job slots of the read path (2,256),
   each with its job (34), its burst setup (60), its row of the age order
-  and its group (16 each) and its issue and return counts (5 each). The
-  read tag unit holds 855, of which 256 are tag fields, 274 the beat and
-  buffer-write stages and 208 the per-group in-flight, issue and return
-  counts. The release-record writer takes 228, the AR skid buffer 99, the
-  segment queue 77, the ring setup 73 and the block allocator
-  (``sal_dma_read_alloc``) 67, of which 35 are in its slot map
-  (``sal_slot_alloc``) and 32 hold the group sizes.
+  and its group (16 each), its issue and return counts (5 each) and its
+  stale flag. The read tag unit holds 890, with the tag fields, the beat
+  and buffer-write stages, the per-group in-flight, issue and return counts
+  and the registered flags of the read share. The block allocator
+  (``sal_dma_read_alloc``) holds 374, of which 326 are in its slot map
+  (``sal_slot_alloc``), and the rest the group sizes and the room bits for
+  the scheduler. The release-record writer takes 228, the AR skid buffer 99
+  and the segment queue 77.
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
   stage.
@@ -376,15 +376,15 @@ Notes
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
-  ``apb_sal_pstrb[0]`` into the block summary of a group in the repair
-  engine (``u_repair.g_group[2].u_summary``, +0.051 ns), and paths from the
-  same input into the CONFIRM queue's entries follow from +0.055 ns. In the
-  receiver's estimate the path with the least slack runs from the tracker's
-  current range (``u_tracker.u_range.u_current``) into the write enable of
-  the wheel's slot RAM (``u_wheel.u_slot_ram``, +0.061 ns). Paths from the
-  tracker's stage 3 into stage 4 follow from +0.065 ns, and paths from
-  ``apb_sal_pstrb`` into the placement's done flops and the aggregator's
-  per-group state from +0.069 ns.
+  ``apb_sal_pstrb[0]`` into the CONFIRM queue's entries in the repair
+  engine (``u_repair.u_ctl.u_entry``, +0.018 ns), and paths from
+  ``apb_sal_psel`` into the block summary of a group
+  (``u_repair.g_group[1].u_summary``) follow from +0.032 ns. In the
+  receiver's estimate the path with the least slack runs from
+  ``apb_sal_pstrb[1]`` into the aggregator's output register
+  (``u_aggr.u_out``, +0.027 ns), and paths from the tracker's current range
+  (``u_tracker.u_range.u_current``) into the wheel's drain register follow
+  from +0.039 ns.
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -439,9 +439,9 @@ Both builds are proved whole, in under a minute each.
    * - Result
      - equivalent (exit 0)
      - equivalent (exit 0)
-   * - Run time, 3 threads (s)
-     - 35
-     - 59
+   * - Run time, 3 threads, beside the layouts (s)
+     - 199
+     - 289
    * - Compare points
      - 2,853
      - 4,687
@@ -452,8 +452,8 @@ Both builds are proved whole, in under a minute each.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 15,654
-     - 29,074
+     - 16,049
+     - 29,482
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout equal, register by register, to the
@@ -470,8 +470,8 @@ the work folder is ``build/eqcheck/<build>/routed/``. No hints are used.
 Both routed netlists were proved. The layout adds buffers and delay cells,
 and in the source it removed 30 flops that nothing reads (24 bits of
 ``u_repair.u_ctl.u_entry`` and 6 of ``u_repair.u_ctl.u_out``). The proof
-allows them as unread registers and pairs the other 15,624. The receiver's
-layout keeps all 29,074 flops.
+allows them as unread registers and pairs the other 16,019. The receiver's
+layout keeps all 29,482 flops.
 
 .. list-table::
    :header-rows: 1
@@ -483,11 +483,11 @@ layout keeps all 29,074 flops.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 2
-     - 6
+     - 15
+     - 19
    * - Compare points
-     - 49,815
-     - 91,909
+     - 51,000
+     - 93,133
    * - Of which outputs of the top
      - 461
      - 461
@@ -495,11 +495,11 @@ layout keeps all 29,074 flops.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 46,962
-     - 87,222
+     - 48,147
+     - 88,446
    * - Flops paired
-     - 15,624 of 15,654
-     - 29,074 of 29,074
+     - 16,019 of 16,049
+     - 29,482 of 29,482
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
@@ -629,9 +629,9 @@ Results
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above. Both were
-started together with ``NPROC`` at 8, so they shared the eight cores, and
-other jobs started on the same cores near the end of both runs. The run
-times are therefore not those of a quiet machine.
+started together with ``NPROC`` at 8, so they shared the eight cores with
+each other, with ``make eqcheck`` and with test runs. The run times are
+therefore not those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
 at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
@@ -645,44 +645,44 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.913
-     - +1.038
+     - +1.026
+     - +0.727
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.174
-     - +0.129
+     - +0.135
+     - +0.100
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
-   * - Least recovery slack of the reset tree, slow corner (ns)
-     - +3.89
-     - +2.67
+   * - Least recovery slack of the reset tree, flow's finish report (ns)
+     - +2.39
+     - +2.42
    * - Die (um)
-     - 2,397.5 x 2,397.5
-     - 3,067.9 x 3,067.9
+     - 2,429.6 x 2,429.6
+     - 3,094.2 x 3,094.2
    * - Die area (um2)
-     - 5,747,840
-     - 9,412,160
+     - 5,902,810
+     - 9,574,100
    * - Core area (um2)
-     - 5,571,490
-     - 9,182,170
+     - 5,728,790
+     - 9,341,580
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.6 %
-     - 52.3 %
+     - 57.7 %
+     - 52.1 %
    * - Standard-cell share of the core outside the macros
-     - 42.9 %
-     - 39.8 %
+     - 43.6 %
+     - 39.7 %
    * - Standard cells after layout, fillers left out
-     - 125,988
-     - 193,303
+     - 135,114
+     - 200,720
    * - Flops after layout
-     - 15,624
-     - 29,074
+     - 16,019
+     - 29,482
    * - Macros
      - 8
      - 15
@@ -693,36 +693,28 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 95.8
-     - 146
+     - 86.4
+     - 143
    * - Power estimate, fast corner (mW)
-     - 148
-     - 225
+     - 134
+     - 221
    * - Run time of the flow, both builds at once (s)
-     - 104
-     - 135
+     - 573
+     - 733
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
-RTL. In both builds the setup path with the least slack starts at
-``paddr``, which arrives 3.125 ns into the cycle, and runs into the register
-block. In the source it ends in the address decode flops
-(``u_regs.u_decode``), and paths from ``psel`` into the read data flops
-(``u_regs.u_read_data``) follow from +0.974 ns. Paths from
-``mem_sal_rvalid`` into the beat stage of the read tag unit
-(``u_host_dma.g_source.u_read.u_tags.u_beat``) follow from +1.189 ns. In
-the receiver the worst path ends in the read data flops, and paths from
-``pwdata`` into the placement's done flops, the aggregator's output register
-and its per-group state follow from +1.216 ns. Each of the 20 worst setup
-paths of either build starts at an input port, all at APB inputs but four
-from ``mem_sal_rvalid`` in the source. None starts at a flop or a macro,
-because the layout sizes and buffers the paths that synthesis left close to
-zero or failing. Note that 5.19 ns of the 7.73 ns that the source's worst
-path takes from its input lie in eleven cells added by hold repair. The
-inputs have a minimum delay of 0 and the clock reaches the flops about
-1.5 ns after its edge, so hold repair pads the input paths. The least
-hold slack of both builds is at a data input of an SRAM macro. The reset
-tree is timed from clock tree synthesis on.
+RTL. In both builds the setup paths with the least slack start at APB
+inputs, which arrive 3.125 ns into the cycle. In the source the worst path
+runs from ``penable`` into the read data flops of the register block
+(``u_regs.u_read_data``), and paths from ``pwrite`` and ``paddr`` into the
+group registers and the read data follow from +1.181 ns. In the receiver
+the worst path runs from ``pstrb`` into the aggregator's output register
+(``u_aggr.u_out``), and paths from ``psel`` to the read data outputs
+(``sal_apb_prdata``) follow from +0.729 ns. The least hold slack of both
+builds is at a data input of an SRAM macro. The reset tree is timed from
+clock tree synthesis on. The source layout removed 30 flops that nothing
+reads, which ``make eqcheck-routed-source`` accounts for.
 
 Settings
 ~~~~~~~~

@@ -170,17 +170,17 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 110,643 | 168,885 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,070,720, 1,429,391 | 4,597,927, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.051 ns | +0.061 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | +0.400 ns | -0.540 ns on 161 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.913 ns | +1.038 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.174 ns | +0.129 ns | `make layout` |
+| cells | 117,697 | 175,653 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,154,687, 1,429,391 | 4,677,918, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.018 ns | +0.027 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -0.421 ns on 70 endpoints | -0.055 ns on 6 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.026 ns | +0.727 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.135 ns | +0.100 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,397.5 x 2,397.5 µm, 57.6 % | 3,067.9 x 3,067.9 µm, 52.3 % | `make layout` |
-| power estimate, vectorless, slow corner | 95.8 mW | 146 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 35 s | yes, 4,687 compare points, 59 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 49,815 compare points, 2 s (30 unread flops removed by the layout) | yes, 91,909 compare points, 6 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,429.6 x 2,429.6 µm, 57.7 % | 3,094.2 x 3,094.2 µm, 52.1 % | `make layout` |
+| power estimate, vectorless, slow corner | 86.4 mW | 143 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 199 s | yes, 4,687 compare points, 289 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,000 compare points, 15 s (30 unread flops removed by the layout) | yes, 93,133 compare points, 19 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,186 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -201,7 +201,10 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 65 min on two cores, 23 min on six, 118 and 128 CPU-minutes | | `.ci/run` (`make ci`) |
 
-`doc/synthesis.rst` has the worst paths and the flops of each unit. The
+`doc/synthesis.rst` has the worst paths and the flops of each unit. Both
+layouts are full runs of the flow from the netlists of `make synth`, on the
+RTL of this tree. No ECO or metal change was made, so the tree holds no
+script or patch for one. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
 `make ci`, one seed each, with the network's hop delay at 1 µs. The same
 tests also pass in Verilator, but for `top_repair` and `top_repair_full`,
@@ -266,11 +269,14 @@ compilation.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- In the netlist as written, synthesis misses 96 MHz by 0.540 ns on 161
-  endpoints of the receiver, from the APB enable input through the group
-  close pulse into the aggregator's per-group state. The receiver meets the
-  clock in the layout estimate and after place and route (see Measured
-  results), but this path was not moved into the RTL's own margin.
+- In the netlist as written, synthesis misses 96 MHz in both builds: by
+  0.421 ns on 70 endpoints of the source, from the group field of a host
+  DMA read slot through the other slots' same-group compare into the
+  retirement and issue choices, and by 0.055 ns on 6 endpoints of the
+  receiver, from an APB strobe input through the group close pulse into the
+  aggregator's per-group state. Both builds meet the clock in the layout
+  estimate and after place and route (see Measured results), but these
+  paths were not moved into the RTL's own margin.
 - A run of segments under 256 bytes right behind a full segment can find
   too few free receive slots while the full segment's placement holds its
   slots: in a trial run of `top_rx_run` with 64-byte segments (not a test of
