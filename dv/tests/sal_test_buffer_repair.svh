@@ -17,7 +17,7 @@ endfunction
 
 // Longest wait of a repair from its NACK at the source to its last beat. The
 // repair job takes the next slot, but it is taken only after the job ahead of
-// it, which can be a full segment waiting for four aligned slots. That job
+// it, which can be a full segment waiting for four free slots. That job
 // waits at most for the 16 KiB in the buffer and the frame on the wire to
 // leave, needs two read latencies and its 256 beats for its 16 reads at 12
 // per group, and its frame can leave ahead of the repair. The repair then

@@ -69,7 +69,7 @@ task automatic stream_shares();
     $display("shares: group %0d weight %0d got %0d of %0d slots, expected %0d.%02d", g, weight[g], count[g],
              STREAM_MEASURED, expected_x16 / 16, (expected_x16 % 16) * 100 / 16);
     // The rule allows two slots per group and this run is held to one. The full
-    // segments that the transmit buffer holds (one per quad) are added, because
+    // segments that the transmit buffer holds (four slots each) are added, because
     // the wire shows segments in the order their fetches complete, not in pick order.
     check(deviation_x16 <= int'(16 * (1 + TX_SLOTS / 4)),
           $sformatf("group %0d share off by more than %0d slots", g, 1 + TX_SLOTS / 4));
