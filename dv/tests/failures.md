@@ -316,7 +316,7 @@ specification now promises any mix of lengths from 256 bytes, and
 `top_rx_mix` uses 512 in place of 64. `top_rx_run` checks runs of 256-byte
 segments behind full ones.
 
-## F19. A child's ACK right behind a SYNC is ignored (`top_sync_ack`)
+## F19. A child's ACK right behind a SYNC is ignored (`top_sync_ack`, settled)
 
 - Stimulus: group 1 of a receiver with one virtual child, RING_LOG2 12, 16-byte
   segments from the testbench and host memory answering within 4 cycles. DATA
@@ -332,7 +332,11 @@ segments behind full ones.
   random rounds ignore the ACK as well. The child then misses intervals and is
   dropped four times and readmitted three times.
 
-## F20. A SYNC or a placement of a receiver group's old run acts after sixteen restarts (`top_epoch_wrap`)
+Outcome: control events now carry the count of every frame queued for the
+tracker, SYNCs and CONFIRMs included, and a child ACK beyond h + 1 waits for
+all of them (review row E3). Every ACK of the test is taken.
+
+## F20. A SYNC or a placement of a receiver group's old run acts after sixteen restarts (`top_epoch_wrap`, settled)
 
 - Stimulus: group 2 (START_PSN 1,000, RING_LOG2 12, 64-byte segments) has
   placed 1,000 to 1,039. While host memory holds every B response, group 3's
@@ -352,7 +356,10 @@ segments behind full ones.
   the second case no record of PSN 1,041 is written, but the new run counts
   its DATA 1,041 as a duplicate, never writes a record for it and ACKs 1,048.
 
-## F21. A DATA of a receiver group's old run is tracked after sixteen restarts (`top_epoch_acks`)
+Outcome: every place that holds an item with a group's epoch keeps a stale
+mark set at the first epoch step (review row E4). Both cases pass.
+
+## F21. A DATA of a receiver group's old run is tracked after sixteen restarts (`top_epoch_acks`, settled)
 
 - Stimulus: group 4 with one virtual child has placed 5,000 to 5,039 and the
   child's ACK of 5,040 is taken. While group 5's sweep stalls the tracker,
@@ -367,3 +374,35 @@ segments behind full ones.
   disable").
 - Seen: DUPLICATE counts DATA 5,040 in the new run. The child's ACK is ignored,
   the NACK is not forwarded and group 6's ACK never leaves.
+
+Outcome: with the stale marks of row E4 the DATA was discarded, but the
+child's NACK, which waited in the aggregator across the restarts, was
+forwarded in the new run and its ACKs were sent. The child reports now reach
+the aggregator through a stale-marking queue and keep the mark while they
+wait, and they count only in their receive counter. Both cases pass.
+
+## F22. Jobs and reads of slow groups hold up other groups at the source (`top_slow_quads`, `top_slow_reads`, `top_disable_offered`, `top_epoch_wrap_source`, settled)
+
+- Stimulus: `top_slow_quads` has four groups' one-slot jobs waiting 4,800
+  cycles on host memory, one in each run of four transmit slots, then a
+  4,096-byte DATA, eight 256-byte DATA and a REPAIR of two other groups.
+  `top_slow_reads` has five groups waiting 30,000 cycles on host memory beside
+  a sixth that streams (PARK_LIMIT 1, so the five hold 8 slots).
+  `top_disable_offered` disables a group whose 4 KiB job does not fit behind a
+  stalled MAC. `top_epoch_wrap_source` restarts the source alone 256 times
+  while a job of the first run waits on a held read.
+- Expected: a context waiting on host memory yields its slots, so repairs,
+  confirms and new data never block one another (requirements), and nothing
+  of an old run is sent (specification, "Reset, initialisation and group
+  disable").
+- Seen on the previous RTL: the REPAIR left 3,544 cycles after the writes,
+  the eight DATA 3,905 and the full segment 4,226; the sixth group sent 0 DATA
+  in 29,000 cycles; GROUP_DISABLE_DONE stayed clear for 2,000 cycles behind
+  the stalled MAC; a DATA of the first run left in the 256th run.
+
+Outcome: blocks of any free slots, picks only with room that no host read
+holds, withdrawn offers, the shared read rule and the sticky stale flag of
+the read slots (review rows E1, E2 and E4). All four pass. The source's
+restarts without waiting for GROUP_DISABLE_DONE go past what the
+specification asks of software, and the test checks that they still send
+nothing of an old run.
