@@ -507,8 +507,8 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as required: not equivalent after 186 s and
-after 2 s.
+it. On this tree both ended as required: not equivalent after 626 s (beside
+the layouts and test runs) and after 11 s.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -568,13 +568,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.65 s
-     - 0.80 s
+     - 0.73 s
+     - 0.85 s
    * - ``top_stream`` on both netlists
-     - passes, 102,186 checks and 1,907 capture checks
+     - passes, 102,184 checks and 1,907 capture checks
      - same run
-   * - ``top_stream`` run time, compilation included
-     - 180 s, 201 CPU-seconds in user mode
+   * - ``top_stream`` run time, compilation included, beside two CI runs
+     - 723 s, 664 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
