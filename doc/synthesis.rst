@@ -780,16 +780,15 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The global routes held 8 antenna violations in the source and 3 in the
-  receiver, and detailed routing found 383 and 471. The router cured them
-  with jumpers and diodes (56 diodes in the source, 22 in the receiver),
-  and none was left after detailed routing.
-- The source's global route ends with no overflow. The receiver's ends
-  with 52 gcell edges over their adjusted capacity by one track each (25 on
-  Metal2, 27 on Metal4), all of which still have free tracks, and detailed
-  routing left no DRC violation.
-- The macro placer took 11 s for the source's 8 macros and 11 s for the
-  receiver's 15, with both builds sharing eight cores.
+- The router repaired antenna violations with diodes (17 in global
+  routing and 10 after detailed routing in the source, 52 and 4 in the
+  receiver), and none was left after detailed routing.
+- The source's global route ends with one gcell edge over its capacity by
+  one track. The receiver's ends with 28 gcell edges over their adjusted
+  capacity by one track each, none of them short of tracks, and detailed
+  routing left no DRC violation in either build.
+- The macro placement step took 162 s for the source's 8 macros and 180 s
+  for the receiver's 15, with both builds sharing eight cores.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
