@@ -13,9 +13,9 @@ module beside its checker, that reads the unit's ports and internal signals.
 Every point is a ``cover property`` named ``c_<case>`` and is disabled while
 the unit is in reset.
 
-The points are reached by the unit tests, because the top-level bench does
-not build in Verilator yet. The simulator runs the top-level tests with the
-same cover modules bound, but its runs are not counted.
+The points are counted in the Verilator runs of the unit and top-level
+tests. The simulator runs the same tests with the same cover modules bound,
+but its runs are not counted.
 
 Counting and checking
 ---------------------
