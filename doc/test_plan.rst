@@ -162,17 +162,17 @@ The test column names the unit tests that hit the point in the last run.
      - tracker
      - A segment marked stale by an epoch step is taken with no effect
      - E4
-     - ``tracker_epoch_wrap``
+     - ``tracker``
    * - ``c_stale_control``
      - tracker
      - A control event marked stale by an epoch step is taken with no effect
      - E4
-     - ``tracker_epoch_wrap``
+     - ``tracker_epoch_wrap``, ``tracker_stale_control``
    * - ``c_stale_done``
      - tracker
      - A placement done marked stale is taken with no effect
      - E4
-     - ``tracker_place_wrap``
+     - ``tracker``
    * - ``c_place_drop_marked``
      - tracker
      - A placement job whose epoch has come round to its group's again is dropped by its mark
@@ -397,22 +397,22 @@ The test column names the unit tests that hit the point in the last run.
      - sched
      - A group passed over for room stops gaining credit at twice the last pick's total
      - E1
-     - ``sched_room``
+     - ``sched_room``, ``sched_random``
    * - ``c_offer_withdrawn``
      - sched
      - An offered DATA job is withdrawn at its group's close or error
      - E1, B7
-     - ``sched_withdraw``, ``sched_random``
+     - ``sched_withdraw``, ``sched_random``, ``sched_directed``
    * - ``c_repair_offer_withdrawn``
      - sched
      - An offered REPAIR job is withdrawn at its group's close or error
      - E1, B7
-     - ``sched_withdraw``
+     - ``sched_withdraw``, ``sched_random``
    * - ``c_found_pop_dropped``
      - sched
      - A repair pop that found a PSN is dropped because its group was closed or stopped
      - E4
-     - ``sched_withdraw``
+     - ``sched_withdraw``, ``sched_random``
    * - ``c_stale_job_cut``
      - dma
      - A job of an old epoch stops reading after some of its bursts were issued
@@ -457,7 +457,7 @@ The test column names the unit tests that hit the point in the last run.
      - dma
      - The offered job waits for its count of slots
      - Budgets (transmit buffer)
-     - ``dma_source``
+     - ``dma_source``, ``dma_source_share``
    * - ``c_block_scattered``
      - dma
      - A block's slots are not neighbours
@@ -472,7 +472,7 @@ The test column names the unit tests that hit the point in the last run.
      - dma
      - A group's room bit is clear while slots are free, because jobs waiting on host memory hold the rest
      - E1
-     - ``dma_source``
+     - ``dma_source``, ``dma_source_share``
    * - ``c_waiting_group_reads_beside_many``
      - dma
      - An active group that holds no read takes one while another group holds many
