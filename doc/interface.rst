@@ -1297,7 +1297,7 @@ Budgets and default timing
        payload bytes or more, and segments of 256 bytes or more in any mix
        of lengths, are taken back to back at the line rate. Shorter ones are
        partly dropped (DROP_NO_BUFFER), and so are segments of 64 to 255
-       bytes that arrive while a full segment's placement holds its block
+       bytes that arrive while a full segment's placement holds its slots
    * - MAC stalled
      - while the MAC holds ``tready`` low, control frames that need an
        upstream frame queue and can be dropped (DROP_NO_BUFFER)
