@@ -592,6 +592,18 @@ Host DMA:
   have all returned. It is registered with the take of the cycle
   subtracted. A job therefore waits for room only behind frames on their
   way to the MAC, never behind a host read.
+- A group with a job still waiting on host data must also leave the block
+  of every active group that has none, which the room bit adds from the
+  scheduler's active groups and the job table. Without it, five groups
+  waiting on slow reads with PARK_LIMIT 2 held all 16 slots and a sixth
+  group sent 2 DATA in 29,000 cycles (``top_slow_reads``).
+- A group that takes many reads while its peers hold none keeps them
+  through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
+  holds 11 reads when host memory slows down, so the one group still
+  streaming gets one read at a time and sends 444 DATA in 29,000 cycles,
+  40 % of the line and more than twice its share. Capping reads by the
+  active groups would prevent it, but cost a group of 4 KiB segments its
+  share in ``top_buffer_mix`` at 2 µs of memory latency.
 - The setup cuts a job's length to its slots. A SEG_LEN write taken up to
   two cycles after the job therefore never lets that job write past its
   slots.

@@ -618,7 +618,9 @@ after it.
      - high
      - Every active group keeps a read: a holder takes another only below
        ceil(12 / n) for n groups with reads to issue and while more reads
-       are free than active groups hold none.
+       are free than active groups hold none. A group with a job waiting
+       on host data leaves the transmit-buffer block of every active group
+       without one.
      - ``top_slow_reads``; ``dma_source_share``; ``a_holder_leaves_waiting_tags``
    * - E3
      - A child ACK right behind a SYNC is judged against the *h* of before

@@ -304,9 +304,9 @@ Source
   share.
 - A group is eligible only while its segment can be placed in the transmit
   buffer, either now or once the frames whose data is already in the buffer
-  have left. A group whose segment needs slots held by jobs still waiting on
-  host memory is passed over and keeps its share credit. The winner's job
-  waits only for those frames to leave.
+  have left. A group with a job still waiting on host data must also leave
+  the block of every active group that has no such job. A group passed over for room keeps its share credit, and the
+  winner's job waits only for frames to leave, never for a host read.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
   slots per group. Ties go to the group with the fewest reads in flight, then

@@ -24,6 +24,7 @@ module sal_dma_read_checker
     input inflight_t  [   GROUPS-1:0]                inflight,
 
     input logic                                  job_valid,
+    input group_t                                job_group,
     input logic                                  job_ready,
     input len_t                                  job_seg_len,
     input logic        [TX_SIZE_W-1:0]           job_size,
@@ -267,9 +268,13 @@ module sal_dma_read_checker
   // ROOM FOR THE SCHEDULER
   // A group's bit follows the slots that are free or held by jobs whose reads
   // have all returned, less the slots taken, one cycle later. It is never set
-  // for slots that a job still waiting on host memory holds.
+  // for slots that a job still waiting on host memory holds. A group with a
+  // job waiting on host data must also leave the block of each active group
+  // that has none.
   int                room_count;
+  int                room_reserve;
   logic [GROUPS-1:0] room_expected;
+  logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
 
   always_comb begin
@@ -285,6 +290,21 @@ module sal_dma_read_checker
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       room_count += int'(slot_room[slot]);
     end
+    group_waiting = '0;
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      if (slot_busy[entry] && !slot_settled[entry]) begin
+        group_waiting[slot_job[entry].group] = 1'b1;
+      end
+    end
+    if (job_accept) begin
+      group_waiting[job_group] = 1'b1;
+    end
+    room_reserve = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (sched_active[group] && !group_waiting[group]) begin
+        room_reserve += int'(group_size[group]) + 1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,7 +313,7 @@ module sal_dma_read_checker
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
         room_expected[group] <= room_count - (job_accept ? int'(alloc_size) + 1 : 0)
-            > int'(group_size[group]);
+            > int'(group_size[group]) + (group_waiting[group] ? room_reserve : 0);
       end
     end
   end

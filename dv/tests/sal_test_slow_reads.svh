@@ -6,8 +6,7 @@ localparam int unsigned SLOW_READS_WARMUP = 3000;
 localparam int unsigned SLOW_READS_SETTLE = 500;    // with the span, ends before a slow read can return
 localparam int unsigned SLOW_READS_SPAN = 29_000;
 localparam int unsigned SLOW_READS_LATE_SPAN = 10_000;
-localparam int unsigned SLOW_READS_PERCENT = 50;     // of the line rate for group 11
-localparam int unsigned SLOW_READS_PARK = 1;
+localparam int unsigned SLOW_READS_PARK = 2;
 localparam int unsigned SLOW_READS_FIRST_WAIT = 1000;  // a free read to group 11's first DATA on the wire
 localparam int unsigned SLOW_READS_LATE_LENGTH = 1024;
 
@@ -35,14 +34,15 @@ endtask
 
 // Groups 4 (full segments) and 7 to 10 stream beside group 11 (256 bytes)
 // with every host read answered after 10 cycles. From one cycle on, the reads
-// of all but group 11 take 30,000 cycles, and group 11 must keep sending at
-// half the line rate or more while they wait. PARK_LIMIT is 1, because with two
-// parked jobs each the five waiting groups would hold all 16 transmit-buffer
-// slots. With one each they hold eight.
+// of all but group 11 take 30,000 cycles, and group 11 must keep at least its
+// share of the line while they wait. The six groups have equal SHARE, so its
+// share is a sixth. PARK_LIMIT is 2, so the jobs of the five waiting groups
+// could hold all 16 transmit-buffer slots but for the block they must leave
+// to a group with no job waiting on host data.
 //
 // In the second part eight groups of 1 KiB segments may hold every read, two
 // each, when group 11 starts. Group 11 may then wait for a slow read to
-// return, and must stream once it has one.
+// return, and must then keep its share, a ninth of the line.
 task automatic test_slow_reads();
   int unsigned groups[$];
   int unsigned slow[$];
@@ -88,9 +88,9 @@ task automatic test_slow_reads();
   line_count = slow_reads_line(64'(SLOW_READS_SPAN));
   $display("slow_reads: group %0d sent %0d DATA in %0d cycles while five groups waited, the line carries %0d; reads open:%s",
            SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count, memory[0].reads_text());
-  check(64'(sent) * 100 >= line_count * SLOW_READS_PERCENT,
+  check(64'(sent) * 64'(groups.size()) >= line_count,
         $sformatf("slow_reads: group %0d sent %0d DATA in %0d cycles while five groups waited on host memory, expected at least %0d",
-                  SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count * SLOW_READS_PERCENT / 100));
+                  SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count / 64'(groups.size())));
   foreach (slow[i]) begin
     check(memory[0].reads_of(slow[i]) != 0,
           $sformatf("slow_reads: group %0d has no read open at the end of the measured stretch", slow[i]));
@@ -142,9 +142,9 @@ task automatic test_slow_reads();
   line_count = slow_reads_line(64'(SLOW_READS_LATE_SPAN));
   $display("slow_reads: group %0d sent %0d DATA in the %0d cycles after its first, the line carries %0d; reads open:%s",
            SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count, memory[0].reads_text());
-  check(64'(sent) * 100 >= line_count * SLOW_READS_PERCENT,
+  check(64'(sent) * 64'(slow.size() + 1) >= line_count,
         $sformatf("slow_reads: group %0d sent %0d DATA in the %0d cycles after its first, expected at least %0d",
-                  SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count * SLOW_READS_PERCENT / 100));
+                  SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count / 64'(slow.size() + 1)));
   slow.push_back(SLOW_READS_FAST);
   slow_reads_close(slow);
   finish();

@@ -160,6 +160,8 @@ module sal_dma_read
   logic [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size;
   logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [  GROUPS-1:0]                group_fetching;  // a job still waiting on host data
+
 
   sal_dma_read_alloc u_alloc (
       .clk             (clk),
@@ -176,6 +178,8 @@ module sal_dma_read
       .entry_size      (slot_size),
       .slot_used       (slot_used),
       .entry_settled   (slot_settled),
+      .group_active    (sched_dma_active),
+      .group_fetching  (group_fetching),
       .group_room      (dma_sched_room),
       .group_size      (group_size)
   );
@@ -382,6 +386,17 @@ module sal_dma_read
     end
     if (job_accept) begin
       group_wanted[sched_dma_job.group] = 1'b1;
+    end
+  end
+
+  // Groups with a job still waiting on host data, for the room of the
+  // scheduler's picks
+  always_comb begin
+    group_fetching = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      if (slot_busy_q[slot] && !slot_settled[slot]) begin
+        group_fetching |= slot_group_hot_q[slot];
+      end
     end
   end
 

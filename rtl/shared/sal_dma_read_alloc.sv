@@ -22,11 +22,14 @@ module sal_dma_read_alloc
 
     // ROOM FOR THE SCHEDULER
     input  logic [TX_SLOTS-1:0]                entry_settled,  // job's reads all returned
+    input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
+    input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
     output logic [  GROUPS-1:0]                group_room,
     output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
 );
 
   localparam int unsigned ROOM_W = $clog2(TX_SLOTS + 1);
+  localparam int unsigned NEED_W = $clog2(GROUPS * BLOCK_SLOTS + 1);
 
   typedef logic [TX_SIZE_W-1:0] size_t;
   typedef logic [ROOM_W-1:0] room_count_t;
@@ -89,15 +92,20 @@ module sal_dma_read_alloc
   assign alloc_fits = room[job_valid ? alloc_size : '0];
 
   // ROOM FOR EACH GROUP
-  // A group's bit is set while its block fits in the slots that are free or
-  // held by jobs whose reads have all returned, which leave without waiting
-  // on host memory. The take of the cycle is subtracted, and a job that
-  // completes in the cycle is counted one cycle late.
+  // A group's bit is set while its block fits in the open slots, those free
+  // or held by jobs whose reads have all returned, which leave without
+  // waiting on host memory. A group with a job still waiting on host data
+  // also leaves open the block of every active group that has none, so the
+  // jobs of slow groups never take the last slots such a group needs. The take of the cycle is subtracted, which never passes the open
+  // slots because a take needs its slots free, and counts its group as
+  // waiting. A job that completes in the cycle is counted one cycle late.
+  typedef logic [NEED_W-1:0] need_t;
+
   logic        [  TX_SLOTS-1:0]                  slot_open;
   room_count_t                                   open_count;
-  logic        [BLOCK_SLOTS-1:0]                  room_now;
-  logic        [BLOCK_SLOTS-1:0][BLOCK_SLOTS-1:0] room_taken;  // by slots taken, then size
-  logic        [BLOCK_SLOTS-1:0]                  room_next;
+  need_t                                         open_next;
+  need_t                                         reserve;
+  logic        [    GROUPS-1:0]                  group_waiting;
   logic        [    GROUPS-1:0]                  group_room_d;
 
   always_comb begin
@@ -116,15 +124,19 @@ module sal_dma_read_alloc
   end
 
   always_comb begin
-    for (int size = 0; size < BLOCK_SLOTS; size++) begin
-      room_now[size] = open_count > room_count_t'(size);
-      for (int taken = 0; taken < BLOCK_SLOTS; taken++) begin
-        room_taken[taken][size] = open_count > room_count_t'(size + taken + 1);
+    group_waiting = group_fetching;
+    if (alloc_take) begin
+      group_waiting[job_group] = 1'b1;
+    end
+    open_next = need_t'(open_count) - (alloc_take ? need_t'(alloc_size) + 1'b1 : '0);
+    reserve = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_active[group] && !group_waiting[group]) begin
+        reserve += need_t'(group_size_q[group]) + 1'b1;
       end
     end
-    room_next = alloc_take ? room_taken[alloc_size] : room_now;
     for (int group = 0; group < GROUPS; group++) begin
-      group_room_d[group] = room_next[group_size_q[group]];
+      group_room_d[group] = open_next > need_t'(group_size_q[group]) + (group_waiting[group] ? reserve : '0);
     end
   end
 
