@@ -285,11 +285,17 @@ compilation.
   128-byte segments 3 of 400, which the repairs then recover (review row
   B5). Each short segment
   holds a whole 1 KiB slot, so taking any free slots did not change this.
-- Slow host memory still limits what a group can get when it starts late.
-  A group that becomes active while every read is held by groups waiting on
-  slow memory waits for one of those reads to return, and a group whose
-  segment needs more slots than jobs waiting on host memory leave is passed
-  over until they return. Software can bound both with PARK_LIMIT.
+- Slow host memory still limits what other groups get. A group that took
+  many reads while its peers held none keeps them through a slow wait: in
+  `top_slow_reads` a group of 4 KiB segments holds 11 reads when host memory
+  slows down to 30,000 cycles, so the one group still streaming 256-byte
+  segments gets one read at a time and sends 444 DATA in 29,000 cycles, 40 %
+  of the line and more than its share of a sixth. Capping reads by the active
+  groups would prevent it, but cost a group of 4 KiB segments its share in
+  `top_buffer_mix` at 2 µs of memory latency. A group that becomes active
+  while every read is held waits for one to return, and one whose segment
+  needs more slots than the waiting jobs leave is passed over until they
+  return.
 - The tracker paces the LOST records of a sweep by the done events it
   takes, since a job counts as outstanding until its done event leaves the
   done queue. A sweep writes about one record every five cycles, where the
