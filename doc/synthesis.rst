@@ -74,13 +74,13 @@ figures was not checked on this tree.
      - Source build
      - Receiver build
    * - Cells
-     - 117,697
+     - 118,785
      - 175,653
    * - Registers
      - 16,049
      - 29,482
    * - Area (um2)
-     - 3,154,687
+     - 3,164,376
      - 4,677,918
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -92,16 +92,16 @@ figures was not checked on this tree.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.018
+     - +0.056
      - +0.027
    * - Worst setup slack, netlist as written (ns)
-     - -0.4212
+     - -1.3647
      - -0.0549
    * - Total negative slack, netlist as written (ns)
-     - -14.2270
+     - -61.8360
      - -0.2019
    * - Failing endpoints, netlist as written
-     - 70
+     - 94
      - 6
 
 We give two slack figures because synthesis leaves part of the timing to the
@@ -113,14 +113,18 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.018 ns and 0.027 ns.
-In the netlist as written the source misses by 0.4212 ns on 70 endpoints.
-Every one of its failing paths starts at the group field of a job slot in
-the host DMA's read path (``sal_dma_read``) and runs through the
-same-group compare of the other slots, into the retirement choice and the
-slot number written to the segment queue
-(``u_host_dma.g_source.u_read.u_ready_queue``, 48 endpoints), or into the
-issue choice (``u_pick`` and ``u_pick_slot``). The receiver misses by
+Both builds meet 96 MHz in the layout estimate, by 0.056 ns and 0.027 ns.
+In the netlist as written the source misses by 1.3647 ns on 94 endpoints.
+The worst 16 run from the group of the scheduler's offered job
+(``u_sched.u_job``) through the take of the read path's allocator, which
+marks that group as waiting, into the sum of the blocks the room bits
+leave to active groups and the room bits themselves
+(``u_host_dma.g_source.u_read.u_alloc.u_room``). The others start at the
+group field of a job slot in the host DMA's read path (``sal_dma_read``)
+and run through the same-group compare of the other slots, into the
+retirement choice and the slot number written to the segment queue
+(``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints), or into the
+issue choice (``u_pick``). The receiver misses by
 0.0549 ns on 6 endpoints, from ``apb_sal_pstrb[0]`` through the group close
 pulse of the register block into the aggregator's per-group state
 (``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
@@ -376,10 +380,9 @@ Notes
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
-  ``apb_sal_pstrb[0]`` into the CONFIRM queue's entries in the repair
-  engine (``u_repair.u_ctl.u_entry``, +0.018 ns), and paths from
-  ``apb_sal_psel`` into the block summary of a group
-  (``u_repair.g_group[1].u_summary``) follow from +0.032 ns. In the
+  ``apb_sal_pwrite`` into the CONFIRM queue's entries in the repair engine
+  (``u_repair.u_ctl.u_entry``, +0.056 ns), and more paths into the same
+  entries follow from +0.059 ns. In the
   receiver's estimate the path with the least slack runs from
   ``apb_sal_pstrb[1]`` into the aggregator's output register
   (``u_aggr.u_out``, +0.027 ns), and paths from the tracker's current range
@@ -439,8 +442,8 @@ Both builds are proved whole, in under a minute each.
    * - Result
      - equivalent (exit 0)
      - equivalent (exit 0)
-   * - Run time, 3 threads, beside the layouts (s)
-     - 199
+   * - Run time, 3 threads, beside other runs (s)
+     - 97
      - 289
    * - Compare points
      - 2,853
@@ -483,7 +486,7 @@ layout keeps all 29,482 flops.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 15
+     - 9
      - 19
    * - Compare points
      - 51,000
@@ -628,10 +631,13 @@ Results
 ~~~~~~~
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
-layout-receiver`` on the netlists of the ``make synth`` run above. Both were
-started together with ``NPROC`` at 8, so they shared the eight cores with
-each other, with ``make eqcheck`` and with test runs. The run times are
-therefore not those of a quiet machine.
+layout-receiver`` on the netlists of the ``make synth`` run above. The
+receiver's netlist was the same, byte for byte, as that of a run of
+``make synth`` on the RTL before the last change of the source's read path,
+so its layout was not run again. The receiver's run shared the eight cores
+with the source's layout of that earlier netlist, ``make eqcheck`` and test
+runs, and the source's run had six cores beside a CI run on the other two,
+so the run times are not those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
 at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
@@ -645,28 +651,28 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.026
+     - +0.111
      - +0.727
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.135
+     - +0.141
      - +0.100
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +2.39
+     - +2.99
      - +2.42
    * - Die (um)
-     - 2,429.6 x 2,429.6
+     - 2,433.3 x 2,433.3
      - 3,094.2 x 3,094.2
    * - Die area (um2)
-     - 5,902,810
+     - 5,920,710
      - 9,574,100
    * - Core area (um2)
-     - 5,728,790
+     - 5,745,900
      - 9,341,580
    * - Core utilization setting
      - 55 %
@@ -675,10 +681,10 @@ both corners.
      - 57.7 %
      - 52.1 %
    * - Standard-cell share of the core outside the macros
-     - 43.6 %
+     - 43.7 %
      - 39.7 %
    * - Standard cells after layout, fillers left out
-     - 135,114
+     - 136,893
      - 200,720
    * - Flops after layout
      - 16,019
@@ -693,22 +699,22 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 86.4
+     - 95.8
      - 143
    * - Power estimate, fast corner (mW)
-     - 134
+     - 149
      - 221
-   * - Run time of the flow, both builds at once (s)
-     - 573
+   * - Run time of the flow (s)
+     - 444
      - 733
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
 RTL. In both builds the setup paths with the least slack start at APB
 inputs, which arrive 3.125 ns into the cycle. In the source the worst path
-runs from ``penable`` into the read data flops of the register block
-(``u_regs.u_read_data``), and paths from ``pwrite`` and ``paddr`` into the
-group registers and the read data follow from +1.181 ns. In the receiver
+runs from ``paddr`` into the address decode of the register block
+(``u_regs.u_decode``), and paths from ``paddr`` into the read data flops
+(``u_regs.u_read_data``) follow from +0.265 ns. In the receiver
 the worst path runs from ``pstrb`` into the aggregator's output register
 (``u_aggr.u_out``), and paths from ``psel`` to the read data outputs
 (``sal_apb_prdata``) follow from +0.729 ns. The least hold slack of both
@@ -780,15 +786,16 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The router repaired antenna violations with diodes (17 in global
+- The router repaired antenna violations with diodes (23 in global
   routing and 10 after detailed routing in the source, 52 and 4 in the
   receiver), and none was left after detailed routing.
 - The source's global route ends with one gcell edge over its capacity by
   one track. The receiver's ends with 28 gcell edges over their adjusted
   capacity by one track each, none of them short of tracks, and detailed
   routing left no DRC violation in either build.
-- The macro placement step took 162 s for the source's 8 macros and 180 s
-  for the receiver's 15, with both builds sharing eight cores.
+- The macro placement step took 62 s for the source's 8 macros and 180 s
+  for the receiver's 15 (the receiver beside the earlier source layout on
+  eight cores).
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
