@@ -510,8 +510,9 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as required: not equivalent after 626 s (beside
-the layouts and test runs) and after 11 s.
+it. On this tree both ended as required: not equivalent after 5 s for the
+routed netlist and, for the synthesized one, after the time given with the
+results.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -571,13 +572,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.73 s
-     - 0.85 s
+     - 1.24 s
+     - 1.56 s
    * - ``top_stream`` on both netlists
-     - passes, 102,184 checks and 1,907 capture checks
+     - passes, 102,189 checks and 1,908 capture checks
      - same run
-   * - ``top_stream`` run time, compilation included, beside two CI runs
-     - 723 s, 664 CPU-seconds in user mode
+   * - ``top_stream`` run time, compilation included, beside a CI run
+     - 457 s, 475 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's

@@ -171,8 +171,9 @@ module sal_aggr_table
   assign table_filter_nack.base = s2_event_q.psn;
   assign table_filter_nack.bitmap = s2_event_q.bitmap;
 
-  // A NACK from the configured address shows the child is there
-  assign s2_heard = s2_take && s2_address_ok_q && !s2_is_ack;
+  // A NACK from the configured address shows the child is there, unless it
+  // is of an old run
+  assign s2_heard = s2_take && s2_address_ok_q && !s2_is_ack && !s2_old;
 
   // CHILD ACK AFTER DATA OR SYNC
   // The tracker moves h and sets a joining group's base only as it takes
@@ -691,7 +692,7 @@ module sal_aggr_table
     table_regs_stat = '0;
     table_regs_irq = '0;
     table_regs_stat[ST_CHILD_BAD_IP] = s2_take && !s2_address_ok_q;
-    table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack &&
+    table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack && !s2_old &&
                                         (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0);
     table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop && !s2_old) ||
                                         (c_live && c_ignored);
