@@ -75,13 +75,13 @@ figures was not checked on this tree.
      - Receiver build
    * - Cells
      - 118,785
-     - 175,653
+     - 175,617
    * - Registers
      - 16,049
      - 29,482
    * - Area (um2)
      - 3,164,376
-     - 4,677,918
+     - 4,677,401
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -93,16 +93,16 @@ figures was not checked on this tree.
      - 0
    * - Worst setup slack, layout estimate (ns)
      - +0.056
-     - +0.027
+     - +0.035
    * - Worst setup slack, netlist as written (ns)
      - -1.3647
-     - -0.0549
+     - -0.4260
    * - Total negative slack, netlist as written (ns)
      - -61.8360
-     - -0.2019
+     - -11.9069
    * - Failing endpoints, netlist as written
      - 94
-     - 6
+     - 63
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -113,7 +113,7 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.056 ns and 0.027 ns.
+Both builds meet 96 MHz in the layout estimate, by 0.056 ns and 0.035 ns.
 In the netlist as written the source misses by 1.3647 ns on 94 endpoints.
 The worst 16 run from the group of the scheduler's offered job
 (``u_sched.u_job``) through the take of the read path's allocator, which
@@ -125,7 +125,7 @@ and run through the same-group compare of the other slots, into the
 retirement choice and the slot number written to the segment queue
 (``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints), or into the
 issue choice (``u_pick``). The receiver misses by
-0.0549 ns on 6 endpoints, from ``apb_sal_pstrb[0]`` through the group close
+0.4260 ns on 63 endpoints, from ``apb_sal_psel`` through the group close
 pulse of the register block into the aggregator's per-group state
 (``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
 
@@ -383,11 +383,10 @@ Notes
   ``apb_sal_pwrite`` into the CONFIRM queue's entries in the repair engine
   (``u_repair.u_ctl.u_entry``, +0.056 ns), and more paths into the same
   entries follow from +0.059 ns. In the
-  receiver's estimate the path with the least slack runs from
-  ``apb_sal_pstrb[1]`` into the aggregator's output register
-  (``u_aggr.u_out``, +0.027 ns), and paths from the tracker's current range
-  (``u_tracker.u_range.u_current``) into the wheel's drain register follow
-  from +0.039 ns.
+  receiver's estimate the path with the least slack runs from the child
+  event waiting in the aggregator's address stage
+  (``u_aggr.u_table.u_address.u_s2_event``) through its old-run test into
+  the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``, +0.035 ns).
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -444,7 +443,7 @@ Both builds are proved whole, in under a minute each.
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
      - 97
-     - 289
+     - 90
    * - Compare points
      - 2,853
      - 4,687
@@ -487,7 +486,7 @@ layout keeps all 29,482 flops.
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
      - 9
-     - 19
+     - 9
    * - Compare points
      - 51,000
      - 93,133
@@ -632,13 +631,9 @@ Results
 ~~~~~~~
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
-layout-receiver`` on the netlists of the ``make synth`` run above. The
-receiver's netlist was the same, byte for byte, as that of a run of
-``make synth`` on the RTL before the last change of the source's read path,
-so its layout was not run again. The receiver's run shared the eight cores
-with the source's layout of that earlier netlist, ``make eqcheck`` and test
-runs, and the source's run had six cores beside a CI run on the other two,
-so the run times are not those of a quiet machine.
+layout-receiver`` on the netlists of the ``make synth`` run above, each
+on six cores beside a CI run on the other two, so the run times are not
+those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
 at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
@@ -653,25 +648,25 @@ both corners.
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
      - +0.111
-     - +0.727
+     - +0.640
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
      - +0.141
-     - +0.100
+     - +0.137
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
      - +2.99
-     - +2.42
+     - +3.72
    * - Die (um)
      - 2,433.3 x 2,433.3
-     - 3,094.2 x 3,094.2
+     - 3,094.0 x 3,094.0
    * - Die area (um2)
      - 5,920,710
-     - 9,574,100
+     - 9,573,080
    * - Core area (um2)
      - 5,745,900
      - 9,341,580
@@ -686,7 +681,7 @@ both corners.
      - 39.7 %
    * - Standard cells after layout, fillers left out
      - 136,893
-     - 200,720
+     - 200,924
    * - Flops after layout
      - 16,019
      - 29,482
@@ -701,13 +696,13 @@ both corners.
      - 0
    * - Power estimate, slow corner (mW)
      - 95.8
-     - 143
+     - 138
    * - Power estimate, fast corner (mW)
      - 149
-     - 221
+     - 213
    * - Run time of the flow (s)
      - 444
-     - 733
+     - 258
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
@@ -716,9 +711,8 @@ inputs, which arrive 3.125 ns into the cycle. In the source the worst path
 runs from ``paddr`` into the address decode of the register block
 (``u_regs.u_decode``), and paths from ``paddr`` into the read data flops
 (``u_regs.u_read_data``) follow from +0.265 ns. In the receiver
-the worst path runs from ``pstrb`` into the aggregator's output register
-(``u_aggr.u_out``), and paths from ``psel`` to the read data outputs
-(``sal_apb_prdata``) follow from +0.729 ns. The least hold slack of both
+the worst path runs from ``paddr`` into the read data flops of the register
+block, and the next from +0.672 ns. The least hold slack of both
 builds is at a data input of an SRAM macro. The reset tree is timed from
 clock tree synthesis on. The source layout removed 30 flops that nothing
 reads, which ``make eqcheck-routed-source`` accounts for.
@@ -788,15 +782,14 @@ Notes
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
 - The router repaired antenna violations with diodes (23 in global
-  routing and 10 after detailed routing in the source, 52 and 4 in the
-  receiver), and none was left after detailed routing.
+  routing and 10 after detailed routing in the source, 80 in global
+  routing in the receiver), and none was left after detailed routing.
 - The source's global route ends with one gcell edge over its capacity by
-  one track. The receiver's ends with 28 gcell edges over their adjusted
+  one track. The receiver's ends with 17 gcell edges over their adjusted
   capacity by one track each, none of them short of tracks, and detailed
   routing left no DRC violation in either build.
-- The macro placement step took 62 s for the source's 8 macros and 180 s
-  for the receiver's 15 (the receiver beside the earlier source layout on
-  eight cores).
+- The macro placement step took 62 s for the source's 8 macros and 65 s
+  for the receiver's 15.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
