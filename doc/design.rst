@@ -601,7 +601,8 @@ Host DMA:
   through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
   holds 11 reads when host memory slows down, so the one group still
   streaming gets one read at a time and sends 444 DATA in 29,000 cycles,
-  40 % of the line and more than twice its share. Capping reads by the
+  40 % of the line and more than twice its share, where
+  ``top_slow_reads_half_park2`` asks half the line and fails. Capping reads by the
   active groups would prevent it, but cost a group of 4 KiB segments its
   share in ``top_buffer_mix`` at 2 µs of memory latency.
 - The setup cuts a job's length to its slots. A SEG_LEN write taken up to

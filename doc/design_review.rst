@@ -621,7 +621,8 @@ after it.
        are free than active groups hold none. A group with a job waiting
        on host data leaves the transmit-buffer block of every active group
        without one.
-     - ``top_slow_reads``; ``dma_source_share``; ``a_holder_leaves_waiting_tags``
+     - ``top_slow_reads``; ``top_slow_reads_half``; ``dma_source_share``;
+       ``a_holder_leaves_waiting_tags``
    * - E3
      - A child ACK right behind a SYNC is judged against the *h* of before
        the SYNC and ignored (ACK_IGNORED), 3 to 13 times in 24 rounds.

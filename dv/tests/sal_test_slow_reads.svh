@@ -6,7 +6,6 @@ localparam int unsigned SLOW_READS_WARMUP = 3000;
 localparam int unsigned SLOW_READS_SETTLE = 500;    // with the span, ends before a slow read can return
 localparam int unsigned SLOW_READS_SPAN = 29_000;
 localparam int unsigned SLOW_READS_LATE_SPAN = 10_000;
-localparam int unsigned SLOW_READS_PARK = 2;
 localparam int unsigned SLOW_READS_FIRST_WAIT = 1000;  // a free read to group 11's first DATA on the wire
 localparam int unsigned SLOW_READS_LATE_LENGTH = 1024;
 
@@ -34,22 +33,24 @@ endtask
 
 // Groups 4 (full segments) and 7 to 10 stream beside group 11 (256 bytes)
 // with every host read answered after 10 cycles. From one cycle on, the reads
-// of all but group 11 take 30,000 cycles, and group 11 must keep at least its
-// share of the line while they wait. The six groups have equal SHARE, so its
-// share is a sixth. PARK_LIMIT is 2, so the jobs of the five waiting groups
-// could hold all 16 transmit-buffer slots but for the block they must leave
-// to a group with no job waiting on host data.
+// of all but group 11 take 30,000 cycles, and group 11 must keep a part of the
+// line while they wait: its share, a sixth, as the six groups have equal
+// SHARE, or half the line with half_line set. With PARK_LIMIT 2 the jobs of
+// the five waiting groups could hold all 16 transmit-buffer slots but for the
+// block they must leave to a group with no job waiting on host data; with
+// PARK_LIMIT 1 they hold eight.
 //
 // In the second part eight groups of 1 KiB segments may hold every read, two
 // each, when group 11 starts. Group 11 may then wait for a slow read to
-// return, and must then keep its share, a ninth of the line.
-task automatic test_slow_reads();
+// return, and must then keep a part of the line: its share, a ninth, or half.
+task automatic slow_reads_run(input int unsigned park, input bit half_line);
   int unsigned groups[$];
   int unsigned slow[$];
   psn_t first;
   int unsigned sent_before;
   int unsigned sent;
   int unsigned held;
+  int unsigned parts;
   longint unsigned line_count;
   longint unsigned started;
   longint unsigned first_return;
@@ -59,7 +60,7 @@ task automatic test_slow_reads();
   setup(1, 64'd800_000, 64'd2323);
   start();
   memory[0].set_backpressure(100, SLOW_READS_QUICK, SLOW_READS_QUICK);
-  reg_write(0, REG_PARK_LIMIT, 32'(SLOW_READS_PARK));
+  reg_write(0, REG_PARK_LIMIT, 32'(park));
 
   // SIX GROUPS STREAMING
   slow = '{4, 7, 8, 9, 10};
@@ -88,9 +89,10 @@ task automatic test_slow_reads();
   line_count = slow_reads_line(64'(SLOW_READS_SPAN));
   $display("slow_reads: group %0d sent %0d DATA in %0d cycles while five groups waited, the line carries %0d; reads open:%s",
            SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count, memory[0].reads_text());
-  check(64'(sent) * 64'(groups.size()) >= line_count,
-        $sformatf("slow_reads: group %0d sent %0d DATA in %0d cycles while five groups waited on host memory, expected at least %0d",
-                  SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count / 64'(groups.size())));
+  parts = half_line ? 2 : groups.size();
+  check(64'(sent) * 64'(parts) >= line_count,
+        $sformatf("slow_reads: group %0d sent %0d DATA in %0d cycles while five groups waited on host memory, expected at least %0d (1/%0d of the line)",
+                  SLOW_READS_FAST, sent, SLOW_READS_SPAN, line_count / 64'(parts), parts));
   foreach (slow[i]) begin
     check(memory[0].reads_of(slow[i]) != 0,
           $sformatf("slow_reads: group %0d has no read open at the end of the measured stretch", slow[i]));
@@ -142,10 +144,19 @@ task automatic test_slow_reads();
   line_count = slow_reads_line(64'(SLOW_READS_LATE_SPAN));
   $display("slow_reads: group %0d sent %0d DATA in the %0d cycles after its first, the line carries %0d; reads open:%s",
            SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count, memory[0].reads_text());
-  check(64'(sent) * 64'(slow.size() + 1) >= line_count,
-        $sformatf("slow_reads: group %0d sent %0d DATA in the %0d cycles after its first, expected at least %0d",
-                  SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count / 64'(slow.size() + 1)));
+  parts = half_line ? 2 : slow.size() + 1;
+  check(64'(sent) * 64'(parts) >= line_count,
+        $sformatf("slow_reads: group %0d sent %0d DATA in the %0d cycles after its first, expected at least %0d (1/%0d of the line)",
+                  SLOW_READS_FAST, sent, SLOW_READS_LATE_SPAN, line_count / 64'(parts), parts));
   slow.push_back(SLOW_READS_FAST);
   slow_reads_close(slow);
   finish();
+endtask
+
+// Group 11's share with the default PARK_LIMIT 2. +SLOW_READS_HALF asks half
+// the line instead, and +SLOW_READS_PARK=n sets PARK_LIMIT.
+task automatic test_slow_reads();
+  int unsigned park;
+  if (!$value$plusargs("SLOW_READS_PARK=%d", park)) park = 2;
+  slow_reads_run(park, $test$plusargs("SLOW_READS_HALF") != 0);
 endtask

@@ -291,7 +291,11 @@ compilation.
   `top_slow_reads` a group of 4 KiB segments holds 11 reads when host memory
   slows down to 30,000 cycles, so the one group still streaming 256-byte
   segments gets one read at a time and sends 444 DATA in 29,000 cycles, 40 %
-  of the line and more than its share of a sixth. Capping reads by the active
+  of the line and more than its share of a sixth. `top_slow_reads_half_park2`
+  asks half the line in the same case and fails (a known issue of
+  `make test`); with PARK_LIMIT 1 the group of 4 KiB segments holds 3 reads
+  and the streaming group sends 766 DATA, 70 % of the line
+  (`top_slow_reads_half`). Capping reads by the active
   groups would prevent it, but cost a group of 4 KiB segments its share in
   `top_buffer_mix` at 2 µs of memory latency. A group that becomes active
   while every read is held waits for one to return, and one whose segment

@@ -387,7 +387,8 @@ wait, and they count only in their receive counter. Both cases pass.
   cycles on host memory, one in each run of four transmit slots, then a
   4,096-byte DATA, eight 256-byte DATA and a REPAIR of two other groups.
   `top_slow_reads` has five groups waiting 30,000 cycles on host memory beside
-  a sixth that streams (PARK_LIMIT 1, so the five hold 8 slots).
+  a sixth that streams, with PARK_LIMIT 2, so the five could hold all 16
+  slots; `top_slow_reads_half` has PARK_LIMIT 1, and the five hold 8.
   `top_disable_offered` disables a group whose 4 KiB job does not fit behind a
   stalled MAC. `top_epoch_wrap_source` restarts the source alone 256 times
   while a job of the first run waits on a held read.
@@ -402,7 +403,10 @@ wait, and they count only in their receive counter. Both cases pass.
 
 Outcome: blocks of any free slots, picks only with room that no host read
 holds, withdrawn offers, the shared read rule and the sticky stale flag of
-the read slots (review rows E1, E2 and E4). All four pass. The source's
+the read slots (review rows E1, E2 and E4). All four pass, and
+`top_slow_reads_half` with them. With PARK_LIMIT 2 the streaming group gets 40 %
+of the line, above its share of a sixth but under the half that
+`top_slow_reads_half_park2` asks, which fails and is a known issue. The source's
 restarts without waiting for GROUP_DISABLE_DONE go past what the
 specification asks of software, and the test checks that they still send
 nothing of an old run.
