@@ -5,7 +5,8 @@ Both builds are assembled from the same units on one clock. The frame engine,
 the host DMA and the register block are shared and take a ``BUILD``
 parameter. The source adds the slot scheduler and the repair engine. The
 receiver-aggregator adds the receive tracker, the suppression timer wheel
-and the aggregator. The ports and the protocol are in ``interface.rst``.
+and the aggregator. The ports and the protocol are in the interface
+specification.
 
 Source build
 ------------
@@ -63,10 +64,10 @@ Receiver-aggregator build
                       +--> sal_frame_tx --> MAC (ACK, NACK to the parent)
 
 The frame receiver validates every frame at line rate with no back pressure
-on the MAC. Payload goes into a receive-buffer block of one, two or four
-1 KiB slots as it arrives, and the segment is handed to the tracker only at ``tlast`` with
-good status. Control frames use their own queues and never wait for payload
-room.
+on the MAC. Payload goes into a receive-buffer block of one to four 1 KiB
+slots as it arrives, and the segment is handed to the tracker only at
+``tlast`` with good status. Control frames use their own queues and never
+wait for payload room.
 
 The tracker and the aggregator each run one read-modify-write pipeline on a
 single-port RAM (issue, read, compute, write back). The RAM is read in the
@@ -281,12 +282,13 @@ Frame engine:
   only its own slots before the length check drops it. The segment carries
   the entry. A free from the tracker, from placement or from the receiver's
   own drop returns every slot of the list. Each free is registered before it
-  reaches the slot map, so a freed block can be taken two cycles later.
+  reaches the slot map, so a freed block can be taken three cycles later.
 - The allocator registers its four lowest free slots and its room flags
-  from the next state of the slot map, so a take only selects flops. Short
-  segments that arrive while a full segment's placement holds its slots
-  still fill all sixteen slots one by one, so lists do not change the
-  budget for runs of short segments.
+  from the slots in use, so a take only selects flops. The flags therefore
+  follow the slots in use a cycle late and read clear in the cycle after a
+  take. Short segments that arrive while a full segment's placement holds
+  its slots still fill all sixteen slots one by one, so lists do not change
+  the budget for runs of short segments.
 - After reset the receiver starts on a frame only after an idle cycle or a
   ``tlast``, so the tail of a frame cut by reset is never counted.
 
@@ -836,8 +838,9 @@ Aggregator:
 - One ACK-interval counter serves the liveness scans of every group and runs
   only while some group has a child to watch. A NACK from a child sets its
   heard bit directly, and an ignored ACK does not.
-- A child ACK that arrives before the node has a base of its own is ignored
-  (ACK_IGNORED) and the child's next keepalive brings it in.
+- A child ACK that still finds the node without a base of its own once the
+  frames queued before it have been taken is ignored (ACK_IGNORED), and the
+  child's next keepalive brings it in.
 - An event of a group that closes while it is in the pipeline changes no
   counter.
 - Forwarded NACKs leave ahead of ACKs. Each request in the NACK filter keeps a

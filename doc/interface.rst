@@ -1233,7 +1233,7 @@ Requests that meet
        takes its job, so jobs taken before the write and up to two cycles
        after it keep the old length or are cut to their slots
    * - group disable with jobs queued or reads in flight
-     - jobs discarded, reads drained, nothing of the old epoch sent
+     - jobs discarded, reads drained, nothing of the old run sent
    * - disable or AXI error stop with a CONFIRM or SYNC of the group waiting
        for the MAC
      - withdrawn, never sent
