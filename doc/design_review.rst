@@ -368,7 +368,7 @@ after it.
      - high
      - Segments and control frames are taken in the order the frame
        receiver queued them, by a count of segments stamped on each control
-       event.
+       event. Row E3 made it a count of every frame queued for the tracker.
      - ``tracker_arrival_order``; ``top_sweep_order``
    * - D2
      - During a sweep the LOST records' done events arrived faster than the
@@ -416,7 +416,7 @@ after it.
        and another group sent 2 DATA in that time.
      - high
      - A group that holds a tag takes another only while more than four
-       are free, and reads issue by slot age.
+       are free, and reads issue by slot age. Row E2 replaced the tag rule.
      - ``dma_source``; ``top_slow_group``
    * - D8
      - Segments under 1 KiB get at most four reads in flight, because the
@@ -425,7 +425,8 @@ after it.
      - medium
      - The transmit buffer holds sixteen 1 KiB slots, and a segment takes
        one, two or four aligned slots by its length. The change had its own
-       review (below).
+       review (below). Row E1 replaced the aligned blocks with lists of any
+       free slots.
      - ``dma_source``; ``top_read_depth``
    * - D9
      - Two complete slots of one group were retired lowest slot first, so
@@ -447,7 +448,8 @@ after it.
        that the tracker had not yet raised, and ignored.
      - medium
      - A child ACK beyond *h* + 1 waits until the tracker has taken every
-       segment queued before it.
+       segment queued before it. Row E3 made it wait for every frame queued
+       for the tracker.
      - ``aggr_directed``, ``tracker_seg_count``; ``top_ack_after_burst``
    * - D12
      - AXI_ERROR counted once per failed placement instead of once per
