@@ -245,8 +245,9 @@ withdrawn (review row D4, specification updated).
 - Seen: group 4 holds all 16 reads, and group 11 sends no DATA between cycles
   1,793 and 30,793.
 
-Outcome: a group that holds a read tag takes another only while more than
-four are free, and reads issue by slot age (review row D7).
+Outcome: a group that held a read tag took another only while more than
+four were free, and reads issue by slot age (review row D7). Review row E2
+has since replaced the tag rule (F22).
 
 ## F15. Segments of 256 bytes get four reads in flight, so DATA falls short of the line rate (`top_read_depth`, settled)
 
@@ -259,10 +260,11 @@ four are free, and reads issue by slot age (review row D7).
 - Seen: at most 4 reads in flight, and 1,500 DATA take 91,665 cycles where
   the line carries them in 39,628 (43 % of the line rate).
 
-Outcome: the transmit buffer has sixteen 1 KiB slots and a segment takes one,
-two or four of them by its length. The group reaches 12 reads while the
-buffer fills, holds 8 once the frames on the wire set the pace, and the 1,500
-DATA take 39,629 cycles.
+Outcome: the transmit buffer got sixteen 1 KiB slots, and a segment took one,
+two or four aligned slots by its length. The group then reached 12 reads
+while the buffer filled, held 8 once the frames on the wire set the pace, and
+the 1,500 DATA took 39,629 cycles. Blocks have since become lists of any free
+slots (review row E1).
 
 ## F16. Two DATA of a group leave out of PSN order (`top_data_order`, settled)
 
@@ -306,10 +308,10 @@ the scheduler's decide cycle (review row D13).
   44 REPAIR. One REPAIR is itself dropped and sent again. Seeds 7 and 12345
   give 35 to 46 drops. Every PSN still completes once and none as LOST.
 
-Outcome: the receive buffer has sixteen 1 KiB slots and a segment takes one,
-two or four of them by its length (review row B2 to B5). The six groups are
-then taken with no drop. A run of 64-byte segments right behind a full one
-still loses some while the full segment's placement holds its quad (in a
+Outcome: the receive buffer got sixteen 1 KiB slots, and a segment took one,
+two or four aligned slots by its length (review rows B2 to B5). The six groups
+were then taken with no drop. A run of 64-byte segments right behind a full
+one still lost some while the full segment's placement held its quad (in a
 trial of one 4,096-byte and one 64-byte group at shares 1 and 15, 24 of 400
 segments; with 128-byte segments 3, with 256-byte segments none). The
 specification now promises any mix of lengths from 256 bytes, and
