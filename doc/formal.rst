@@ -22,8 +22,8 @@ Results
 
 Times are wall-clock seconds of one ``make formal`` run with two tasks at a
 time (``FORMAL_JOBS=2``), on an eight-core machine that other jobs kept at a
-load average of about 12 to 15. The run took 5.4 minutes and 10.3
-CPU-minutes, and every task passed. The last column names the concurrent
+load average of about 2 to 3. The run took 3.4 minutes and 7.0 CPU-minutes,
+and every task passed. The last column names the concurrent
 assertion that carries the same property in simulation (see Assertions for
 the bound checkers).
 
@@ -43,7 +43,7 @@ the bound checkers).
      - ``sal_window_formal``, whole PSN space
      - smtbmc bitwuzla
      - full proof (combinational)
-     - 6 s, pass
+     - 4 s, pass
      - ``a_data_in_window``, ``a_high_inside_window``,
        ``a_limit_follows_consumer``
    * - ``cancel-bmc``
@@ -51,14 +51,14 @@ the bound checkers).
      - ``sal_cancel_formal``, groups 0 and 1, one watched range
      - ``abc dc2; bmc3``
      - bounded, 20 cycles
-     - 71 s, pass
+     - 52 s, pass
      - ``a_nack_from_live_timer``
    * - ``cancel-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 20 cycles
-     - 65 s, pass
+     - 45 s, pass
      - none
    * - ``aggr-minimum``
      - ACK upstream never beyond a counted child nor the own value, and never
@@ -66,35 +66,35 @@ the bound checkers).
      - ``sal_aggr_formal``, groups 0 and 1, children 0 and 1, ACKs only
      - ``abc scorr; dc2; bmc3``
      - bounded, 12 cycles
-     - 86 s, pass
+     - 62 s, pass
      - ``a_ack_within_own``, ``a_ack_within_child``, ``a_ack_not_backwards``
    * - ``aggr-union``
      - a forwarded NACK asks only for PSNs some input NACK asked for
      - ``sal_aggr_formal``, groups 0 and 1, eight children
      - smtbmc yices ``--nopresat``
      - bounded, 18 cycles
-     - 144 s, pass
+     - 67 s, pass
      - ``a_nack_union``
    * - ``aggr-cover``
      - reach of the above
      - same
      - smtbmc yices
      - 10 cycles
-     - 34 s, pass
+     - 17 s, pass
      - none
    * - ``release-cumack``
      - released PSN never beyond the cumulative ACK
      - ``sal_release_formal``, groups 0 and 1, 16 fetch holds
      - smtbmc yices
      - full proof (3-induction)
-     - 48 s, pass
+     - 47 s, pass
      - ``a_released_behind_cumack``
    * - ``release-holds``
      - released PSN never beyond a REPAIR answered, offered or fetched
      - same
      - ``abc dc2; bmc3``
      - bounded, 16 cycles
-     - 169 s, pass
+     - 97 s, pass
      - ``a_released_behind_pop``, ``a_released_behind_offer``,
        ``a_released_behind_fetch``
    * - ``release-cover``
@@ -102,7 +102,7 @@ the bound checkers).
      - same
      - smtbmc yices
      - 14 cycles
-     - 23 s, pass
+     - 13 s, pass
      - none
 
 A cover task fails when any of its cover statements is not reached, so a
@@ -164,9 +164,10 @@ met (``--presat``) and stops the task when they cannot. ``bmc3`` and
 ``--nopresat`` have no such check, so a contradiction among the assumptions
 would let those tasks pass without checking anything. The cover tasks reach
 their events under the same assumptions. The aggregator and cancellation
-harnesses, unchanged since, passed that check over their full depths in
-their last runs under smtbmc, and the release harness with 16 fetch holds
-passed it to 16 cycles with its properties off.
+harnesses passed that check over their full depths in their last runs under
+smtbmc, which came before their frame counts and stale marks were added, and
+the release harness with 16 fetch holds passed it to 16 cycles with its
+properties off.
 
 Start state
 -----------
@@ -266,12 +267,13 @@ their reset values, so their registered ring limits stay constant.
 Frames carry the stamps that the frame receiver gives them. In the cycle a
 segment or control frame is first offered it takes its group's current
 tracker epoch (``track_rx_epoch``), and a control frame also takes the count
-of segments ahead of it. That count is the number of segments the tracker
-has taken, plus one if a segment is already waiting. When a segment and a
-control frame are first offered in the same cycle, a free input decides
-which came first. A frame keeps its stamps while it waits, so a group opened,
-closed or stopped meanwhile leaves it with an old epoch, and the tracker
-takes it with no effect.
+of frames ahead of it. That count is the number of frames the tracker has
+taken from either queue, plus one if a segment is already waiting. No run of
+the harness is long enough for an epoch to come round, so no frame carries a
+stale mark. When a segment and a control frame are first offered in the same
+cycle, a free input decides which came first. A frame keeps its stamps while
+it waits, so a group opened, closed or stopped meanwhile leaves it with an
+old epoch, and the tracker takes it with no effect.
 
 A symbolic range (group and block, constant per run) is watched. Its timer
 is live from the cycle the wheel takes an ARM until the wheel takes a CANCEL,
@@ -290,20 +292,22 @@ Aggregator minimum and union
 
 ``sal_aggr_formal`` runs ``sal_aggr`` with its child table, its minimum
 stages and its NACK filter. Child frames are ACKs and NACKs with any field
-but the segment stamp, held until taken. Child addresses stay at their reset
-value, so a frame passes the address check when its source address is 0.
-The environment keeps the own tracker's ACK moving forward by less than two
-windows at a time, and the first own value after an open without join is
-START_PSN. The highest PSN + 1 of a group with a known own value is at or
+but the frame stamp, the epoch and the stale mark, held until taken. Child
+addresses stay at their reset value, so a frame passes the address check
+when its source address is 0. The environment keeps the own tracker's ACK
+moving forward by less than two windows at a time, and the first own value
+after an open without join is START_PSN. The highest PSN + 1 of a group with a known own value is at or
 after both the own and the reported value and less than 2^22 ahead of them,
 and it never moves back while the group stays enabled, as the tracker's *h*
 never does.
 Without the 2^22 bound a child could report a value 2^23 away from the
 reported value, where the order of PSNs is not defined.
 
-No segments are modelled. Both segment counts of the aggregator and the
-stamp of every child frame are tied to one constant, so a child ACK beyond
-*h* + 1 never waits for DATA and is judged as soon as it reaches the table.
+No frames for the tracker are modelled. Both frame counts of the aggregator
+and the stamp of every child frame are tied to one constant, so a child ACK
+beyond *h* + 1 never waits for the frames queued before it and is judged as
+soon as it reaches the table. The tracker epoch and the epoch of every child
+frame are tied to zero, so no child frame is of an old run.
 
 Minimum. An ACK is checked in the cycle the aggregator commits its value, the
 cycle it enters the output register. The value must not be beyond the own
@@ -377,7 +381,7 @@ the host DMA until the DMA takes it, and stops showing the offer once its
 group is opened or closed. The DMA model drives all 16 fetch holds, one per
 1 KiB transmit-buffer slot. It takes a job into the hold of any free slot
 that a free input names, so up to 16 jobs can be live at once, and it may
-free any slot in any cycle. A real job of two or four slots holds its PSN in
+free any slot in any cycle. A real job of two to four slots holds its PSN in
 the entry of its first slot and leaves the other entries empty, which is one
 of the cases the free choice includes. A slot taken from an offer of the old
 epoch, or whose group is opened while it is busy, belongs to the old epoch
@@ -474,7 +478,8 @@ Limits
   ACK_INTERVAL at zero and TAIL_INTERVAL at 1 µs, so the PARTIAL backoff and
   the LAST spacing of the tail timer are covered by the repair unit
   testbench only.
-- The aggregator proofs leave out the wait of a child ACK for DATA, which
-  only the simulation reaches.
+- The aggregator proofs leave out the wait of a child ACK for the frames
+  queued before it and the drop of a child frame of an old run, which only
+  the simulation reaches.
 - The wheel is not part of the cancellation proof. Its own checks
   (``a_exp_armed`` and ``a_exp_not_early``) run in simulation only.
