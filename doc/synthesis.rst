@@ -62,10 +62,10 @@ synthesis.
 Results
 -------
 
-Every figure in the tables of this section comes from one run of ``make
-synth`` on the RTL and constraints of the tree as it stands. The figures move
-with each RTL change. Whether a second run of the same RTL gives the same
-figures was not checked on this tree.
+Every figure in the tables of this section comes from one synthesis run of
+each build by ``make synth`` on the RTL and constraints of the tree as it
+stands. The figures move with each RTL change. Whether a second run of the
+same RTL gives the same figures was not checked on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -113,9 +113,9 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate, by 0.056 ns and 0.035 ns.
-In the netlist as written the source misses by 1.3647 ns on 94 endpoints.
-The worst 16 run from the group of the scheduler's offered job
+Both builds meet 96 MHz in the layout estimate and miss it in the netlist
+as written. In the source the worst 16 endpoints of the netlist as written
+are reached from the group of the scheduler's offered job
 (``u_sched.u_job``) through the take of the read path's allocator, which
 marks that group as waiting, into the sum of the blocks the room bits
 leave to active groups and the room bits themselves
@@ -124,15 +124,16 @@ group field of a job slot in the host DMA's read path (``sal_dma_read``)
 and run through the same-group compare of the other slots, into the
 retirement choice and the slot number written to the segment queue
 (``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints), or into the
-issue choice (``u_pick``). The receiver misses by
-0.4260 ns on 63 endpoints, from ``apb_sal_psel`` through the group close
-pulse of the register block into the aggregator's per-group state
-(``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
+issue choice (``u_pick``). The receiver's failing paths run from
+``apb_sal_psel`` through the group close pulse of the register block into
+the aggregator's per-group state (``u_aggr.g_state[*].u_state`` in
+``sal_aggr``).
 
 Both builds' paths are left to the layout's sizing, and the routed layout
-below meets the clock on both builds. Synthesis trades spare time for area, so the worst slack of the
-layout estimate sits close to zero whenever a build meets the clock, and a
-change anywhere in a build can move its worst path to another unit.
+below meets the clock on both builds. Synthesis trades spare time for area,
+so the worst slack of the layout estimate sits close to zero whenever a
+build meets the clock, and a change anywhere in a build can move its worst
+path to another unit.
 
 Flops by unit
 -------------
@@ -275,16 +276,18 @@ bits.
      - 16 x 192
      - 3 x RM_IHPSG13_1P_64x64
 
-The group registers of ``sal_regs`` are not behind a RAM wrapper and hold
-3,024 flops in the source and 4,160 in the receiver. They are read by every unit at once, so they
-cannot move into a one-port macro as they are.
+The group registers of ``sal_regs`` are not behind a RAM wrapper (see Flops
+by unit). They are read by every unit at once, so they cannot move into a
+one-port macro as they are.
 
 Worst paths
 -----------
 
 The tables list the ten endpoints with the least slack in the netlist as
 written, with the module that holds each register. A start at a macro is
-given by the macro's wrapper.
+given by the macro's wrapper. Both tables come from an earlier run of ``make
+synth``, on the tree with aligned buffer blocks, and were not taken again
+for the runs under Results, whose worst paths are described there.
 
 .. list-table:: Source build (``make synth``)
    :header-rows: 1
@@ -381,12 +384,11 @@ Notes
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
   ``apb_sal_pwrite`` into the CONFIRM queue's entries in the repair engine
-  (``u_repair.u_ctl.u_entry``, +0.056 ns), and more paths into the same
-  entries follow from +0.059 ns. In the
-  receiver's estimate the path with the least slack runs from the child
-  event waiting in the aggregator's address stage
+  (``u_repair.u_ctl.u_entry``), and more paths into the same entries follow
+  from +0.059 ns. In the receiver's estimate the path with the least slack
+  runs from the child event waiting in the aggregator's address stage
   (``u_aggr.u_table.u_address.u_s2_event``) through its old-run test into
-  the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``, +0.035 ns).
+  the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``).
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -430,7 +432,7 @@ netlist it proves.
 Only a proof is a pass. A difference, no answer within the budget of
 3,600 s and a time-out all fail the build. ``make eqcheck-source`` and
 ``make eqcheck-receiver`` run one build, in ``build/eqcheck/<build>/synth/``.
-Both builds are proved whole, in under a minute each.
+Both builds are proved whole.
 
 .. list-table::
    :header-rows: 1
@@ -472,8 +474,8 @@ the work folder is ``build/eqcheck/<build>/routed/``. No hints are used.
 Both routed netlists were proved. The layout adds buffers and delay cells,
 and in the source it removed 30 flops that nothing reads (24 bits of
 ``u_repair.u_ctl.u_entry`` and 6 of ``u_repair.u_ctl.u_out``). The proof
-allows them as unread registers and pairs the other 16,019. The receiver's
-layout keeps all 29,482 flops.
+allows them as unread registers and pairs the others. The receiver's layout
+keeps every flop.
 
 .. list-table::
    :header-rows: 1
@@ -509,9 +511,8 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as required: not equivalent after 5 s for the
-routed netlist and, for the synthesized one, after the time given with the
-results.
+it. On this tree both ended as not equivalent, as required, the routed one
+after 5 s.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -714,8 +715,8 @@ runs from ``paddr`` into the address decode of the register block
 the worst path runs from ``paddr`` into the read data flops of the register
 block, and the next from +0.672 ns. The least hold slack of both
 builds is at a data input of an SRAM macro. The reset tree is timed from
-clock tree synthesis on. The source layout removed 30 flops that nothing
-reads, which ``make eqcheck-routed-source`` accounts for.
+clock tree synthesis on. The flops that the source layout removed are
+listed under Equivalence.
 
 Settings
 ~~~~~~~~
@@ -788,8 +789,8 @@ Notes
   one track. The receiver's ends with 17 gcell edges over their adjusted
   capacity by one track each, none of them short of tracks, and detailed
   routing left no DRC violation in either build.
-- The macro placement step took 62 s for the source's 8 macros and 65 s
-  for the receiver's 15.
+- The macro placement step took 62 s in the source and 65 s in the
+  receiver.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
