@@ -54,8 +54,11 @@ Results
 -------
 
 Every row in ``MUTANT_IDS`` was run in the simulator by ``make mutants``
-in the last ``make ci``, against the current RTL. The line numbers are those
-of the draw, and the runner found every line by its text.
+in the last recorded ``make ci``, which ran on the RTL before the slot lists,
+the read share and the stale marks. The lines of rows 15 and 39 were
+rewritten after that run, and those two rows were run again on the current
+RTL (note 3). The line numbers are those of the draw, and the runner found
+every line by its text.
 
 ===  =======  ===============================  =======  =================  ==========
 Id   Unit     Line                             Class    Test               Outcome
@@ -85,7 +88,7 @@ Id   Unit     Line                             Class    Test               Outco
 33   aggr     ``sal_aggr.sv`` 268              control  aggr_random        killed
 34   tracker  ``sal_tracker.sv`` 370           control  tracker            killed
 36   dma      ``sal_dma_place.sv`` 190         data     dma_receiver       killed
-39   tracker  ``sal_tracker_place.sv`` 102     data     tracker            killed
+39   tracker  ``sal_tracker_place.sv`` 134     data     tracker            killed (3)
 40   repair   ``sal_repair_tail.sv`` 80        data     repair_directed    killed
 41   aggr     ``sal_aggr.sv`` 266              control  aggr_random        killed
 42   wheel    ``sal_wheel.sv`` 286             control  wheel              killed
@@ -117,7 +120,11 @@ test first.
    is now, after its room and withdraw changes.
 3. The line of row 15 gained a term that leaves events of an old run out of
    the count. The row applies the same fault, the first ``&&`` made ``||``,
-   to the line as it reads now.
+   to the line as it reads now. The line of row 39 gained the LOST
+   register's stale mark, and the row applies the same ``!=`` made ``==``
+   to it, at its new line 134. Both rows were killed on the current RTL by
+   ``scripts/mutants.py run --all --ids 15 39``, whose runs of
+   ``aggr_random`` and ``tracker`` without a fault passed.
 
 Removed rows:
 
