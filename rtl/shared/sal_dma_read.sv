@@ -151,9 +151,10 @@ module sal_dma_read
   endfunction
 
   // BLOCK ALLOCATION
-  // The head job is taken once its group's count of slots is free. A job
-  // that does not fit waits, so jobs are taken in the scheduler's order. The
-  // slots in use and the block and group sizes are read only by the bound
+  // The offered job is taken once its group's count of slots is free. The
+  // scheduler offers a group only while its block fits in slots that no host
+  // read holds, so the offer waits only for frames on their way to the MAC.
+  // The slots in use and the block and group sizes are read only by the bound
   // checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TX_SLOTS-1:0]                slot_used;

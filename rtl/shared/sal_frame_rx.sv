@@ -340,7 +340,7 @@ module sal_frame_rx
     // RETURN
     // Every free is registered before the slot map, because the tracker's
     // drop choice and the frame decision would otherwise run on into the
-    // room flags. A block is taken again two cycles after its free. The three
+    // room flags. A block is taken again three cycles after its free. The three
     // frees of a cycle name distinct blocks, all in use.
     always_comb begin
       free_valid = {drop_slot, dma_rx_free_valid, track_rx_free_valid};
