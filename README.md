@@ -263,8 +263,9 @@ compilation.
   cycles, with two of the eight children and without NACKs, which covers
   little more than one report. `cancel-bmc`, `aggr-union` and
   `release-holds` are bounded proofs as well. The aggregator's proofs tie
-  the segment counts to one value, so a child ACK never waits for DATA in
-  them. The same properties run as concurrent assertions in the checkers in
+  the frame counts to one value and carry no stale marks, so in them a
+  child ACK never waits for the frames queued before it and no child report
+  is of an old run. The same properties run as concurrent assertions in the checkers in
   every simulation. The Murphi models were not run again on this tree.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
