@@ -64,8 +64,9 @@ Results
 
 Every figure in the tables of this section comes from one synthesis run of
 each build by ``make synth`` on the RTL and constraints of the tree as it
-stands. The figures move with each RTL change. Whether a second run of the
-same RTL gives the same figures was not checked on this tree.
+stands. The figures move with each RTL change. A second run of ``make
+synth`` on the same RTL gave the same cells, registers, slacks and failing
+endpoints in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +286,8 @@ Worst paths
 
 The tables list the ten endpoints with the least slack in the netlist as
 written, with the module that holds each register. A start at a macro is
-given by the macro's wrapper. Both tables come from an earlier run of ``make
-synth``, on the tree with aligned buffer blocks, and were not taken again
-for the runs under Results, whose worst paths are described there.
+given by the macro's wrapper. Both tables come from a second run of ``make
+synth`` on the RTL of the runs under Results.
 
 .. list-table:: Source build (``make synth``)
    :header-rows: 1
@@ -295,36 +295,36 @@ for the runs under Results, whose worst paths are described there.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - +0.4003
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[8].u_data.q[2]`` (``sal_fifo``)
-   * - +0.4044
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[1]`` (``sal_fifo``)
-   * - +0.4047
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[2]`` (``sal_fifo``)
-   * - +0.4060
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[0]`` (``sal_fifo``)
-   * - +0.4060
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[4].u_data.q[3]`` (``sal_fifo``)
-   * - +0.4077
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[12].u_data.q[2]`` (``sal_fifo``)
-   * - +0.4080
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[5].u_data.q[1]`` (``sal_fifo``)
-   * - +0.4083
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[5].u_data.q[2]`` (``sal_fifo``)
-   * - +0.4093
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[9].u_data.q[0]`` (``sal_fifo``)
-   * - +0.4093
-     - ``u_sched.g_context[9].u_epoch.q[3]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_ready_queue.g_slot[9].u_data.q[1]`` (``sal_fifo``)
+   * - -1.3647
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
+   * - -1.2820
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[2]`` (``sal_dma_read_alloc``)
+   * - -1.2796
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
+   * - -1.2622
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
+   * - -1.2442
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
+   * - -1.1548
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
+   * - -1.1526
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
+   * - -1.1470
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -1.1021
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
+   * - -1.0855
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -332,36 +332,36 @@ for the runs under Results, whose worst paths are described there.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.5397
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[30]`` (``sal_aggr``)
-   * - -0.5393
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[33]`` (``sal_aggr``)
-   * - -0.5016
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[28]`` (``sal_aggr``)
-   * - -0.4987
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[28]`` (``sal_aggr``)
-   * - -0.4937
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[26]`` (``sal_aggr``)
-   * - -0.4850
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[41]`` (``sal_aggr``)
-   * - -0.4635
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[35]`` (``sal_aggr``)
-   * - -0.4573
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[45]`` (``sal_aggr``)
-   * - -0.4458
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[29]`` (``sal_aggr``)
-   * - -0.4211
-     - ``apb_sal_penable`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[3].u_state.q[31]`` (``sal_aggr``)
+   * - -0.4260
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[36]`` (``sal_aggr``)
+   * - -0.4260
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[35]`` (``sal_aggr``)
+   * - -0.4260
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[37]`` (``sal_aggr``)
+   * - -0.4260
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[40]`` (``sal_aggr``)
+   * - -0.4260
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[42]`` (``sal_aggr``)
+   * - -0.3682
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[44]`` (``sal_aggr``)
+   * - -0.3497
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[47]`` (``sal_aggr``)
+   * - -0.3299
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[32]`` (``sal_aggr``)
+   * - -0.3274
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[15].u_state.q[30]`` (``sal_aggr``)
+   * - -0.3098
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[8].u_state.q[24]`` (``sal_aggr``)
 
 Notes
 -----
@@ -511,8 +511,8 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as not equivalent, as required, the routed one
-after 5 s.
+it. On this tree both ended as not equivalent, as required, the
+synthesized one after 592 s and the routed one after 5 s.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
