@@ -972,10 +972,8 @@ module tb_sal_tracker;
     s.group      = group_t'(g);
     s.psn        = psn_t'(psn);
     s.len        = len_t'($urandom_range(0, 4096));
-    // First slot of a block of one, two or four slots by length
+    // Entry slot of the segment's block, any slot
     s.slot       = buf_slot_t'($urandom_range(0, BUF_SLOTS - 1));
-    if (s.len > len_t'(2 * BUF_SLOT_BYTES)) s.slot &= ~buf_slot_t'(3);
-    else if (s.len > len_t'(BUF_SLOT_BYTES)) s.slot &= ~buf_slot_t'(1);
     s.flags.last = last;
     s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
@@ -1927,8 +1925,8 @@ module tb_sal_tracker;
           "stale control: DATA 1000 of the new run placed");
   endtask
 
-  // SEGMENTS TAKEN AGAINST THE HIGHEST PSN
-  // Bursts of k DATA in order. Once the count of segments taken has passed
+  // FRAMES TAKEN AGAINST THE HIGHEST PSN
+  // Bursts of k DATA in order. Once the count of frames taken has passed
   // a segment, the highest PSN already covers it, so a child ACK stamped
   // after the burst finds h at b + k - 1.
   task automatic test_seg_count();
