@@ -75,6 +75,7 @@ module tb_aggr_bench;
     bit   joins;  // sets a joining group's base, whose first own ACK is own
     seq_t own;
     int   index;  // place in the stream of frames to the tracker
+    bit   stale;  // its group's epoch stepped while it was queued
   } data_item_t;
 
   typedef struct {
@@ -101,6 +102,7 @@ module tb_aggr_bench;
   nack_t own_nack;
   logic own_nack_ready;
   psn_t [GROUPS-1:0] highest;
+  epoch_t [GROUPS-1:0] epoch;
   logic data_valid;
   group_t data_group;
   logic data_last;
@@ -212,6 +214,7 @@ module tb_aggr_bench;
   group_psn_t own_ack_queue[$];
   data_item_t data_queue[$];
   int sync_queue[$];
+  seq_t hold_psn;  // stored ACK of the child that holds the up queue
   sw_op_t sw_queue[$];
   sw_op_t sw_current;
   bit sw_waiting;
@@ -223,6 +226,7 @@ module tb_aggr_bench;
   bit close_req[GROUPS];
   bit enable_next[GROUPS];
   bit disable_next[GROUPS];
+  bit stop_next[GROUPS];  // the tracker stops the group, which stays enabled
   bit started;
   bit trace;
   int tx_ready_percent;
@@ -290,7 +294,7 @@ module tb_aggr_bench;
       .track_aggr_sync_group(sync_group),
       .track_aggr_seg_seq   (seg_taken_count),
       .rx_aggr_seg_seq      (seg_seq_t'(seg_queued)),
-      .track_aggr_epoch     ('0),
+      .track_aggr_epoch     (epoch),
       .aggr_tx_ctl_valid    (tx_valid),
       .aggr_tx_ctl          (tx_ctl),
       .tx_aggr_ctl_ready    (tx_ready),
@@ -603,6 +607,25 @@ module tb_aggr_bench;
     m_nack_exp[g].delete();
   endfunction
 
+  // TRACKER EPOCH
+  // The tracker steps a group's epoch when it handles a close or stops the
+  // group. Queued frames of the group are then stale: the up queue marks its
+  // child frames, the offered one included, and the tracker frees its own.
+  function automatic void step_epoch(input int g);
+    epoch[g]++;
+    foreach (rx_queue[index]) begin
+      if (int'(rx_queue[index].evt.group) == g) rx_queue[index].evt.stale = 1'b1;
+    end
+    if (rx_valid && int'(rx_ctl.group) == g) rx_ctl.stale = 1'b1;
+    foreach (data_queue[index]) begin
+      if (data_queue[index].group == g) data_queue[index].stale = 1'b1;
+    end
+  endfunction
+
+  function automatic bit old_report(input ctl_evt_t frame);
+    return frame.stale || frame.epoch != epoch[frame.group];
+  endfunction
+
   // MODEL: CHILD FRAMES
   // Returns whether the ACK was taken; an ignored ACK does not count as
   // hearing the child.
@@ -612,7 +635,7 @@ module tb_aggr_bench;
     seq_t high;
     high = seq_t'(highest[g]);
     foreach (data_queue[index]) begin
-      if (data_queue[index].index < stamp && data_queue[index].group == g) begin
+      if (data_queue[index].index < stamp && data_queue[index].group == g && !data_queue[index].stale) begin
         high = data_queue[index].high;
       end
     end
@@ -623,7 +646,8 @@ module tb_aggr_bench;
   function automatic bit joins_before(input int g, input int stamp);
     if (join_owed[g]) return 1'b1;
     foreach (data_queue[index]) begin
-      if (data_queue[index].index < stamp && data_queue[index].group == g && data_queue[index].joins) begin
+      if (data_queue[index].index < stamp && data_queue[index].group == g && data_queue[index].joins
+          && !data_queue[index].stale) begin
         join_value[g] = data_queue[index].own;
         return 1'b1;
       end
@@ -701,6 +725,11 @@ module tb_aggr_bench;
     if (trace) begin
       $display("trace %0d/%0d: child %0d of group %0d %s psn %06h from %08h", cycle, now_tick, c,
                g, frame.opcode == OP_ACK ? "ACK" : "NACK", frame.psn, frame.src_ip);
+    end
+    // A report queued before an epoch step of its group has no effect at all
+    if (old_report(frame)) begin
+      if (frame.opcode == OP_ACK) refresh_queued[g][c] = 1'b0;
+      return;
     end
     if (!m_open[g]) begin
       check(1'b0, $sformatf("stimulus: child frame for closed group %0d", g));
@@ -895,6 +924,7 @@ module tb_aggr_bench;
       close_req[g] = 1'b0;
       enable_next[g] = 1'b0;
       disable_next[g] = 1'b0;
+      stop_next[g] = 1'b0;
       base_tick[g] = NEVER;
       pause_until[g] = 0;
       sync_tick[g] = NEVER;
@@ -1262,7 +1292,7 @@ module tb_aggr_bench;
     g = int'(frame.group);
     c = int'(frame.child);
     return frame.opcode == OP_NACK && frame.psn[BLOCK_SHIFT-1:0] == '0 && m_open[g] && m_mask[g][c]
-        && frame.src_ip == m_ip[g][c];
+        && frame.src_ip == m_ip[g][c] && !old_report(frame);
   endfunction
 
   // NACK bits that could fall either side of a holdoff bound by the time
@@ -1328,6 +1358,7 @@ module tb_aggr_bench;
         frame.psn = psn_t'(w_ack[g][c]);
         frame.flags.partial = w_partial[g][c];
         frame.src_ip = m_ip[g][c];
+        frame.epoch = epoch[g];
         frame.seg_seq = seg_seq_t'(seg_queued);
         item.evt = frame;
         item.delay = 0;
@@ -1344,9 +1375,11 @@ module tb_aggr_bench;
     grp_close = '0;
     for (int g = 0; g < group_count; g++) begin
       if (enable_next[g]) grp_ctl[g].enable = 1'b1;
+      if (disable_next[g] || stop_next[g]) step_epoch(g);
       if (disable_next[g]) grp_ctl[g].enable = 1'b0;
       enable_next[g]  = 1'b0;
       disable_next[g] = 1'b0;
+      stop_next[g]    = 1'b0;
       if (open_req[g] && init_done) grp_open[g] = 1'b1;
       if (close_req[g] && init_done) grp_close[g] = 1'b1;
     end
@@ -1365,23 +1398,26 @@ module tb_aggr_bench;
     data_valid = 1'b0;
     if (data_queue.size() > seg_keep) begin
       data_item = data_queue.pop_front();
-      if (data_item.sync) begin
-        sync_queue.push_back(data_item.group);
-      end else begin
-        data_valid = 1'b1;
-        data_group = group_t'(data_item.group);
-        data_last = data_item.last;
-      end
-      highest[data_item.group] = psn_t'(data_item.high);
       seg_taken++;
-      if (data_item.joins) begin
-        group_psn_t own;
-        own.group = group_t'(data_item.group);
-        own.psn = psn_t'(data_item.own);
-        w_own[data_item.group] = data_item.own;
-        own_ack_queue.push_front(own);
-        join_owed[data_item.group] = 1'b1;
-        count_hold = 2;
+      // The tracker frees a stale frame and only counts it as taken
+      if (!data_item.stale) begin
+        if (data_item.sync) begin
+          sync_queue.push_back(data_item.group);
+        end else begin
+          data_valid = 1'b1;
+          data_group = group_t'(data_item.group);
+          data_last = data_item.last;
+        end
+        highest[data_item.group] = psn_t'(data_item.high);
+        if (data_item.joins) begin
+          group_psn_t own;
+          own.group = group_t'(data_item.group);
+          own.psn = psn_t'(data_item.own);
+          w_own[data_item.group] = data_item.own;
+          own_ack_queue.push_front(own);
+          join_owed[data_item.group] = 1'b1;
+          count_hold = 2;
+        end
       end
     end
     if (count_hold != 0) begin
@@ -1514,6 +1550,7 @@ module tb_aggr_bench;
     item.evt.psn = psn_t'(psn);
     item.evt.bitmap = bits;
     item.evt.src_ip = source;
+    item.evt.epoch = epoch[g];
     item.evt.seg_seq = seg_seq_t'(seg_queued);
     item.delay = delay;
     item.stamp = seg_queued;
@@ -1568,6 +1605,7 @@ module tb_aggr_bench;
     item.joins = 1'b0;
     item.own   = '0;
     item.index = seg_queued;
+    item.stale = 1'b0;
     seg_queued++;
     data_queue.push_back(item);
   endfunction
@@ -1586,6 +1624,7 @@ module tb_aggr_bench;
     item.joins = joins;
     item.own   = own;
     item.index = seg_queued;
+    item.stale = 1'b0;
     seg_queued++;
     data_queue.push_back(item);
     if (joins) join_value[g] = own;
@@ -2832,6 +2871,189 @@ module tb_aggr_bench;
     end
   endtask
 
+  // A child ACK of group 11 waits in the aggregator for a DATA that the
+  // tracker keeps queued, so the child frames behind it wait in the up queue.
+  // A second ACK of group 11 is left at the head, because the checker wants
+  // the offered frame held whole and the queue marks a stale head in place.
+  task automatic hold_up_queue();
+    seg_keep = 1;
+    push_data(11, hold_psn + 24'd7, 1'b0);
+    child_ack(11, 0, hold_psn + 24'd8);
+    child_ack(11, 0, hold_psn + 24'd8);
+    while (!(rx_accepted && int'(rx_ctl.group) == 11)) step();
+    step();
+    check(rx_valid && !rx_accepted && int'(rx_ctl.group) == 11, "old run: a frame of group 11 waits at the head");
+    run(4);
+  endtask
+
+  task automatic release_up_queue();
+    seg_keep = 0;
+    hold_psn += 24'd8;
+    push_own_ack(11, hold_psn);
+  endtask
+
+  // Closes a group with its child frames left in the up queue
+  task automatic close_keeping_queue(input int g);
+    for (int c = 0; c < child_count; c++) chatty[g][c] = 1'b0;
+    close_req[g] = 1'b1;
+    while (close_req[g] || disable_next[g]) step();
+  endtask
+
+  function automatic void check_counts(input int expected[STATS], input string where);
+    stat_e counter;
+    for (int index = 0; index < stat_count; index++) begin
+      counter = stat_e'(index);
+      check(seen_stat[index] == expected[index], $sformatf(
+            "%s: %s counted %0d, expected %0d", where, counter.name(), seen_stat[index], expected[index]));
+    end
+  endfunction
+
+  // Child ACKs and NACKs queued before a close reach the aggregator in a
+  // later run of the group and must do nothing there. Sixteen closes bring
+  // the epoch back to the frames' own, so only the stale mark tells them
+  // apart. Each ACK would be taken in the new run and each NACK forwarded or
+  // counted UNALIGNED, had it been of that run.
+  task automatic case_old_run();
+    seq_t start;
+    seq_t next;
+    epoch_t queued_epoch;
+    int   counts[STATS];
+    int   nacks;
+    int   mark;
+    int   value;
+    int   tick;
+    int   drops;
+    int   heard;
+    if (trace) $display("trace %0d/%0d: case_old_run", cycle, now_tick);
+    tx_ready_percent = 100;
+    rx_gap_percent   = 0;
+    hold_psn = 24'h00F000;
+    open_group(11, hold_psn, 8'b0000_0001, 1'b0);
+    child_ack(11, 0, hold_psn);
+
+    // Frames held in the up queue across the closes
+    start = 24'h00A000;
+    next  = 24'h00A200;
+    open_group(9, start, 8'b0000_0111, 1'b0);
+    push_data(9, start + 24'h3F, 1'b0);
+    push_own_ack(9, start + 24'h40);
+    for (int c = 0; c < 3; c++) child_ack(9, c, start + 24'h40);
+    settle();
+    counts = seen_stat;
+    nacks = nack_log.size();
+    queued_epoch = epoch[9];
+    hold_up_queue();
+    child_ack(9, 0, next - 24'h40);
+    child_ack(9, 1, next + 24'h200);
+    child_nack(9, 2, next + 24'h3, bits_of(0, 3));
+    child_nack(9, 2, next, bits_of(0, 3));
+    run(8);
+    check(rx_valid && !rx_ready, "old run: child frames wait behind the held ACK");
+    close_keeping_queue(9);
+    for (int round = 1; round < 16; round++) begin
+      open_group(9, start, 8'b0000_0111, 1'b0);
+      close_keeping_queue(9);
+    end
+    check(epoch[9] == queued_epoch, "old run: the epoch is back at that of the queued frames");
+    open_group(9, next, 8'b0000_0111, 1'b0);
+    child_ack(9, 1, next);
+    child_ack(9, 2, next);
+    release_up_queue();
+    settle();
+    run_ticks(8);
+    check(ack_log[9].size() == 0, "old run: the restart gate still waits for child 0");
+    check_counts(counts, "old run");
+    check(nack_log.size() == nacks, "old run: no NACK of the old run goes upstream");
+    push_data(9, next + 24'h3F, 1'b0);
+    push_own_ack(9, next + 24'h40);
+    for (int c = 0; c < 3; c++) child_ack(9, c, next + 24'h40);
+    next_ack(9, 6 * TICK_CYCLES + DUE_CYCLES, value, tick);
+    check(value == 32'h00A240, $sformatf("old run: first ACK of the new run %06h is 00A240", value));
+    check_rest("old run");
+    close_group(9);
+
+    // A child ACK beyond h + 1 waits in the aggregator across the closes
+    start = 24'h00C000;
+    next  = 24'h00C040;
+    open_group(8, start, 8'b0000_0011, 1'b0);
+    child_ack(8, 0, start);
+    child_ack(8, 1, start);
+    settle();
+    counts = seen_stat;
+    nacks = nack_log.size();
+    seg_keep = 4;
+    for (int k = 0; k < 4; k++) push_data(8, start + seq_t'(k), 1'b0);
+    run(4);
+    child_ack(8, 1, start + 24'd4);
+    child_ack(11, 0, hold_psn);
+    child_nack(8, 1, start + 24'd5, bits_of(0, 1));
+    child_nack(8, 0, next, bits_of(2, 5));
+    run(40);
+    check(rx_valid && !rx_ready, "old run: the ACK of 00C004 waits for the DATA before it");
+    close_keeping_queue(8);
+    for (int round = 1; round < 16; round++) begin
+      open_group(8, start, 8'b0000_0011, 1'b0);
+      close_keeping_queue(8);
+    end
+    open_group(8, next, 8'b0000_0011, 1'b0);
+    seg_keep = 0;
+    settle();
+    push_data(8, next + 24'h3F, 1'b0);
+    push_own_ack(8, next + 24'h40);
+    child_ack(8, 0, next + 24'h40);
+    settle();
+    run_ticks(8);
+    check(ack_log[8].size() == 0, "old run: the restart gate waits for child 1 after its held ACK");
+    check_counts(counts, "old run held ACK");
+    check(nack_log.size() == nacks, "old run: no NACK behind the held ACK goes upstream");
+    child_ack(8, 1, next + 24'h40);
+    next_ack(8, 6 * TICK_CYCLES + DUE_CYCLES, value, tick);
+    check(value == 32'h00C080, $sformatf("old run: first ACK after the held ACK %06h is 00C080", value));
+    check_rest("old run held ACK");
+    close_group(8);
+
+    // Reports queued before the tracker stops the group, which stays enabled
+    // here. Child 1 was last heard before them, so it must be dropped
+    // MISSED_LIMIT to MISSED_LIMIT + 1 intervals after that.
+    start = 24'h00E000;
+    open_group(12, start, 8'b0000_0011, 1'b0);
+    push_data(12, start + 24'h3F, 1'b0);
+    push_own_ack(12, start + 24'h30);
+    child_ack(12, 0, start + 24'h40);
+    chatty[12][0] = 1'b1;
+    child_ack(12, 1, start + 24'h10);
+    settle();
+    drops = seen_stat[ST_CHILD_DROP];
+    heard = m_heard[12][1];
+    run_until_tick(heard + interval() + interval() / 2);
+    counts = seen_stat;
+    nacks = nack_log.size();
+    mark = ack_log[12].size();
+    hold_up_queue();
+    child_nack(12, 1, start, bits_of(5, 6));
+    child_nack(12, 1, start + 24'd7, bits_of(0, 1));
+    child_ack(12, 1, start + 24'h20);
+    run(4);
+    stop_next[12] = 1'b1;
+    run(4);
+    release_up_queue();
+    while (rx_queue.size() != 0 || rx_valid) step();
+    run(16);
+    check(now_tick < heard + limit() * interval(), "old run: stale reports taken before child 1 can be dropped");
+    check_counts(counts, "old run stop");
+    check(nack_log.size() == nacks, "old run: no NACK of before the stop goes upstream");
+    run_until_tick(heard + (limit() + 1) * interval() + TOL_TICKS + 2);
+    check(seen_stat[ST_CHILD_DROP] == drops + 1,
+          "old run: child 1, heard only through reports of before the stop, is dropped");
+    for (int index = mark; index < ack_log[12].size(); index++) begin
+      check(ack_log[12][index].psn != start + 24'h20, "old run: the ACK of before the stop moves no minimum");
+    end
+    check_rest("old run stop");
+    close_group(12);
+    close_group(11);
+    settle();
+  endtask
+
   task automatic case_reset();
     if (trace) $display("trace %0d/%0d: case_reset", cycle, now_tick);
     active.push_back(10);
@@ -2869,6 +3091,7 @@ module tb_aggr_bench;
     case_close_pending();
     case_ack_after_data();
     case_ack_after_sync();
+    case_old_run();
     case_reset();
   endtask
 
@@ -3094,6 +3317,7 @@ module tb_aggr_bench;
     grp_ctl = '0;
     grp_open = '0;
     grp_close = '0;
+    epoch = '0;
     model_reset();
     repeat (3) @(negedge clk);
     #2;
@@ -3217,6 +3441,7 @@ module tb_aggr_bench;
     own_nack_valid = 1'b0;
     own_nack = '0;
     highest = '0;
+    epoch = '0;
     data_valid = 1'b0;
     data_group = '0;
     data_last = 1'b0;
