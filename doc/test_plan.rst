@@ -288,6 +288,11 @@ The test column names the unit tests that hit the point in the last run.
      - A child ACK that finds a joining group without a base waits for the frames queued before it
      - E3
      - ``aggr_directed``
+   * - ``c_old_child_report_dropped``
+     - aggr
+     - A child ACK or NACK queued before an epoch step of its group is dropped at the address stage
+     - E4; Reset, initialisation and group disable
+     - ``aggr_directed``
    * - ``c_confirm_merge``
      - repair
      - A CONFIRM merges into a queued CONFIRM with the same RELEASED flag

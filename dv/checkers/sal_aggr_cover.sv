@@ -20,7 +20,8 @@ module sal_aggr_cover
     input logic              child_ack_waits,
     input logic              child_ack_waits_base,
     input logic              frame_withdrawn,
-    input logic              queued_nack_dropped
+    input logic              queued_nack_dropped,
+    input logic              old_report_dropped
 );
 
   // RESTART GATE
@@ -66,5 +67,9 @@ module sal_aggr_cover
 
   c_close_drops_queued_nack :
   cover property (@(posedge clk) disable iff (!rst_n) queued_nack_dropped);
+
+  // OLD RUN
+  c_old_child_report_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) old_report_dropped);
 
 endmodule

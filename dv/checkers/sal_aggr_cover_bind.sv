@@ -20,5 +20,6 @@ bind sal_aggr sal_aggr_cover u_cover (
     .child_ack_waits_base(u_table.s2_valid_q && u_table.s2_wait && !u_table.s2_drop
                           && !own_known[u_table.s2_event_q.group]),
     .frame_withdrawn    (out_withdraw && !tx_aggr_ctl_ready),
-    .queued_nack_dropped(nack_out_valid && !nack_out_live)
+    .queued_nack_dropped(nack_out_valid && !nack_out_live),
+    .old_report_dropped (u_table.s2_take && u_table.s2_old)
 );
