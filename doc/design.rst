@@ -204,7 +204,8 @@ halve its throughput.
      - ``u_nack_fifo``
      - 2
      - Popped by the aggregator's NACK ready. Room is reserved at issue from
-       the count and the events in the pipeline.
+       the count and the events in the pipeline. A stale head is popped
+       without being offered, which needs no ready.
    * - tracker
      - ``u_place.u_place_fifo``
      - 4
@@ -722,12 +723,19 @@ Receive tracker and timer wheel:
   dropped too.
 - Every place that holds a frame or job with a group's epoch keeps a stale
   mark: the header check, the LOST register, and the segment, control,
-  placement, LOST and done queues (``sal_fifo_stale``, one mark per entry).
+  placement, LOST, done and NACK queues (``sal_fifo_stale``, one mark per
+  entry).
   The mark sets when the low bit of the group's epoch differs from the
   item's in any cycle the item is held, and a marked item counts as old.
   The epoch steps by one, so the mark catches every step, and sixteen
   closes while an item waits never make it current again. The host DMA
   marks the done event of an entry that was closed, opened or stopped.
+- An own NACK carries the group's epoch at its push. A NACK whose epoch has
+  moved leaves the queue at the head without being offered, and one that
+  is already offered is withdrawn in the cycle the epoch moves, so a NACK
+  held back by the aggregator across a close never leaves for a later
+  run. The aggregator reads a tracker NACK only in the cycle it takes it,
+  so the withdrawal is safe, and the checkers allow it only in that cycle.
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception there, so a receiver that missed more than a window
   recovers without software.

@@ -17,6 +17,7 @@ bind sal_aggr sal_aggr_checker u_checker (
     .track_aggr_nack_valid(track_aggr_nack_valid),
     .track_aggr_nack      (track_aggr_nack),
     .aggr_track_nack_ready(aggr_track_nack_ready),
+    .track_aggr_epoch     (track_aggr_epoch),
     .aggr_tx_ctl_valid    (aggr_tx_ctl_valid),
     .aggr_tx_ctl          (aggr_tx_ctl),
     .tx_aggr_ctl_ready    (tx_aggr_ctl_ready),

@@ -23,6 +23,7 @@ module sal_aggr_checker
     input logic                        track_aggr_nack_valid,
     input nack_t                       track_aggr_nack,
     input logic                        aggr_track_nack_ready,
+    input epoch_t     [    GROUPS-1:0] track_aggr_epoch,
     input logic                        aggr_tx_ctl_valid,
     input tx_ctl_t                     aggr_tx_ctl,
     input logic                        tx_aggr_ctl_ready,
@@ -204,11 +205,20 @@ module sal_aggr_checker
   ))
   else failed("a_rx_held");
 
+  // The tracker withdraws an offered NACK only in the cycle its group's epoch moves.
+  group_t own_nack_group_q;
+  epoch_t own_nack_epoch_q;
+
+  always_ff @(posedge clk) begin
+    own_nack_group_q <= track_aggr_nack.group;
+    own_nack_epoch_q <= track_aggr_epoch[track_aggr_nack.group];
+  end
+
   a_own_nack_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      track_aggr_nack_valid && !aggr_track_nack_ready |=> track_aggr_nack_valid && $stable(
-      track_aggr_nack
-  ))
+      track_aggr_nack_valid && !aggr_track_nack_ready
+      |=> (track_aggr_nack_valid && $stable(track_aggr_nack))
+      || (!track_aggr_nack_valid && (track_aggr_epoch[own_nack_group_q] != own_nack_epoch_q)))
   else failed("a_own_nack_held");
 
   // SOFTWARE ACCESS

@@ -30,6 +30,7 @@ bind sal_tracker sal_tracker_checker u_checker (
     .track_aggr_nack_valid(track_aggr_nack_valid),
     .track_aggr_nack      (track_aggr_nack),
     .aggr_track_nack_ready(aggr_track_nack_ready),
+    .nack_head_stale      (nack_head_stale),
     .track_wheel_cmd_valid(track_wheel_cmd_valid),
     .track_wheel_cmd      (track_wheel_cmd),
     .wheel_track_cmd_ready(wheel_track_cmd_ready),

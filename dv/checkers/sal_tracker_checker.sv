@@ -32,6 +32,7 @@ module sal_tracker_checker
     input logic                        track_aggr_nack_valid,
     input nack_t                       track_aggr_nack,
     input logic                        aggr_track_nack_ready,
+    input logic                        nack_head_stale,
     input logic                        track_wheel_cmd_valid,
     input wheel_cmd_t                  track_wheel_cmd,
     input logic                        wheel_track_cmd_ready,
@@ -102,11 +103,11 @@ module sal_tracker_checker
       track_dma_place
   ));
 
+  // An offered NACK is only withdrawn when its group's epoch has moved.
   a_nack_held :
   assert property (@(posedge clk) disable iff (!checks_on)
-      track_aggr_nack_valid && !aggr_track_nack_ready |=> track_aggr_nack_valid && $stable(
-      track_aggr_nack
-  ));
+      track_aggr_nack_valid && !aggr_track_nack_ready
+      |=> (track_aggr_nack_valid && $stable(track_aggr_nack)) || nack_head_stale);
 
   a_nack_aligned :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -125,6 +125,12 @@ module sal_tracker
   nack_t pipe_nack;
   logic [STATS-1:0] pipe_stat;
   logic [$clog2(NACK_DEPTH+1)-1:0] nack_count;
+  nack_entry_t nack_in;
+  nack_entry_t nack_head;
+  logic nack_head_valid;
+  logic nack_head_marked;
+  logic nack_head_stale;
+  logic nack_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   logic nack_in_ready;  // space reserved at issue
   /* verilator lint_on UNUSEDSIGNAL */
@@ -357,20 +363,43 @@ module sal_tracker
   );
 
   // NACKS
-  sal_fifo #(
-      .WIDTH($bits(nack_t)),
-      .DEPTH(NACK_DEPTH)
+  // A NACK that waits while its group is closed, or stopped, leaves the queue
+  // at the head without being offered, so no later run of the group sends
+  // it. An offered NACK is withdrawn in the cycle its epoch moves.
+  always_comb begin
+    nack_in.group  = pipe_nack.group;
+    nack_in.epoch  = groups_epoch[pipe_nack.group];
+    nack_in.base   = pipe_nack.base;
+    nack_in.bitmap = pipe_nack.bitmap;
+  end
+
+  sal_fifo_stale #(
+      .ENTRY_T(nack_entry_t),
+      .DEPTH  (NACK_DEPTH)
   ) u_nack_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .epoch_low(groups_epoch_low),
       .in_valid (pipe_nack_push),
       .in_ready (nack_in_ready),
-      .in_data  (pipe_nack),
-      .out_valid(track_aggr_nack_valid),
-      .out_ready(aggr_track_nack_ready),
-      .out_data (track_aggr_nack),
+      .in_data  (nack_in),
+      .in_stale (1'b0),
+      .out_valid(nack_head_valid),
+      .out_ready(nack_pop),
+      .out_data (nack_head),
+      .out_stale(nack_head_marked),
       .count    (nack_count)
   );
+
+  assign nack_head_stale = nack_head_marked || (nack_head.epoch != groups_epoch[nack_head.group]);
+  assign nack_pop = nack_head_valid && (nack_head_stale || aggr_track_nack_ready);
+  assign track_aggr_nack_valid = nack_head_valid && !nack_head_stale;
+
+  always_comb begin
+    track_aggr_nack.group  = nack_head.group;
+    track_aggr_nack.base   = nack_head.base;
+    track_aggr_nack.bitmap = nack_head.bitmap;
+  end
 
   // STATUS
   for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low

@@ -116,6 +116,13 @@ package sal_tracker_pkg;
     bitmap_t                    mask;
   } lost_req_t;
 
+  typedef struct packed {
+    group_t  group;
+    epoch_t  epoch;
+    psn_t    base;
+    bitmap_t bitmap;
+  } nack_entry_t;
+
   // Group state an event reads, taken in the fetch stage. No other event of
   // the group is in flight, so the copy holds until the event writes back.
   typedef struct packed {

@@ -616,6 +616,12 @@ module tb_sal_tracker;
       lost_expected.delete(ids[i]);
       stat_expected[ST_LOST]--;
     end
+    // A NACK still queued is withdrawn.
+    for (int i = nack_expected.size() - 1; i >= 0; i--) begin
+      if (nack_expected[i].group == group_t'(g)) begin
+        nack_expected.delete(i);
+      end
+    end
   endfunction
 
   function automatic void model_stop(input int g);
@@ -2166,6 +2172,52 @@ module tb_sal_tracker;
     compare_state("place wrap: new run");
   endtask
 
+  // OLD RUN'S NACK AFTER SIXTEEN RESTARTS
+  // The aggregator takes no NACK, so group 4's NACK waits at the head of the
+  // NACK queue with group 5's behind it, while group 4 is restarted sixteen
+  // times. Only group 5's NACK may leave.
+  task automatic test_nack_wrap();
+    int logged_before;
+    int old_nacks;
+    reset_all();
+    open_group(4, 2048);
+    open_group(5, 6016);
+    for (int psn = 2048; psn < 2112; psn++) begin
+      if (psn != 2058) begin
+        send_seg(4, psn);
+      end
+    end
+    for (int psn = 6016; psn < 6080; psn++) begin
+      if (psn != 6030) begin
+        send_seg(5, psn);
+      end
+    end
+    settle();
+    wait_armed(4, block_idx(psn_t'(2048)));
+    wait_armed(5, block_idx(psn_t'(6016)));
+    compare_state("nack wrap: groups open");
+    nack_ready_percent = 0;
+    step(2);
+    fire(4, block_idx(psn_t'(2048)));
+    step(20);
+    fire(5, block_idx(psn_t'(6016)));
+    step(50);
+    check(nack_valid && (int'(nack.group) == 4) && (u_dut.nack_count == 2),
+          "nack wrap: group 4's NACK waits ahead of group 5's");
+    logged_before = nack_log.size();
+    for (int restart = 0; restart < 16; restart++) begin
+      restart_group(4, 2048);
+    end
+    nack_ready_percent = 70;
+    compare_state("nack wrap: old run's NACK after the restarts");
+    old_nacks = 0;
+    for (int i = logged_before; i < nack_log.size(); i++) begin
+      old_nacks += int'(nack_log[i].group == 4);
+    end
+    check(old_nacks == 0, $sformatf("nack wrap: %0d NACKs of group 4's old run", old_nacks));
+    check(nack_log.size() == logged_before + 1, "nack wrap: group 5's NACK sent");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "pipeline_gaps": test_pipeline_gaps();
@@ -2178,6 +2230,7 @@ module tb_sal_tracker;
       "epoch_wrap": test_epoch_wrap();
       "lost_wrap": test_lost_wrap();
       "place_wrap": test_place_wrap();
+      "nack_wrap": test_nack_wrap();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -2225,7 +2278,7 @@ module tb_sal_tracker;
     known = name == "all";
     // Run by name only
     if (name inside {"pipeline_gaps", "sweep_queued", "arrival_order", "done_flood", "stale_control", "seg_count",
-                     "sync_count", "epoch_wrap", "lost_wrap", "place_wrap"}) begin
+                     "sync_count", "epoch_wrap", "lost_wrap", "place_wrap", "nack_wrap"}) begin
       known = 1'b1;
       run_test(name);
     end
