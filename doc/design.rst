@@ -496,9 +496,10 @@ Host DMA:
 
 - The placement unit marks every job of a group that is opened or closed
   as stale, as well as jobs taken while the group is closed and the one job
-  the tracker still offers when the group is opened again. The tracker tags
-  jobs with an epoch that steps only once it handles the close, so a
-  comparison of epochs would let a few old jobs through. A stale job issues
+  the tracker still offers when the group is opened again. The tracker drops
+  the jobs it still queues from the cycle after the disable, so only the job
+  in its output register can be offered later, and the marks cover that
+  job however soon the group is opened again. A stale job issues
   none of its remaining payload bursts and never writes its record. If some
   bursts were already out, a free descriptor queued behind them returns the
   buffer slot once they are read. The job leaves a marker in the response
@@ -712,30 +713,45 @@ Receive tracker and timer wheel:
   stage, and the copy keeps the search off that fan-out.
 - PSNs at or beyond the ring limit are refused, so a node that was dropped
   from the minimum never overwrites slots that software has not consumed.
-- The frame receiver reads the group's tracker epoch at the header check,
-  in the same cycle as the enable bit, and the segment carries it through
-  the segment queue. The decide stage frees a segment whose epoch is not the
-  group's, as it ignores a placement done of an old epoch. The epoch steps
-  when the tracker handles the close, so a segment checked before the enable
-  bit fell is old however long it waited behind a full placement queue, and
-  a group closed and enabled again never takes it as new data. A segment
-  checked after the enable but before the tracker handled the close is
-  dropped too.
+- Each group has an epoch, which the pipeline reads, and a run count, which
+  the tracker exports. The run count steps in the cycle after the enable bit
+  falls and at every stop. The epoch steps with a stop and takes the run
+  count when the tracker handles a close, which can be many cycles later
+  while the group is busy. Closes that wait together are handled once, so
+  the epoch can then move by more than one.
+- The frame receiver reads the group's run count at the header check, in
+  the same cycle as the enable bit, and the segment carries it through the
+  segment queue. The decide stage frees a segment whose count is not the
+  group's epoch, as it ignores a placement done of an old epoch. A segment
+  checked before the enable bit fell is therefore old however long it
+  waited behind a full placement queue, and however soon the group is
+  enabled again. A segment checked after the group is enabled again, before
+  the tracker has handled the close, carries the new count and is taken in
+  the new run.
 - Every place that holds a frame or job with a group's epoch keeps a stale
   mark: the header check, the LOST register, and the segment, control,
   placement, LOST, done and NACK queues (``sal_fifo_stale``, one mark per
-  entry).
-  The mark sets when the low bit of the group's epoch differs from the
-  item's in any cycle the item is held, and a marked item counts as old.
-  The epoch steps by one, so the mark catches every step, and sixteen
-  closes while an item waits never make it current again. The host DMA
-  marks the done event of an entry that was closed, opened or stopped.
-- An own NACK carries the group's epoch at its push. A NACK whose epoch has
-  moved leaves the queue at the head without being offered, and one that
-  is already offered is withdrawn in the cycle the epoch moves, so a NACK
+  entry). The mark sets when the low bit of the group's run count differs
+  from the item's in any cycle the item is held, and a marked item counts
+  as old. The run count steps by one, so the mark catches every step, and
+  sixteen closes while an item waits never make it current again. Items
+  formed in the pipeline take the epoch, which lags the run count while a
+  close waits, so work decided between the disable and the close is stale
+  from the start. The host DMA marks the done event of an entry that was
+  closed, opened or stopped.
+- A frame keeps the mark it had when it issued. A frame issued in the
+  cycle of the disable is handled as before the disable, although its
+  queue marks it while it is in the pipeline. From the next cycle the
+  group's close issues ahead of every frame of the group.
+- An own NACK carries the group's epoch at its push. A NACK that is stale
+  leaves the queue at the head without being offered, and one that is
+  already offered is withdrawn in the cycle after the disable, so a NACK
   held back by the aggregator across a close never leaves for a later
   run. The aggregator reads a tracker NACK only in the cycle it takes it,
-  so the withdrawal is safe, and the checkers allow it only in that cycle.
+  so the withdrawal is safe, and the checkers allow it only in the cycle
+  the run count moves.
+- No own ACK leaves while the run count leads the epoch, so no value of the
+  old run reaches the aggregator after the group is enabled again.
 - A segment beyond the window completes the released PSNs as LOST and
   restarts reception there, so a receiver that missed more than a window
   recovers without software.
@@ -868,9 +884,11 @@ Aggregator:
   frame never waits.
 - Child ACKs and NACKs reach the aggregator through a stale-marking queue
   of the frame receiver, and the address stage keeps the mark while an ACK
-  waits there, from the low bit of the group's tracker epoch. A marked event
-  is dropped without a count, so a child report from before a close never
-  acts in a later run.
+  waits there, from the low bit of the group's run count in the tracker.
+  The count moves in the cycle after the disable, so a marked event is
+  dropped without a count, and a child report from before a close never
+  acts in a later run, even when the group is enabled again before the
+  tracker has handled the close.
 
 Held-PSN table:
 

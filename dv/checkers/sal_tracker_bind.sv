@@ -53,6 +53,8 @@ bind sal_tracker sal_tracker_checker u_checker (
     .groups_base          (groups_base),
     .groups_high          (groups_high),
     .groups_epoch         (groups_epoch),
+    .groups_run           (groups_run),
+    .close_pend           (u_issue.close_pend_q),
     .groups_sweep_active  (groups_sweep_active),
     .groups_sweep_group   (groups_sweep_group),
     .range_pipe_timer_set (range_pipe_timer_set),

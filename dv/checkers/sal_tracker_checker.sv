@@ -55,6 +55,8 @@ module sal_tracker_checker
     input psn_t          [ GROUPS-1:0] groups_base,
     input psn_t          [ GROUPS-1:0] groups_high,
     input epoch_t        [ GROUPS-1:0] groups_epoch,
+    input epoch_t        [ GROUPS-1:0] groups_run,
+    input logic          [ GROUPS-1:0] close_pend,
     input logic                        groups_sweep_active,
     input group_t                      groups_sweep_group,
     input logic          [ RANGES-1:0] range_pipe_timer_set,
@@ -175,21 +177,52 @@ module sal_tracker_checker
   // EPOCHS
   // The segment at write back is still the queue head, and no other event of
   // its group has changed the epoch since the fetch. A head marked stale is
-  // of an old epoch whatever its epoch field says.
+  // of an old epoch whatever its epoch field says. The mark can set while
+  // the head is in the pipeline, when the run count moves at a disable, and
+  // the tracker acts on the mark it issued with.
+  logic seg_issue_stale_q;
+  logic ctl_issue_stale_q;
+
+  always_ff @(posedge clk) begin
+    if (seg_issue) begin
+      seg_issue_stale_q <= rx_track_seg.stale;
+    end
+    if (ctl_issue) begin
+      ctl_issue_stale_q <= rx_track_ctl.stale;
+    end
+  end
+
   a_stale_segment_freed :
   assert property (@(posedge clk) disable iff (!checks_on)
       pipe_seg_retire && rx_track_seg_valid
-      && (rx_track_seg.stale || (rx_track_seg.epoch != groups_epoch[rx_track_seg.group]))
+      && (seg_issue_stale_q || (rx_track_seg.epoch != groups_epoch[rx_track_seg.group]))
       |-> track_rx_seg_ready && pipe_place_free_valid && !pipe_place_push && !pipe_ram_write && !pipe_seg_wait
       && !pipe_groups_update.mode_en && !pipe_groups_update.base_en && !pipe_groups_update.high_en);
 
   a_stale_control_ignored :
   assert property (@(posedge clk) disable iff (!checks_on)
       pipe_ctl_retire && rx_track_ctl_valid
-      && (rx_track_ctl.stale || (rx_track_ctl.epoch != groups_epoch[rx_track_ctl.group]))
+      && (ctl_issue_stale_q || (rx_track_ctl.epoch != groups_epoch[rx_track_ctl.group]))
       |-> track_rx_ctl_ready && !pipe_ram_write && !pipe_ctl_wait && !pipe_place_lost_push && !pipe_nack_push
       && !track_aggr_sync_valid && !pipe_groups_update.mode_en && !pipe_groups_update.base_en
       && !pipe_groups_update.high_en);
+
+  // The run count leads the epoch exactly while a close waits or is in the
+  // pipeline.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_run
+    logic closing;
+
+    always_comb begin
+      closing = close_pend[g];
+      for (int s = 0; s < PIPE_STAGES; s++) begin
+        closing |= pipe_stage_valid[s] && (pipe_stage_kind[s] == EV_CLOSE) && (pipe_stage_group[s] == group_t'(g));
+      end
+    end
+
+    a_run_settles :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        !closing |-> groups_run[g] == groups_epoch[g]);
+  end
 
   a_stale_done_ignored :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -148,9 +148,9 @@ module sal_aggr_table
   // OLD RUN
   // A child ACK or NACK that arrived before its group's close is dropped,
   // however many times the group was opened again meanwhile. The frame
-  // receiver's queue marks it when the tracker epoch steps, and the mark is
-  // kept here while the event waits, from the low bit of the epoch, which
-  // flips at every step.
+  // receiver's queue marks it when the tracker's run count steps, in the
+  // cycle after the disable, and the mark is kept here while the event
+  // waits, from the low bit of the count, which flips at every step.
   logic s2_moved;
   logic s2_mark_q;
 

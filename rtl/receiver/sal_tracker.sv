@@ -68,7 +68,9 @@ module sal_tracker
   psn_t [GROUPS-1:0] groups_base;
   psn_t [GROUPS-1:0] groups_high;
   epoch_t [GROUPS-1:0] groups_epoch;
-  logic [GROUPS-1:0] groups_epoch_low;
+  epoch_t [GROUPS-1:0] groups_run;
+  logic [GROUPS-1:0] groups_run_low;
+  logic [GROUPS-1:0] groups_closing;
   logic [GROUPS-1:0] groups_error;
   block_mask_t [GROUPS-1:0] groups_live;
   prefix_t [GROUPS-1:0][WINDOW_BLOCKS-1:0] groups_prefix;
@@ -202,7 +204,7 @@ module sal_tracker
       .track_wheel_exp_ready(track_wheel_exp_ready),
       .dma_track_done_valid (dma_track_done_valid),
       .dma_track_done       (dma_track_done),
-      .groups_epoch_low     (groups_epoch_low),
+      .groups_run_low       (groups_run_low),
       .dma_track_error_valid(dma_track_error_valid),
       .dma_track_error_group(dma_track_error_group),
       .regs_track_grp_open  (regs_track_grp_open),
@@ -289,11 +291,13 @@ module sal_tracker
   sal_tracker_groups u_groups (
       .clk                (clk),
       .rst_n              (rst_n),
+      .regs_groups_close  (regs_track_grp_close),
       .pipe_groups_update (pipe_groups_update),
       .groups_mode        (groups_mode),
       .groups_base        (groups_base),
       .groups_high        (groups_high),
       .groups_epoch       (groups_epoch),
+      .groups_run         (groups_run),
       .groups_error       (groups_error),
       .groups_live        (groups_live),
       .groups_prefix      (groups_prefix),
@@ -326,7 +330,7 @@ module sal_tracker
   sal_tracker_place u_place (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .groups_epoch         (groups_epoch),
+      .groups_run           (groups_run),
       .pipe_place_push      (pipe_place_push),
       .pipe_place_job       (pipe_place_job),
       .pipe_place_lost_push (pipe_place_lost_push),
@@ -355,6 +359,7 @@ module sal_tracker
       .regs_ack_grp_ctl    (regs_track_grp_ctl),
       .groups_mode         (groups_mode),
       .groups_base         (groups_base),
+      .groups_closing      (groups_closing),
       .track_aggr_ack_valid(track_aggr_ack_valid),
       .track_aggr_ack      (track_aggr_ack),
       .ack_first_pending   (ack_first_pending),
@@ -365,7 +370,9 @@ module sal_tracker
   // NACKS
   // A NACK that waits while its group is closed, or stopped, leaves the queue
   // at the head without being offered, so no later run of the group sends
-  // it. An offered NACK is withdrawn in the cycle its epoch moves.
+  // it. An offered NACK is withdrawn in the cycle the run count moves. The
+  // entry takes the epoch, which lags the run count while a close waits, so
+  // a NACK decided before the tracker handles the close is stale at once.
   always_comb begin
     nack_in.group  = pipe_nack.group;
     nack_in.epoch  = groups_epoch[pipe_nack.group];
@@ -379,7 +386,7 @@ module sal_tracker
   ) u_nack_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .epoch_low(groups_epoch_low),
+      .epoch_low(groups_run_low),
       .in_valid (pipe_nack_push),
       .in_ready (nack_in_ready),
       .in_data  (nack_in),
@@ -391,7 +398,7 @@ module sal_tracker
       .count    (nack_count)
   );
 
-  assign nack_head_stale = nack_head_marked || (nack_head.epoch != groups_epoch[nack_head.group]);
+  assign nack_head_stale = nack_head_marked || (nack_head.epoch != groups_run[nack_head.group]);
   assign nack_pop = nack_head_valid && (nack_head_stale || aggr_track_nack_ready);
   assign track_aggr_nack_valid = nack_head_valid && !nack_head_stale;
 
@@ -402,12 +409,13 @@ module sal_tracker
   end
 
   // STATUS
-  for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
-    assign groups_epoch_low[g] = groups_epoch[g][0];
+  for (genvar g = 0; g < GROUPS; g++) begin : g_run_low
+    assign groups_run_low[g] = groups_run[g][0];
+    assign groups_closing[g] = groups_run[g] != groups_epoch[g];
   end
 
   assign track_aggr_highest = groups_high;
-  assign track_rx_epoch     = groups_epoch;
+  assign track_rx_epoch     = groups_run;
   assign track_regs_base    = groups_base;
   assign track_regs_error   = groups_error;
 

@@ -9,6 +9,7 @@ module sal_tracker_ack
     input  grp_ctl_t   [GROUPS-1:0]                  regs_ack_grp_ctl,
     input  mode_e      [GROUPS-1:0]                  groups_mode,
     input  psn_t       [GROUPS-1:0]                  groups_base,
+    input  logic       [GROUPS-1:0]                  groups_closing,
     output logic                                     track_aggr_ack_valid,
     output group_psn_t                               track_aggr_ack,
     output logic                                     ack_first_pending,
@@ -134,7 +135,9 @@ module sal_tracker_ack
 
     assign own_value[g] = held_valid_q ? held_q : base_q;
     assign own_first[g] = (groups_mode[g] == MODE_ACTIVE) && !sent_valid_q;
-    assign own_pending[g] = (groups_mode[g] == MODE_ACTIVE) && active_q
+    // No own ACK leaves between the disable and the tracker's close, which
+    // would send a value of the old run into the next one.
+    assign own_pending[g] = (groups_mode[g] == MODE_ACTIVE) && active_q && !groups_closing[g]
                             && (!sent_valid_q || (sent_q != own_value[g]));
 
     sal_reg u_sent_valid (

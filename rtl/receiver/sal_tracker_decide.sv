@@ -275,6 +275,7 @@ module sal_tracker_decide
         decided.update.mode_en    = 1'b1;
         decided.update.mode       = MODE_CLOSED;
         decided.update.epoch_step = 1'b1;
+        decided.update.epoch_run  = 1'b1;
         decided.update.sweep_stop = classified.state.sweep_mine;
         reset_ranges              = 1'b1;
       end

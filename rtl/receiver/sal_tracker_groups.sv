@@ -5,11 +5,13 @@ module sal_tracker_groups
 (
     input  logic                                          clk,
     input  logic                                          rst_n,
+    input  logic          [GROUPS-1:0]                    regs_groups_close,
     input  group_update_t                                 pipe_groups_update,
     output mode_e         [GROUPS-1:0]                    groups_mode,
     output psn_t          [GROUPS-1:0]                    groups_base,
     output psn_t          [GROUPS-1:0]                    groups_high,
     output epoch_t        [GROUPS-1:0]                    groups_epoch,
+    output epoch_t        [GROUPS-1:0]                    groups_run,
     output logic          [GROUPS-1:0]                    groups_error,
     output block_mask_t   [GROUPS-1:0]                    groups_live,
     output prefix_t       [GROUPS-1:0][WINDOW_BLOCKS-1:0] groups_prefix,
@@ -62,13 +64,33 @@ module sal_tracker_groups
         .q    (groups_high[g])
     );
 
+    // RUN COUNT
+    // The run count steps in the cycle after the enable bit falls and with
+    // every stop, and a close sets the epoch to it. Items are marked stale
+    // against the run count, so a group enabled again before the tracker
+    // handles its close still sees every old item as old. Closes that wait
+    // together are handled once, and the epoch then moves by more than one.
+    logic run_stop;
+
+    assign run_stop = hit && update.epoch_step && !update.epoch_run;
+
+    sal_reg #(
+        .WIDTH(EPOCH_W)
+    ) u_run (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (regs_groups_close[g] || run_stop),
+        .d    (groups_run[g] + EPOCH_W'(regs_groups_close[g]) + EPOCH_W'(run_stop)),
+        .q    (groups_run[g])
+    );
+
     sal_reg #(
         .WIDTH(EPOCH_W)
     ) u_epoch (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (hit && update.epoch_step),
-        .d    (groups_epoch[g] + 1'b1),
+        .d    (update.epoch_run ? groups_run[g] : groups_epoch[g] + 1'b1),
         .q    (groups_epoch[g])
     );
 

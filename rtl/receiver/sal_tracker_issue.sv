@@ -18,7 +18,7 @@ module sal_tracker_issue
     output logic                     track_wheel_exp_ready,
     input  logic                     dma_track_done_valid,
     input  place_done_t              dma_track_done,
-    input  logic        [GROUPS-1:0] groups_epoch_low,
+    input  logic        [GROUPS-1:0] groups_run_low,
     input  logic                     dma_track_error_valid,
     input  group_t                   dma_track_error_group,
     input  logic        [GROUPS-1:0] regs_track_grp_open,
@@ -166,7 +166,7 @@ module sal_tracker_issue
   ) u_done_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .epoch_low(groups_epoch_low),
+      .epoch_low(groups_run_low),
       .in_valid (dma_track_done_valid),
       .in_ready (done_in_ready),
       .in_data  (dma_track_done),

@@ -81,6 +81,7 @@ package sal_tracker_pkg;
     logic        high_en;
     psn_t        high;
     logic        epoch_step;
+    logic        epoch_run;    // the step takes the run count, at a close
     logic        error_set;
     logic        error_clear;
     block_mask_t block_clear;

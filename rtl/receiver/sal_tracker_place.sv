@@ -5,7 +5,7 @@ module sal_tracker_place
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  epoch_t      [               GROUPS-1:0] groups_epoch,
+    input  epoch_t      [               GROUPS-1:0] groups_run,
     input  logic                                    pipe_place_push,
     input  place_job_t                              pipe_place_job,
     input  logic                                    pipe_place_lost_push,
@@ -70,7 +70,7 @@ module sal_tracker_place
   assign done_seen = dma_track_done;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
-    assign epoch_low[g] = groups_epoch[g][0];
+    assign epoch_low[g] = groups_run[g][0];
   end
 
   // ACCEPTED SEGMENTS
@@ -95,7 +95,7 @@ module sal_tracker_place
   );
 
   // A job of a closed or stopped group is dropped here and its buffer slot freed.
-  assign head_stale = head_marked || (head.epoch != groups_epoch[head.group]);
+  assign head_stale = head_marked || (head.epoch != groups_run[head.group]);
   assign head_drop  = head_valid && head_stale && !pipe_place_free_valid;
   assign head_pop   = load_fifo || head_drop;
 
@@ -131,7 +131,7 @@ module sal_tracker_place
       .q    (lost_marked_q)
   );
 
-  assign lost_stale     = lost_marked_q || (lost_q.epoch != groups_epoch[lost_q.group]);
+  assign lost_stale     = lost_marked_q || (lost_q.epoch != groups_run[lost_q.group]);
   assign lost_ready     = lost_valid_q && !lost_stale && (lost_q.mask != '0);
   assign lost_retire    = lost_valid_q && (lost_stale || (lost_q.mask == '0));
   assign lost_queue_pop = lost_queue_valid && (!lost_valid_q || lost_retire);

@@ -132,11 +132,11 @@ module sal_dma_place
   // GROUP CLOSURE
   // Work of a group that is closed, reopened or stopped by an error after its
   // job was taken is stale: payload not yet issued and the record are
-  // skipped, and the entry retires with a completion of its old epoch. The
-  // tracker tags jobs with an epoch that steps only when it handles the close
-  // or stop, so jobs taken while the group is closed or stopped are stale as
-  // well, and so is the one job the tracker still offers when the group is
-  // opened again.
+  // skipped, and the entry retires with a completion of its old epoch. Jobs
+  // taken while the group is closed or stopped are stale as well. After a
+  // disable the tracker offers at most the job already in its output
+  // register, which is stale here until it is taken, also when the group is
+  // opened again before the tracker has handled the close.
   logic   [GROUPS-1:0] group_event;
   logic   [GROUPS-1:0] group_drop;
   logic   [GROUPS-1:0] stop_event;

@@ -172,6 +172,8 @@ module tb_sal_tracker;
   int                  m_base          [   GROUPS];
   int                  m_high          [   GROUPS];
   int                  m_epoch         [   GROUPS];
+  int                  m_run           [   GROUPS];  // steps at the disable, as the frame receiver sees it
+  int                  run_before      [   GROUPS];  // that of the cycle before
   model_range_e        m_range         [   GROUPS] [WINDOW_BLOCKS];
   bit                  m_timer         [   GROUPS] [WINDOW_BLOCKS];
   int                  m_slot          [   GROUPS] [WINDOW_BLOCKS];
@@ -403,13 +405,13 @@ module tb_sal_tracker;
   // MODEL EVENTS
   // An event is of an older epoch when its group was closed or stopped since
   // it was stamped, counted in full here, however many times that was.
-  function automatic void model_segment(input rx_seg_t s, input int epoch);
+  function automatic void model_segment(input rx_seg_t s, input int epoch, input bit stale);
     int g;
     int p;
     g = s.group;
     p = s.psn;
     clear_actions();
-    if (epoch != m_epoch[g]) begin
+    if ((epoch != m_epoch[g]) || stale) begin
       // Checked before the group was closed
       free_expected[s.slot]++;
       return;
@@ -474,13 +476,13 @@ module tb_sal_tracker;
     flush_actions(g);
   endfunction
 
-  function automatic void model_control(input ctl_evt_t c, input int epoch);
+  function automatic void model_control(input ctl_evt_t c, input int epoch, input bit stale);
     int g;
     int k;
     logic [63:0] missing;
     g = c.group;
     clear_actions();
-    if (epoch != m_epoch[g]) begin
+    if ((epoch != m_epoch[g]) || stale) begin
       // Checked before the group was closed
       return;
     end
@@ -570,9 +572,10 @@ module tb_sal_tracker;
     flush_actions(g);
   endfunction
 
-  function automatic void model_done(input int g, input int psn, input int epoch, input bit error);
+  function automatic void model_done(input int g, input int psn, input int epoch, input bit error,
+                                    input bit stale);
     int old_start;
-    if ((m_mode[g] != M_ACTIVE) || (epoch != m_epoch[g])) begin
+    if ((m_mode[g] != M_ACTIVE) || (epoch != m_epoch[g]) || stale) begin
       return;
     end
     if (error) begin
@@ -589,11 +592,16 @@ module tb_sal_tracker;
   endfunction
 
   function automatic void forget_group(input int g);
-    longint ids[$];
     for (int k = 0; k < WINDOW_BLOCKS; k++) begin
       m_range[g][k] = R_IDLE;
       m_timer[g][k] = 1'b0;
     end
+    withdraw_group(g);
+  endfunction
+
+  // Jobs and NACKs of the group's run are withdrawn from the disable on.
+  function automatic void withdraw_group(input int g);
+    longint ids[$];
     foreach (ok_expected[id]) begin
       if ((id >> PSN_W) == g) begin
         ids.push_back(id);
@@ -628,6 +636,7 @@ module tb_sal_tracker;
     if (m_mode[g] inside {M_JOIN, M_ACTIVE}) begin
       m_mode[g] = M_STOPPED;
       m_epoch[g]++;
+      m_run[g]++;
       forget_group(g);
     end
   endfunction
@@ -660,7 +669,7 @@ module tb_sal_tracker;
 
   function automatic void model_close(input int g);
     m_mode[g] = M_CLOSED;
-    m_epoch[g]++;
+    m_epoch[g] = m_run[g];
     forget_group(g);
   endfunction
 
@@ -675,6 +684,11 @@ module tb_sal_tracker;
   place_done_t done_queue          [$];
   int          done_queue_epoch    [$];  // full epoch of each job's group
   int          done_dut_epoch      [$];  // the same, of done events driven and not yet written back
+  int          done_issue_epoch    [$];  // the same, of done events driven and not yet issued
+  int          done_issue_group    [$];
+  bit          done_issue_stale    [$];  // stale mark of done events issued and not yet written back
+  bit          seg_issue_stale;
+  bit          ctl_issue_stale;
   longint      done_due            [$];
   int          seg_gap;
   int          place_ready_percent;
@@ -697,6 +711,9 @@ module tb_sal_tracker;
   int          ok_group_seen       [GROUPS];  // placements offered, per group
   int          slipped;  // reads held back by a write back
   bit          monitor_on;
+  longint      open_cycle          [GROUPS];  // cycle of the group's last enable
+  int          taken_since_open    [GROUPS];  // jobs and NACKs taken after that cycle
+  int          closes_handled      [GROUPS];
   bit          seg_due;
   bit          seg_behind_ctl;
 
@@ -710,15 +727,37 @@ module tb_sal_tracker;
   // when the pipeline writes them back.
   always @(posedge clk) begin
     if (monitor_on) begin
+      // The tracker acts on the stale marks a frame or done event had as it
+      // issued. A done event is marked from the cycle after the run count
+      // leaves its epoch, as in the done queue.
+      if (u_dut.u_issue.pick_seg) begin
+        seg_issue_stale = seg.stale;
+      end
+      if (u_dut.u_issue.pick_ctl) begin
+        ctl_issue_stale = ctl.stale;
+      end
+      if (u_dut.u_issue.pick_done) begin
+        done_issue_stale.push_back(run_before[done_issue_group.pop_front()] != done_issue_epoch.pop_front());
+      end
+      run_before = m_run;
+
       if (u_dut.u_pipe.s4_valid_q) begin
         case (u_dut.u_pipe.s4_q.ev.kind)
           sal_tracker_pkg::EV_DONE: begin
+            bit stale;
             dones_taken++;
+            stale = done_issue_stale.pop_front();
+            check(u_dut.u_pipe.s4_q.ev.stale == stale, $sformatf(
+                  "done event of group %0d PSN %0d marked %0d, expected %0d", u_dut.u_pipe.s4_q.ev.group,
+                  u_dut.u_pipe.s4_q.ev.psn, u_dut.u_pipe.s4_q.ev.stale, stale));
             model_done(u_dut.u_pipe.s4_q.ev.group, u_dut.u_pipe.s4_q.ev.psn,
-                       done_dut_epoch.pop_front(), u_dut.u_pipe.s4_q.ev.error);
+                       done_dut_epoch.pop_front(), u_dut.u_pipe.s4_q.ev.error, stale);
           end
           sal_tracker_pkg::EV_OPEN: model_open(u_dut.u_pipe.s4_q.ev.group);
-          sal_tracker_pkg::EV_CLOSE: model_close(u_dut.u_pipe.s4_q.ev.group);
+          sal_tracker_pkg::EV_CLOSE: begin
+            closes_handled[u_dut.u_pipe.s4_q.ev.group]++;
+            model_close(u_dut.u_pipe.s4_q.ev.group);
+          end
           sal_tracker_pkg::EV_STOP: model_stop(u_dut.u_pipe.s4_q.ev.group);
           default: ;
         endcase
@@ -749,16 +788,22 @@ module tb_sal_tracker;
 
       if (seg_valid && seg_ready) begin
         segs_taken++;
-        model_segment(seg, seg_epoch_full);
+        model_segment(seg, seg_epoch_full, seg_issue_stale);
         seg_counted_beyond = 1'b0;
       end
       if (ctl_valid && ctl_ready) begin
         ctls_taken++;
-        model_control(ctl, ctl_epoch_full);
+        model_control(ctl, ctl_epoch_full, ctl_issue_stale);
         ctl_swept = 1'b0;
       end
       if (exp_valid && exp_ready) begin
         model_expiry(exp);
+      end
+      // So is work decided between the disable and the tracker's close.
+      for (int g = 0; g < GROUPS; g++) begin
+        if (m_run[g] != m_epoch[g]) begin
+          withdraw_group(g);
+        end
       end
 
       // WHEEL COMMANDS
@@ -797,6 +842,9 @@ module tb_sal_tracker;
       if (place_valid && place_ready) begin
         longint id;
         id = key(place.group, place.psn);
+        if (cycle > open_cycle[place.group]) begin
+          taken_since_open[place.group]++;
+        end
         check(!ring_full(place.group, place.psn), $sformatf(
               "record of group %0d PSN %0d at or beyond the ring limit", place.group, place.psn));
         recorded[id] = 1'b1;
@@ -841,6 +889,9 @@ module tb_sal_tracker;
       // OTHER OUTPUTS
       if (nack_valid && nack_ready) begin
         nacks_seen++;
+        if (cycle > open_cycle[nack.group]) begin
+          taken_since_open[nack.group]++;
+        end
         nack_log.push_back(nack);
         if (nack_expected.size() == 0) begin
           check(1'b0, $sformatf("unexpected NACK group %0d base %0d", nack.group, nack.base));
@@ -908,14 +959,14 @@ module tb_sal_tracker;
           rx_seg_t next;
           next           = seg_queue.pop_front();
           seg_epoch_full = seg_queue_epoch.pop_front();
-          next.stale     = seg_epoch_full != m_epoch[next.group];
+          next.stale     = seg_epoch_full != m_run[next.group];
           seg       <= next;
           seg_valid <= 1'b1;
           segs_presented++;
         end else begin
           seg_valid <= 1'b0;
         end
-      end else if (seg_epoch_full != m_epoch[seg.group]) begin
+      end else if (seg_epoch_full != m_run[seg.group]) begin
         seg.stale <= 1'b1;
       end
       if (!(ctl_valid && !ctl_ready)) begin
@@ -927,14 +978,14 @@ module tb_sal_tracker;
           ctl_evt_t next;
           next           = ctl_queue.pop_front();
           ctl_epoch_full = ctl_queue_epoch.pop_front();
-          next.stale     = ctl_epoch_full != m_epoch[next.group];
+          next.stale     = ctl_epoch_full != m_run[next.group];
           ctl       <= next;
           ctl_valid <= 1'b1;
           ctl_head_before = ctl_segs_before.pop_front();
         end else begin
           ctl_valid <= 1'b0;
         end
-      end else if (ctl_epoch_full != m_epoch[ctl.group]) begin
+      end else if (ctl_epoch_full != m_run[ctl.group]) begin
         ctl.stale <= 1'b1;
       end
       if (!(exp_valid && !exp_ready)) begin
@@ -946,9 +997,11 @@ module tb_sal_tracker;
         end
       end
       if ((done_queue.size() != 0) && (done_due[0] <= cycle)) begin
+        done_issue_group.push_back(done_queue[0].group);
         done       <= done_queue.pop_front();
         done_valid <= 1'b1;
-        done_dut_epoch.push_back(done_queue_epoch.pop_front());
+        done_dut_epoch.push_back(done_queue_epoch[0]);
+        done_issue_epoch.push_back(done_queue_epoch.pop_front());
         void'(done_due.pop_front());
       end else begin
         done_valid <= 1'b0;
@@ -983,7 +1036,7 @@ module tb_sal_tracker;
     s.flags.last = last;
     s.epoch      = seg_epoch[g];
     seg_queue.push_back(s);
-    seg_queue_epoch.push_back(m_epoch[g]);
+    seg_queue_epoch.push_back(m_run[g]);
     segs_sent++;
   endtask
 
@@ -999,7 +1052,7 @@ module tb_sal_tracker;
     c.epoch          = seg_epoch[g];
     c.seg_seq        = seg_seq_t'(segs_sent + ctls_sent);
     ctl_queue.push_back(c);
-    ctl_queue_epoch.push_back(m_epoch[g]);
+    ctl_queue_epoch.push_back(m_run[g]);
     ctl_segs_before.push_back(segs_sent);
     ctls_sent++;
   endtask
@@ -1030,7 +1083,7 @@ module tb_sal_tracker;
   endtask
 
   task automatic open_group(input int g, input int start, input bit join_mode = 1'b0,
-                            input int ring_log2 = 12);
+                            input int ring_log2 = 12, input int wait_cycles = 4);
     grp_ctl[g].start_psn    = psn_t'(start);
     grp_ctl[g].join_mode    = join_mode;
     grp_ctl[g].enable       = 1'b1;
@@ -1038,16 +1091,24 @@ module tb_sal_tracker;
     grp_cfg[g].ring_log2    = RING_LOG2_W'(ring_log2);
     grp_cfg[g].level        = level_t'($urandom_range(1, 3));
     grp_open[g]             = 1'b1;
+    open_cycle[g]           = cycle;
+    taken_since_open[g]     = 0;
     step(1);
     grp_open[g] = 1'b0;
-    step(4);
+    step(wait_cycles);
   endtask
 
-  task automatic close_group(input int g);
+  task automatic close_pulse(input int g);
     grp_ctl[g].enable = 1'b0;
     grp_close[g] = 1'b1;
     step(1);
     grp_close[g] = 1'b0;
+    m_run[g]++;
+    withdraw_group(g);
+  endtask
+
+  task automatic close_group(input int g);
+    close_pulse(g);
     step(4);
   endtask
 
@@ -1102,6 +1163,9 @@ module tb_sal_tracker;
     done_queue.delete();
     done_queue_epoch.delete();
     done_dut_epoch.delete();
+    done_issue_epoch.delete();
+    done_issue_group.delete();
+    done_issue_stale.delete();
     done_due.delete();
     ctl_segs_before.delete();
     segs_sent      = 0;
@@ -1114,13 +1178,18 @@ module tb_sal_tracker;
     dones_taken    = 0;
     lost_recorded.delete();
     for (int g = 0; g < GROUPS; g++) begin
-      lost_group_seen[g] = 0;
-      ok_group_seen[g]   = 0;
+      lost_group_seen[g]  = 0;
+      ok_group_seen[g]    = 0;
+      open_cycle[g]       = 0;
+      taken_since_open[g] = 0;
+      closes_handled[g]   = 0;
     end
     step(3);
     for (int g = 0; g < GROUPS; g++) begin
       m_mode[g]  = M_CLOSED;
       m_epoch[g] = 0;
+      m_run[g] = 0;
+      run_before[g] = 0;
       for (int k = 0; k < WINDOW_BLOCKS; k++) begin
         m_range[g][k]   = R_IDLE;
         m_timer[g][k]   = 1'b0;
@@ -2218,6 +2287,103 @@ module tb_sal_tracker;
     check(nack_log.size() == logged_before + 1, "nack wrap: group 5's NACK sent");
   endtask
 
+  // OLD RUN'S JOBS AND NACKS AFTER A QUICK REOPEN
+  // Group 2 is enabled again by the register write after the disable, two
+  // cycles later, before the tracker has handled the close. The host DMA
+  // drops a job of group 2 offered up to that cycle, and the aggregator a
+  // NACK taken up to it, so the old run must offer nothing later. The epoch
+  // that the frame receiver and the aggregator mark against moves in the
+  // cycle after the disable.
+  task automatic test_reopen();
+    epoch_t epoch_before;
+    int     closes_before;
+    int     limit;
+    reset_all();
+    open_group(2, 1024);
+    open_group(3, 5000);
+    send_seg(2, 1024);
+    send_seg(3, 5000);
+    compare_state("reopen: groups open");
+
+    // Placements behind another group's
+    place_ready_percent = 0;
+    step(2);
+    send_seg(3, 5001);
+    send_seg(2, 1025);
+    send_seg(2, 1026);
+    step(100);
+    check(place_valid && (int'(place.group) == 3) && (u_dut.place_pipe_count == 2),
+          "reopen: group 2's placements wait behind group 3's");
+    epoch_before = seg_epoch[2];
+    place_ready_percent = 100;
+    close_pulse(2);
+    check(seg_epoch[2] != epoch_before, "reopen: epoch moved in the cycle after the disable");
+    step(1);
+    open_group(2, 1024);
+    place_ready_percent = 70;
+    compare_state("reopen: old run's placements");
+    check(taken_since_open[2] == 0, $sformatf("reopen: %0d placements of group 2's old run after the enable",
+                                              taken_since_open[2]));
+
+    // NACK held by the aggregator
+    for (int psn = 1024; psn < 1088; psn++) begin
+      if (psn != 1030) begin
+        send_seg(2, psn);
+      end
+    end
+    settle();
+    wait_armed(2, block_idx(psn_t'(1024)));
+    compare_state("reopen: gap armed");
+    nack_ready_percent = 0;
+    step(2);
+    fire(2, block_idx(psn_t'(1024)));
+    limit = 0;
+    while (!nack_valid && (limit < 100)) begin
+      step(1);
+      limit++;
+    end
+    check(nack_valid && (int'(nack.group) == 2), "reopen: group 2's NACK waits");
+    close_pulse(2);
+    step(1);
+    nack_ready_percent = 100;
+    open_group(2, 1024);
+    nack_ready_percent = 70;
+    compare_state("reopen: old run's NACK");
+    check(taken_since_open[2] == 0, $sformatf("reopen: %0d NACKs of group 2's old run after the enable",
+                                              taken_since_open[2]));
+    send_seg(2, 1024);
+    compare_state("reopen: new run");
+
+    // Sixteen restarts, one register write every two cycles, so that closes
+    // wait together and the tracker handles them as one
+    place_ready_percent = 0;
+    step(2);
+    send_seg(3, 5002);
+    send_seg(2, 1025);
+    send_seg(2, 1026);
+    step(100);
+    check(place_valid && (int'(place.group) == 3) && (u_dut.place_pipe_count == 2),
+          "reopen: group 2's placements wait behind group 3's again");
+    epoch_before = seg_epoch[2];
+    closes_before = closes_handled[2];
+    place_ready_percent = 100;
+    for (int restart = 0; restart < 16; restart++) begin
+      close_pulse(2);
+      step(1);
+      open_group(2, 1024, 1'b0, 12, 1);
+    end
+    check(seg_epoch[2] == epoch_before, "reopen: run count back at the old run's after sixteen disables");
+    place_ready_percent = 70;
+    compare_state("reopen: old run's placements after the restarts");
+    check(closes_handled[2] - closes_before < 16, $sformatf("reopen: %0d closes handled for sixteen disables",
+                                                           closes_handled[2] - closes_before));
+    check(taken_since_open[2] == 0, $sformatf("reopen: %0d placements of group 2's old run after the restarts",
+                                              taken_since_open[2]));
+    send_seg(2, 1024);
+    compare_state("reopen: run after the restarts");
+    check(taken_since_open[2] == 1, "reopen: DATA 1024 of the last run placed");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "pipeline_gaps": test_pipeline_gaps();
@@ -2231,6 +2397,7 @@ module tb_sal_tracker;
       "lost_wrap": test_lost_wrap();
       "place_wrap": test_place_wrap();
       "nack_wrap": test_nack_wrap();
+      "reopen": test_reopen();
       "duplicates": test_duplicates();
       "window": test_window();
       "wrap": test_wrap();
@@ -2278,7 +2445,7 @@ module tb_sal_tracker;
     known = name == "all";
     // Run by name only
     if (name inside {"pipeline_gaps", "sweep_queued", "arrival_order", "done_flood", "stale_control", "seg_count",
-                     "sync_count", "epoch_wrap", "lost_wrap", "place_wrap", "nack_wrap"}) begin
+                     "sync_count", "epoch_wrap", "lost_wrap", "place_wrap", "nack_wrap", "reopen"}) begin
       known = 1'b1;
       run_test(name);
     end
