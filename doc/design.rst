@@ -292,6 +292,16 @@ Frame engine:
   the budget for runs of short segments.
 - After reset the receiver starts on a frame only after an idle cycle or a
   ``tlast``, so the tail of a frame cut by reset is never counted.
+- The source's ACKs and NACKs wait in a stale-marking queue as the
+  receiver's do. The source has no tracker epoch, so the group's disabled
+  state takes the place of the epoch's low bit. A frame that passed its
+  check with the group enabled is marked in the first cycle the enable bit
+  reads clear, in the header check or in the queue, and the mark stays
+  however often the group is enabled again. The queue's mark lands a cycle
+  late, so the head also shows the enable bit of its own cycle. The repair
+  engine takes a marked event with no effect, and the frame has counted
+  only in its receive counter. GROUP_DISABLE_DONE therefore need not wait
+  for the queue to drain.
 
 Register block:
 
@@ -376,6 +386,13 @@ Repair engine:
   acknowledged and stopped its timer, and the node never finished.
 - The released PSN waits for repairs in flight, so a ring slot is never
   refilled while a REPAIR of its old PSN is still being fetched.
+- Stage 1 keeps a stale mark beside its event. It is loaded from the frame
+  receiver's mark and set at an open or close of the group, or in any cycle
+  the group reads disabled, while the event waits. A NACK can wait there
+  for CONFIRM room as long as the MAC is stalled, and a group disabled and
+  enabled again meanwhile would otherwise take it in its new run. A marked
+  event issues dead and does not wait for CONFIRM
+  room, because it pushes nothing.
 - Each group keeps a spacing count, loaded with ACK_INTERVAL + 1 µs when
   the frame transmitter takes a LAST DATA or a SYNC is queued. The
   transmitter sets LAST only while the count is zero, and it reads the flag

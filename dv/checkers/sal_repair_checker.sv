@@ -12,6 +12,7 @@ module sal_repair_checker
     input group_t                     error_group,
     input logic                       rx_valid,
     input logic                       rx_ready,
+    input logic                       rx_stale,
     input logic                       req_valid,
     input logic                       rsp_valid,
     input psn_t       [   GROUPS-1:0] cumack,
@@ -31,6 +32,9 @@ module sal_repair_checker
     input logic                       held_req_valid,
     input logic                       held_req_ready,
     input logic                       held_rsp_valid,
+    input logic                       valid_s1,
+    input group_t                     group_s1,
+    input logic                       issue,
     input logic                       valid_s2,
     input logic                       valid_s5,
     input logic                       push_valid,
@@ -173,6 +177,27 @@ module sal_repair_checker
   a_confirm_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid && (merge_hit == '0) |-> confirm_free != '0);
+
+  // OLD RUNS
+  // An event taken stale, or whose group is opened, closed or disabled while
+  // it waits in stage 1, enters stage 2 dead.
+  logic old_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_s1_q <= 1'b0;
+    end else if (rx_valid && rx_ready) begin
+      old_s1_q <= rx_stale;
+    end else if (!valid_s1) begin
+      old_s1_q <= 1'b0;
+    end else if (group_event[group_s1] || !grp_ctl[group_s1].enable) begin
+      old_s1_q <= 1'b1;
+    end
+  end
+
+  a_old_run_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && (old_s1_q || group_event[group_s1] || !grp_ctl[group_s1].enable) |=> !live_s2);
 
   // RELEASE
   // The released PSN never passes the cumulative ACK nor a REPAIR that is

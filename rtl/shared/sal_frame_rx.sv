@@ -113,6 +113,9 @@ module sal_frame_rx
   logic                                      ignore_q;
   logic                                      ignore_cur;
 
+  epoch_t    [       GROUPS-1:0]             group_epoch;
+  logic      [       GROUPS-1:0]             epoch_low;
+
   logic      [    HDR_BEATS-1:0][DATA_W-1:0] hdr_q;
   logic                                      hdr_full;
   logic                                      check_go_q;
@@ -263,6 +266,24 @@ module sal_frame_rx
       .q    (check_go_q)
   );
 
+  // GROUP EPOCHS
+  // The source keeps no tracker epoch, so a group's disabled state stands in
+  // for the low bit. A frame checked while its group was enabled is then
+  // marked in the first cycle the enable bit reads clear, the cycle after the
+  // disable write's pready, and keeps the mark through any later enable.
+  if (RECEIVER) begin : g_tracker_epoch
+    assign group_epoch = track_rx_epoch;
+  end else begin : g_enable_epoch
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign group_epoch[g] = EPOCH_W'(!regs_rx_grp_ctl[g].enable);
+    end
+  end
+
+  // Low bits for the stale marks
+  for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
+    assign epoch_low[g] = group_epoch[g][0];
+  end
+
   sal_frame_rx_check #(
       .BUILD(BUILD)
   ) u_check (
@@ -271,7 +292,7 @@ module sal_frame_rx
       .regs_check_gcfg     (regs_rx_gcfg),
       .regs_check_grp_cfg  (regs_rx_grp_cfg),
       .regs_check_grp_ctl  (regs_rx_grp_ctl),
-      .rx_check_epoch      (track_rx_epoch),
+      .rx_check_epoch      (group_epoch),
       .rx_check_go         (check_go_q),
       .rx_check_hdr        (hdr_q),
       .check_rx_drop       (check_drop),
@@ -572,7 +593,6 @@ module sal_frame_rx
   assign rx_aggr_seg_seq = track_queued_q;
 
   if (RECEIVER) begin : g_receiver_queues
-    logic     [     GROUPS-1:0] epoch_low;
     logic     [CTL_COUNT_W-1:0] down_count;
     logic     [SEG_COUNT_W-1:0] seg_count;
     logic                       unused_count;
@@ -583,10 +603,6 @@ module sal_frame_rx
 
     // A frame queued for the tracker is stale once its group's epoch moves,
     // however long it waits.
-    for (genvar g = 0; g < GROUPS; g++) begin : g_epoch_low
-      assign epoch_low[g] = track_rx_epoch[g][0];
-    end
-
     sal_fifo_stale #(
         .ENTRY_T(ctl_evt_t),
         .DEPTH  (CTL_DEPTH)
@@ -677,23 +693,36 @@ module sal_frame_rx
         .q    (track_queued_q)
     );
   end else begin : g_source_queues
-    logic unused_ports;
+    ctl_evt_t up_head;
+    logic     up_head_stale;
+    logic     unused_ports;
 
-    // The source takes ACKs and NACKs against its own enable bits.
-    sal_fifo #(
-        .WIDTH($bits(ctl_evt_t)),
-        .DEPTH(CTL_DEPTH)
+    // An ACK or NACK that waits while its group is disabled is stale, even
+    // when the group is enabled again before the repair engine takes it.
+    sal_fifo_stale #(
+        .ENTRY_T(ctl_evt_t),
+        .DEPTH  (CTL_DEPTH)
     ) u_up_queue (
         .clk      (clk),
         .rst_n    (rst_n),
+        .epoch_low(epoch_low),
         .in_valid (push_up),
         .in_ready (up_push_ready),
         .in_data  (ctl_d),
+        .in_stale (check_stale),
         .out_valid(rx_up_ctl_valid),
         .out_ready(up_rx_ctl_ready),
-        .out_data (rx_up_ctl),
+        .out_data (up_head),
+        .out_stale(up_head_stale),
         .count    (up_count)
     );
+
+    // The queue's mark lands a cycle after the enable bit falls, so the head
+    // also shows the bit of its own cycle.
+    always_comb begin
+      rx_up_ctl       = up_head;
+      rx_up_ctl.stale = up_head_stale || (up_head.epoch[0] != epoch_low[up_head.group]);
+    end
 
     assign rx_down_ctl_valid = 1'b0;
     assign rx_down_ctl = '0;
@@ -704,6 +733,8 @@ module sal_frame_rx
     assign seg_queue_ready = 1'b0;
     assign track_queued_q = '0;
     assign unused_ports = ^{
+      track_rx_epoch,
+      up_head.stale,
       down_rx_ctl_ready,
       track_rx_seg_ready,
       track_rx_free_valid,
@@ -713,8 +744,7 @@ module sal_frame_rx
       seg_d,
       alloc_try,
       drop_slot,
-      push_down,
-      check_stale
+      push_down
     };
   end
 

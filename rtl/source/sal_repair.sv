@@ -16,7 +16,7 @@ module sal_repair
     input  group_t                      dma_repair_error_group,
     output logic                        repair_init_done,
     input  logic                        rx_repair_ctl_valid,
-    // Child, level, flags and source address matter only to the receiver.
+    // Only the opcode, group, PSN, PARTIAL flag, bitmap and stale mark are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctl_evt_t                    rx_repair_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -123,6 +123,8 @@ module sal_repair
   evt_t                         evt_load;
   logic                         valid_s1_q;
   evt_t                         evt_s1_q;
+  logic                         stale_s1_q;
+  logic                         stale_s1_set;
   logic                         hazard_group;
   logic                         hazard_port;
   logic                         hazard_confirm;
@@ -300,12 +302,29 @@ module sal_repair
       .q  (evt_s1_q)
   );
 
+  // An event of an old run is taken with no effect. The frame receiver marks
+  // an ACK or NACK that waited while its group was disabled, and stage 1
+  // marks its event at an open or close of the group or while the group
+  // reads disabled, so no later enable makes it current again. A NACK can
+  // wait here for CONFIRM room, with the MAC stalled, for any length of time.
+  assign stale_s1_set = valid_s1_q && !stale_s1_q
+      && (group_reset[evt_s1_q.group] || !regs_repair_grp_ctl[evt_s1_q.group].enable);
+
+  sal_reg u_stale_s1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (load_pop || load_rx || stale_s1_set),
+      .d    (stale_s1_set || (!load_pop && rx_repair_ctl.stale)),
+      .q    (stale_s1_q)
+  );
+
   // ISSUE
   // One event enters stage 2 every second cycle at most. An event waits
   // while an earlier event of its group is in stage 3 or 4, because stage 2
   // reads the state that those stages still have to write. A pop also waits
   // when its RAM read would meet a write, and a NACK waits until the CONFIRM
-  // queue has room for every push still to come.
+  // queue has room for every push still to come. A stale NACK pushes
+  // nothing, so it does not wait for room.
   assign hazard_group = (valid_s3_q && (s3_q.group == evt_s1_q.group))
       || (valid_s4_q && (s4_q.group == evt_s1_q.group));
   assign hazard_port = (evt_s1_q.kind == EVT_POP)
@@ -313,9 +332,11 @@ module sal_repair
   assign confirm_reserved = 4'd2
       + ((valid_s3_q && (s3_q.kind == EVT_NACK)) ? 4'd2 : 4'd0)
       + ((valid_s4_q && (s4_q.kind == EVT_NACK)) ? 4'd1 : 4'd0);
-  assign hazard_confirm = (evt_s1_q.kind == EVT_NACK) && ({1'b0, confirm_free} < confirm_reserved);
+  assign hazard_confirm = (evt_s1_q.kind == EVT_NACK) && !stale_s1_q
+      && ({1'b0, confirm_free} < confirm_reserved);
   assign issue = valid_s1_q && !valid_s2_q && !hazard_group && !hazard_port && !hazard_confirm;
-  assign issue_live = regs_repair_grp_ctl[evt_s1_q.group].enable && !group_reset[evt_s1_q.group];
+  assign issue_live = !stale_s1_q && regs_repair_grp_ctl[evt_s1_q.group].enable
+      && !group_reset[evt_s1_q.group];
 
   sal_reg u_valid_s2 (
       .clk  (clk),

@@ -63,6 +63,8 @@ module tb_frame_rx #(
     int       block_span;  // slots of the block
     bit       holds_up;
     bit       holds_down;
+    bit       race;  // its group is disabled around its check, so it may count DROP_GROUP
+    bit       seen_stale;
   endclass
 
   typedef struct {
@@ -215,7 +217,8 @@ module tb_frame_rx #(
       grp_ctl[g] = '0;
       grp_ctl[g].enable = (g % 5) != 4;
       grp_ctl[g].child_mask = 8'($urandom);
-      track_epoch[g] = epoch_t'($urandom);
+      // The source top ties the tracker epochs low
+      track_epoch[g] = RECEIVER ? epoch_t'($urandom) : '0;
     end
   endfunction
 
@@ -225,6 +228,14 @@ module tb_frame_rx #(
       g = $urandom_range(GROUPS - 1);
     end while (!grp_ctl[g].enable);
     return g;
+  endfunction
+
+  function automatic int other_group(input int g);
+    int other;
+    do begin
+      other = enabled_group();
+    end while (other == g);
+    return other;
   endfunction
 
   function automatic int random_len();
@@ -401,7 +412,8 @@ module tb_frame_rx #(
   endfunction
 
   function automatic rx_frame make_frame(input int opcode, input break_e first,
-                                         input break_e second, input int len = -1);
+                                         input break_e second, input int len = -1,
+                                         input int group_choice = -1);
     rx_frame frame;
     wire_hdr_t h;
     bytes_t payload;
@@ -413,7 +425,7 @@ module tb_frame_rx #(
     int group;
     bit unicast;
 
-    group = enabled_group();
+    group = (group_choice < 0) ? enabled_group() : group_choice;
     unicast = (opcode == 3) || (opcode == 4);
     payload = (opcode == 1 || opcode == 2) ? random_bytes((len < 0) ? random_len() : len) :
         bytes_t'{};
@@ -707,6 +719,16 @@ module tb_frame_rx #(
       return;
     end
     frame = expected_stats.pop_front();
+    if (frame.race && (index == int'(ST_DROP_GROUP)) && (frame.reason == REASON_PASS)) begin
+      frame.reason = index;
+      frame.stat = index;
+      foreach (expected_up[i]) begin
+        if (expected_up[i] == frame) begin
+          expected_up.delete(i);
+          break;
+        end
+      end
+    end
     check(index == frame.stat, $sformatf(
           "frame counted as %0d, expected %0d (%0d beats)", index, frame.stat, frame.beats.size()));
     if (frame.holds_up) up_inflight--;
@@ -758,6 +780,10 @@ module tb_frame_rx #(
         check(1'b0, "upstream event with none expected");
       end else begin
         frame = expected_up.pop_front();
+        if (frame.race) begin
+          frame.seen_stale = up_evt.stale;
+          frame.evt.stale  = up_evt.stale;
+        end
         check(up_evt == frame.evt, $sformatf("upstream event %h, expected %h", up_evt, frame.evt));
         up_held--;
       end
@@ -913,6 +939,10 @@ module tb_frame_rx #(
   initial begin
     int unsigned ignored_before;
     int unsigned no_buffer_before;
+    rx_frame     race_frame;
+    int          disabled;
+    string       race_outcomes;
+    int          race_dropped;
     wait (run);
     passed = 0;
     failed = 0;
@@ -1106,6 +1136,69 @@ module tb_frame_rx #(
     hold_down = 1'b0;
     ready_percent = 100;
     wait_drained();
+
+    // ACKs and NACKs of a group that wait in the queue while the group is
+    // disabled come out stale, also when it is enabled again a cycle later.
+    // Those of other groups and those behind the enable do not.
+    if (!RECEIVER) begin
+      phase("control frames held across a disable");
+      gap_max = 0;
+      ready_percent = 100;
+      hold_up = 1'b1;
+      disabled = enabled_group();
+      for (int i = 0; i < 6; i++) begin
+        stimulus.push_back(make_frame(3 + i % 2, BREAK_NONE, BREAK_NONE, -1,
+                                      (i % 3 == 2) ? other_group(disabled) : disabled));
+      end
+      wait_decided();
+      foreach (expected_up[i]) begin
+        if (int'(expected_up[i].evt.group) == disabled) expected_up[i].evt.stale = 1'b1;
+      end
+      @(negedge clk);
+      grp_ctl[disabled].enable = 1'b0;
+      @(negedge clk);
+      grp_ctl[disabled].enable = 1'b1;
+      stimulus.push_back(make_frame(3, BREAK_NONE, BREAK_NONE, -1, disabled));
+      stimulus.push_back(make_frame(4, BREAK_NONE, BREAK_NONE, -1, disabled));
+      wait_decided();
+      hold_up = 1'b0;
+      wait_drained();
+
+      // One frame at a time, with the enable bit low for one cycle at a
+      // later offset from the frame's last beat each time. A frame checked
+      // after the low cycle is current (C), one checked in it is dropped
+      // (D) and one checked before it is queued stale (S), so the outcomes
+      // run C, then D, then S, and never go back.
+      phase("disable around the check");
+      race_outcomes = "";
+      for (int offset = 0; offset < 12; offset++) begin
+        hold_up = 1'b1;
+        race_frame = make_frame(3 + offset % 2, BREAK_NONE, BREAK_NONE, -1, disabled);
+        race_frame.race = 1'b1;
+        stimulus.push_back(race_frame);
+        do @(negedge clk);
+        while (!(sending == race_frame && beat_index == race_frame.beats.size() - 1));
+        repeat (offset) @(negedge clk);
+        grp_ctl[disabled].enable = 1'b0;
+        @(negedge clk);
+        grp_ctl[disabled].enable = 1'b1;
+        wait_decided();
+        hold_up = 1'b0;
+        wait_drained();
+        if (race_frame.reason != REASON_PASS) race_outcomes = {race_outcomes, "D"};
+        else if (race_frame.seen_stale) race_outcomes = {race_outcomes, "S"};
+        else race_outcomes = {race_outcomes, "C"};
+      end
+      for (int i = 1; i < race_outcomes.len(); i++) begin
+        check(race_outcomes[i] >= race_outcomes[i-1], $sformatf(
+              "outcomes %s by offset of the disable go back", race_outcomes));
+      end
+      race_dropped = 0;
+      foreach (race_outcomes[i]) race_dropped += int'(race_outcomes[i] == "D");
+      check(race_outcomes[race_outcomes.len()-1] == "S" && race_dropped > 0, $sformatf(
+            "outcomes %s by offset of the disable: none dropped or none stale", race_outcomes));
+      $display("outcomes by offset of the disable: %s", race_outcomes);
+    end
 
     // Reset in the middle of a frame. The rest of that frame is never counted.
     phase("reset in mid-frame");

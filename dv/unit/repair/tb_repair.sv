@@ -20,6 +20,7 @@ module tb_repair #(
     seq_t    psn;
     bit      partial;
     bitmap_t bitmap;
+    bit      stale;  // marked by the frame receiver
   } rx_item_t;
 
   // DUT PORTS
@@ -165,6 +166,7 @@ module tb_repair #(
   int nack_hold;
   psn_t next_sampled[GROUPS];
   psn_t sync_next[GROUPS];
+  bit old_run[GROUPS];  // events taken now are closed out before they issue
 
   sal_repair u_dut (
       .clk                     (clk),
@@ -492,6 +494,7 @@ module tb_repair #(
       open_pulse[g] = 1'b0;
       close_pulse[g] = 1'b0;
       event_sampled[g] = 1'b0;
+      old_run[g] = 1'b0;
       syncs_withdrawn[g] = 0;
     end
     syncs_withdrawn_total = 0;
@@ -774,6 +777,7 @@ module tb_repair #(
       rx_ctl.psn = psn_t'(rx_queue[0].psn);
       rx_ctl.flags.partial = rx_queue[0].ack && rx_queue[0].partial;
       rx_ctl.bitmap = rx_queue[0].bitmap;
+      rx_ctl.stale = rx_queue[0].stale;
       rx_ctl.child = child_t'($urandom);
       rx_ctl.src_ip = ip_t'($urandom);
       void'(rx_queue.pop_front());
@@ -827,7 +831,7 @@ module tb_repair #(
     if (!rst_n) return;
     if (rx_accepted) begin
       if (rx_ctl.opcode == OP_NACK) nack_hold = 5;
-      if (!grp_ctl[rx_ctl.group].enable) begin
+      if (!grp_ctl[rx_ctl.group].enable || rx_ctl.stale || old_run[rx_ctl.group]) begin
       end else if (rx_ctl.opcode == OP_ACK) begin
         model_ack(int'(rx_ctl.group), seq_t'(rx_ctl.psn), rx_ctl.flags.partial);
       end else begin
@@ -943,6 +947,7 @@ module tb_repair #(
     item.psn = value;
     item.partial = partial;
     item.bitmap = '0;
+    item.stale = 1'b0;
     rx_queue.push_back(item);
   endtask
 
@@ -953,6 +958,20 @@ module tb_repair #(
     item.psn = base;
     item.partial = 1'b0;
     item.bitmap = bitmap;
+    item.stale = 1'b0;
+    rx_queue.push_back(item);
+  endtask
+
+  // An ACK or NACK that waited in the frame receiver while its group was
+  // disabled
+  task automatic send_stale(input bit ack, input int g, input seq_t psn, input bitmap_t bitmap);
+    rx_item_t item;
+    item.ack = ack;
+    item.group = g;
+    item.psn = psn;
+    item.partial = 1'b0;
+    item.bitmap = bitmap;
+    item.stale = 1'b1;
     rx_queue.push_back(item);
   endtask
 
@@ -1381,10 +1400,67 @@ module tb_repair #(
     drain();
     check_rest("close");
 
+    test_old_run();
     test_release_queue();
     test_partial();
     test_spacing();
     test_withdraw();
+  endtask
+
+  // An event of a closed run never acts. A NACK that waits for CONFIRM room
+  // while its group is closed and opened again at the same START_PSN, and an
+  // ACK and a NACK marked stale, are taken with no effect. The new run's
+  // events behind them act as usual.
+  task automatic test_old_run();
+    seq_t base;
+    int   blocks;
+    open_group(9, 6000);
+    next[9] = psn_t'(6200);
+    step();
+    base = floor64(m_cumack[0]);
+    if (earlier(seq_t'(next[0]), base + seq_t'(448))) begin
+      send_data(0, int'(seq_t'(base + seq_t'(448) - seq_t'(next[0]))));
+    end
+    drain();
+    ctl_frames.delete();
+    tx_ready_percent = 0;
+    blocks = 0;
+    while (u_dut.confirm_free >= 3'd2 && blocks < 6) begin
+      blocks++;
+      send_nack(0, base + seq_t'(64 * blocks), bit_range(0, 0));
+      while (rx_queue.size() != 0 || rx_valid) step();
+      run(20);
+    end
+    `CHECK(u_dut.confirm_free < 3'd2, "NACKs of group 0 fill the CONFIRM queue")
+    old_run[9] = 1'b1;
+    send_nack(9, 6016, bit_range(2, 5));
+    while (rx_queue.size() != 0 || rx_valid) step();
+    old_run[9] = 1'b0;
+    run(4);
+    `CHECK(u_dut.valid_s1_q && u_dut.evt_s1_q.group == group_t'(9),
+           "the NACK of group 9 waits for CONFIRM room")
+    close_group(9);
+    run(3);
+    open_group(9, 6000);
+    next[9] = psn_t'(6200);
+    run(10);
+    `CHECK(!u_dut.valid_s1_q, "the closed run's NACK still waits for CONFIRM room")
+    tx_ready_percent = 100;
+    drain();
+    `CHECK(!pending[9] && frames_of(9, OP_CONFIRM) == 0,
+           $sformatf("the old run's NACK left pending %0d and %0d CONFIRM", pending[9],
+                     frames_of(9, OP_CONFIRM)))
+    expect_pop(9, 1'b0, 0, "no repair of the old run");
+    check_rest("NACK across a reopen");
+
+    send_stale(1'b1, 9, 6100, '0);
+    send_stale(1'b0, 9, 6016, bit_range(2, 5));
+    send_ack(9, 6050);
+    drain();
+    `CHECK(cumack[9] == psn_t'(6050) && !pending[9],
+           $sformatf("stale ACK and NACK acted, cumulative ACK %06h", cumack[9]))
+    check_rest("stale events");
+    close_group(9);
   endtask
 
   function automatic int frames_of(input int g, input opcode_e opcode);
