@@ -66,6 +66,9 @@
 `include "sal_test_sync_ack.svh"
 `include "sal_test_epoch_wrap.svh"
 `include "sal_test_epoch_acks.svh"
+`include "sal_test_reopen_own_nack.svh"
+`include "sal_test_reopen_quick.svh"
+`include "sal_test_reopen_source_ack.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -133,6 +136,9 @@ task automatic run_test(input string name);
     "sync_ack": fork test_sync_ack(); join_none
     "epoch_wrap": fork test_epoch_wrap(); join_none
     "epoch_acks": fork test_epoch_acks(); join_none
+    "reopen_own_nack": fork test_reopen_own_nack(); join_none
+    "reopen_quick": fork test_reopen_quick(); join_none
+    "reopen_source_ack": fork test_reopen_source_ack(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");

@@ -412,3 +412,25 @@ of the line, above its share of a sixth but under the half that
 restarts without waiting for GROUP_DISABLE_DONE go past what the
 specification asks of software, and the test checks that they still send
 nothing of an old run.
+
+## F23. An ACK and a NACK of a source group's old run act in the new run (`top_reopen_source_ack`)
+
+- Stimulus: group 4 at the source has sent S to S + 39, with the leaf's ACK
+  held at S + 5. The MAC holds tready low under a DATA of group 9, and NACKs
+  for released PSNs of six other groups fill the CONFIRM queue (four taken,
+  two waiting, none dropped). A NACK of group 4 for S + 8 and an ACK of
+  S + 12 arrive next and wait. Group 4 is disabled, GROUP_DISABLE_DONE is
+  read set, the leaf is restarted, and the source is enabled again at the
+  same START_PSN. The new run's segments S to S + 14 are fetched while the
+  MAC still holds, and then the MAC lets go.
+- Expected: the old NACK and ACK count only in RX_NACK and RX_ACK, the new
+  run's cumulative ACK and released PSN stay at S until the leaf ACKs, and
+  no CONFIRM or REPAIR of group 4 is sent in a new run that lost nothing
+  (specification, "Reset, initialisation and group disable").
+- Seen on the current RTL: 40 cycles after the MAC lets go STATUS_A and
+  STATUS_C of group 4 read S + 12 while the leaf has ACKed only S, and a
+  release record of S + 12 is written. A CONFIRM of group 4 for S + 8 leaves
+  25 cycles later, which no NACK of the new run asked for. The new run then
+  completes up to S + 100.
+
+Outcome: open.
