@@ -119,7 +119,7 @@ task automatic reopen_own_nack_case(input bit fill, input bit wait_done);
   int unsigned mark;
   int unsigned late;
   int unsigned counts[STATS];
-  logic [31:0] done;
+  logic [31:0] value;
   string what;
 
   what = $sformatf("fill %0d, %s", fill, wait_done ? "enabled after GROUP_DISABLE_DONE" :
@@ -149,9 +149,9 @@ task automatic reopen_own_nack_case(input bit fill, input bit wait_done);
   wait_prefix(1, REOPEN_OWN_NACK_GROUP, psn_add(first, 1));
   wait_cycles(20 * CYCLES_PER_US);
   stats_read(1, counts);
-  reg_read(1, group_reg(REOPEN_OWN_NACK_GROUP, G_STATUS_B), done);
+  reg_read(1, group_reg(REOPEN_OWN_NACK_GROUP, G_STATUS_B), value);
   $display("reopen_own_nack: %s: cycle %0d the MAC holds tready low with tvalid %0b, group %0d has seen up to 0x%06x with 0x%06x missing, NACK_SENT %0d, DROP_NO_BUFFER %0d, %0d frames logged",
-           what, cycle, sal_mac_tvalid[1], REOPEN_OWN_NACK_GROUP, psn_t'(done), psn_add(first, 1),
+           what, cycle, sal_mac_tvalid[1], REOPEN_OWN_NACK_GROUP, psn_t'(value), psn_add(first, 1),
            counts[ST_NACK_SENT], counts[ST_DROP_NO_BUFFER], network.sent_log.size() - mark);
 
   // DISABLE AND ENABLE
