@@ -1108,7 +1108,9 @@ source never sends a job of an old run in a later one, even when software
 enables the group again before GROUP_DISABLE_DONE sets, and takes no ACK or
 NACK of the group whose last beat arrived before the enable bit was cleared,
 even when the group is enabled again while the frame still waits in the
-source. Such a frame also counts only in its receive counter. A frame that
+source. Such a frame also counts only in its receive counter, or only in
+DROP_GROUP when the enable bit already reads clear at its check two cycles
+after the last beat. A frame that
 arrives while the disable is still completing may be discarded as well, so
 software waits for GROUP_DISABLE_DONE before it enables the group again.
 The wire format carries no run number, so a receiver cannot tell a frame
