@@ -198,11 +198,22 @@ module sal_aggr_checker
   ) != aggr_tx_ctl.group))
   else failed("a_frame_withdrawn_at_close");
 
+  // The up queue may mark its held head stale in place, so the mark may
+  // rise while the rest of the event holds.
+  ctl_evt_t rx_ctl_unmarked;
+
+  always_comb begin
+    rx_ctl_unmarked       = rx_aggr_ctl;
+    rx_ctl_unmarked.stale = 1'b0;
+  end
+
   a_rx_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       rx_aggr_ctl_valid && !aggr_rx_ctl_ready |=> rx_aggr_ctl_valid && $stable(
-      rx_aggr_ctl
-  ))
+      rx_ctl_unmarked
+  ) && (rx_aggr_ctl.stale || !$past(
+      rx_aggr_ctl.stale
+  )))
   else failed("a_rx_held");
 
   // The tracker withdraws an offered NACK only in the cycle its group's epoch moves.
