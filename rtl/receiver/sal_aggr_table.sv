@@ -691,7 +691,7 @@ module sal_aggr_table
   always_comb begin
     table_regs_stat = '0;
     table_regs_irq = '0;
-    table_regs_stat[ST_CHILD_BAD_IP] = s2_take && !s2_address_ok_q;
+    table_regs_stat[ST_CHILD_BAD_IP] = s2_take && !s2_address_ok_q && !s2_old;
     table_regs_stat[ST_UNALIGNED]     = s2_take && s2_address_ok_q && !s2_is_ack && !s2_old &&
                                         (s2_event_q.psn[BLOCK_SHIFT-1:0] != '0);
     table_regs_stat[ST_ACK_IGNORED]   = (s2_take && s2_address_ok_q && s2_is_ack && s2_drop && !s2_old) ||

@@ -2947,6 +2947,7 @@ module tb_aggr_bench;
     child_ack(9, 1, next + 24'h200);
     child_nack(9, 2, next + 24'h3, bits_of(0, 3));
     child_nack(9, 2, next, bits_of(0, 3));
+    push_frame(9, 0, OP_ACK, next - 24'h40, '0, m_ip[9][0] ^ 32'h1, 0);
     run(8);
     check(rx_valid && !rx_ready, "old run: child frames wait behind the held ACK");
     close_keeping_queue(9);
