@@ -642,7 +642,7 @@ after it.
        mark set at the first epoch step, in both builds.
      - ``top_epoch_wrap``, ``top_epoch_acks``, ``top_epoch_wrap_source``;
        ``tracker_epoch_wrap``, ``tracker_lost_wrap``, ``tracker_place_wrap``,
-       ``dma_source_epoch_wrap``, ``dma_receiver``
+       ``dma_source_epoch_wrap``, ``dma_receiver``, ``aggr_directed``
    * - E5
      - ``top_backpressure`` accepted and counted receiver drops for want of
        a receive block, where release 1.0 expected none.
@@ -650,3 +650,40 @@ after it.
      - The original check is back. With lists the receiver drops nothing
        in that test.
      - ``top_backpressure``
+   * - E6
+     - A receiver's own NACK that waits in the tracker's NACK queue while
+       the upstream NACK queue is full leaves upstream in the group's next
+       run when the group is disabled and enabled again meanwhile.
+     - medium
+     - The tracker's NACK queue marks its entries stale, drops a stale head
+       without offering it and withdraws an offered one when it goes stale.
+     - ``tracker_nack_wrap``; ``top_reopen_own_nack`` (passed before the
+       fix, as its NACK waited elsewhere)
+   * - E7
+     - The receiver's stale marks followed the tracker epoch, which steps
+       when the close is handled in the tracker pipeline, five or more
+       cycles after the enable falls. A group enabled again within that
+       time took an old child ACK and an old placement job as live.
+     - medium
+     - A run count per group steps in the cycle after the enable falls, and
+       every stale mark compares against it. The tracker's epoch takes the
+       run count when it handles the close, and no own ACK leaves while a
+       close waits.
+     - ``tracker_reopen``; ``top_reopen_quick`` (passed before the fix)
+   * - E8
+     - At the source an ACK or NACK waiting in the up queue or the repair
+       engine's first stage across a disable acted in the group's next run.
+       An old ACK moved the new run's cumulative ACK beyond what the
+       receivers had.
+     - high
+     - The source's up queue and the repair engine's first stage mark an
+       event stale once its group reads disabled, and a stale event counts
+       only in its receive counter.
+     - ``top_reopen_source_ack``; ``frame_rx_source``, ``repair_directed``
+   * - E9
+     - A child report of an old run from a wrong address counted
+       CHILD_BAD_IP.
+     - low
+     - An old-run report counts nothing at the aggregator.
+     - ``aggr_directed``
+
