@@ -413,7 +413,7 @@ restarts without waiting for GROUP_DISABLE_DONE go past what the
 specification asks of software, and the test checks that they still send
 nothing of an old run.
 
-## F23. An ACK and a NACK of a source group's old run act in the new run (`top_reopen_source_ack`)
+## F23. An ACK and a NACK of a source group's old run act in the new run (`top_reopen_source_ack`, settled)
 
 - Stimulus: group 4 at the source has sent S to S + 39, with the leaf's ACK
   held at S + 5. The MAC holds tready low under a DATA of group 9, and NACKs
@@ -427,10 +427,17 @@ nothing of an old run.
   run's cumulative ACK and released PSN stay at S until the leaf ACKs, and
   no CONFIRM or REPAIR of group 4 is sent in a new run that lost nothing
   (specification, "Reset, initialisation and group disable").
-- Seen on the current RTL: 40 cycles after the MAC lets go STATUS_A and
+- Seen on the previous RTL: 40 cycles after the MAC lets go STATUS_A and
   STATUS_C of group 4 read S + 12 while the leaf has ACKed only S, and a
   release record of S + 12 is written. A CONFIRM of group 4 for S + 8 leaves
   25 cycles later, which no NACK of the new run asked for. The new run then
   completes up to S + 100.
 
-Outcome: open.
+Outcome: the source's up queue and the repair engine's first stage mark an
+event stale once its group reads disabled, and a stale event acts on
+nothing (review row E8). The test passes. `top_reopen_own_nack` and
+`top_reopen_quick` passed before their faults were mended (review rows E6
+and E7): the own NACK waited in the frame transmitter or the aggregator's
+queue rather than in the tracker's, and the quick reopen did not meet the
+cycles between the enable's fall and the tracker's epoch step. The tracker
+cases `tracker_nack_wrap` and `tracker_reopen` show both faults.
