@@ -149,8 +149,10 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
   with the loss bitmap in RAM, duplicate discard, join mode,
   the ring limit, the beyond-window LOST sweep bounded by the ring limit,
   pending ranges, NACKs, CONFIRM and SYNC handling, and the discard of an old
-  run's segments, control frames and jobs by epoch, with a stale mark that
-  survives any number of restarts. Suppression timer wheel of 256
+  run's segments, control frames, NACKs and jobs by a run count that steps
+  the cycle after the enable falls, with a stale mark that survives any
+  number of restarts. The source marks waiting ACKs and NACKs of a disabled
+  group the same way. Suppression timer wheel of 256
   slots that keeps its timers through a stall of any length.
 - Aggregator with the child table and child addresses in SRAM macros, the
   subtree minimum, the ACK triggers, the restart gate, readmission with
@@ -334,6 +336,21 @@ compilation.
   is taken as a segment of the new run and can complete up to a ring of its
   PSNs as LOST. The specification makes software wait for the old run to
   leave the network before a restart.
+- At the source a NACK that needs more CONFIRM room than is free waits in
+  the repair engine's first stage, as the holdoff rule allows. Meanwhile the
+  ACKs and NACKs of every other group wait behind it in the up queue (and
+  are dropped as DROP_NO_BUFFER once it is full), and the scheduler's
+  repair pop cannot load, so no group is picked until a CONFIRM leaves.
+  The wait ends as the MAC takes CONFIRMs and was not mended.
+- A group enabled again at the source before GROUP_DISABLE_DONE sets can be
+  delayed by its old run: a REPAIR read of the old run still counts as a
+  repair being fetched and holds the released PSN at START_PSN, and the old
+  run's jobs count towards PARK_LIMIT, until those reads drain. Nothing of
+  the old run is sent.
+- A segment that the tracker takes in the cycle of the disable write itself
+  is still tracked: its DATA pulse and highest PSN reach the aggregator,
+  while its placement is dropped. The aggregator also sees the group's old
+  highest PSN until the tracker has handled the enable.
 - Seven FIFOs whose producers never look at the input ready (the DMA's W
   queue, the tracker's NACK, work, placement and LOST queues, and the
   aggregator's tag and NACK queues) rely on counts of their own units to
