@@ -64,9 +64,9 @@ Results
 
 Every figure in the tables of this section comes from one synthesis run of
 each build by ``make synth`` on the RTL and constraints of the tree as it
-stands. The figures move with each RTL change. A second run of ``make
-synth`` on the same RTL gave the same cells, registers, slacks and failing
-endpoints in both builds.
+stands. The figures move with each RTL change. On the RTL before the last
+change, a second run of ``make synth`` gave the same cells, registers,
+slacks and failing endpoints in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -75,14 +75,14 @@ endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 118,785
-     - 175,617
+     - 119,041
+     - 175,990
    * - Registers
-     - 16,049
-     - 29,482
+     - 16,068
+     - 29,557
    * - Area (um2)
-     - 3,164,376
-     - 4,677,401
+     - 3,168,343
+     - 4,690,276
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -93,17 +93,17 @@ endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.056
-     - +0.035
+     - +0.061
+     - +0.050
    * - Worst setup slack, netlist as written (ns)
-     - -1.3647
-     - -0.4260
+     - -1.1168
+     - -0.0521
    * - Total negative slack, netlist as written (ns)
-     - -61.8360
-     - -11.9069
+     - -72.0824
+     - -0.3268
    * - Failing endpoints, netlist as written
-     - 94
-     - 63
+     - 116
+     - 7
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -116,19 +116,19 @@ run), and no latch.
 
 Both builds meet 96 MHz in the layout estimate and miss it in the netlist
 as written. In the source the worst 16 endpoints of the netlist as written
-are reached from the group of the scheduler's offered job
-(``u_sched.u_job``) through the take of the read path's allocator, which
-marks that group as waiting, into the sum of the blocks the room bits
-leave to active groups and the room bits themselves
-(``u_host_dma.g_source.u_read.u_alloc.u_room``). The others start at the
-group field of a job slot in the host DMA's read path (``sal_dma_read``)
-and run through the same-group compare of the other slots, into the
-retirement choice and the slot number written to the segment queue
-(``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints), or into the
-issue choice (``u_pick``). The receiver's failing paths run from
-``apb_sal_psel`` through the group close pulse of the register block into
-the aggregator's per-group state (``u_aggr.g_state[*].u_state`` in
-``sal_aggr``).
+are the room bits of the read path's allocator
+(``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the issued
+count of a host DMA read slot (``u_issued`` in ``sal_dma_read``) through
+the test of which jobs still wait on host data and the sum of the blocks
+the room bits leave to active groups. Most of the others start at the
+group field of a read slot and run through the same-group compare of the
+other slots, into the retirement choice and the slot number written to the
+segment queue (``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints),
+or into the issue choice (``u_pick``). Eight run from ``apb_sal_paddr``
+into the statistics counters of the register block, by 0.009 ns. The
+receiver's seven failing paths run from ``apb_sal_psel`` through the group
+close pulse of the register block into the aggregator's per-group state
+(``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
 
 Both builds' paths are left to the layout's sizing, and the routed layout
 below meets the clock on both builds. Synthesis trades spare time for area,
@@ -153,15 +153,15 @@ that holds them (``registers.tsv`` of each build).
      - 5,690
    * - ``u_tracker`` (``sal_tracker``)
      - \
-     - 8,824
+     - 8,899
    * - ``u_aggr`` (``sal_aggr``)
      - \
      - 5,634
    * - ``u_repair`` (``sal_repair``)
-     - 3,591
+     - 3,592
      - \
    * - ``u_frame_rx`` (``sal_frame_rx``)
-     - 1,573
+     - 1,591
      - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
      - 4,056
@@ -179,10 +179,15 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 16,049
-     - 29,482
+     - 16,068
+     - 29,557
 
-These units hold more than 2,000 flops:
+These units hold more than 2,000 flops. The breakdowns were counted on the
+RTL before the receiver's run counts and the source's stale marks, which
+added 75 flops to the tracker and 19 to the source's frame receiver and
+repair engine.
+
+
 
 - ``u_regs``: the group registers (3,024 in the source, 4,160 in the
   receiver), the statistics counters with their pulse and carry flops (1,020
@@ -286,8 +291,8 @@ Worst paths
 
 The tables list the ten endpoints with the least slack in the netlist as
 written, with the module that holds each register. A start at a macro is
-given by the macro's wrapper. Both tables come from a second run of ``make
-synth`` on the RTL of the runs under Results.
+given by the macro's wrapper. Both tables come from the runs under
+Results.
 
 .. list-table:: Source build (``make synth``)
    :header-rows: 1
@@ -295,36 +300,36 @@ synth`` on the RTL of the runs under Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.3647
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
-   * - -1.2820
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[2]`` (``sal_dma_read_alloc``)
-   * - -1.2796
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
-   * - -1.2622
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
-   * - -1.2442
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
-   * - -1.1548
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
-   * - -1.1526
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
-   * - -1.1470
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
-   * - -1.1021
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+   * - -1.1168
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
-   * - -1.0855
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+   * - -1.0813
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
+   * - -1.0770
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[15]`` (``sal_dma_read_alloc``)
+   * - -1.0727
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
+   * - -1.0700
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
+   * - -1.0610
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
+   * - -1.0598
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
+   * - -1.0439
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
+   * - -1.0341
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
+   * - -1.0301
+     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -332,36 +337,36 @@ synth`` on the RTL of the runs under Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.4260
+   * - -0.0521
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[14]`` (``sal_aggr``)
+   * - -0.0520
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[15]`` (``sal_aggr``)
+   * - -0.0520
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[18]`` (``sal_aggr``)
+   * - -0.0520
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[21]`` (``sal_aggr``)
+   * - -0.0520
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[23]`` (``sal_aggr``)
+   * - -0.0520
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[25]`` (``sal_aggr``)
+   * - -0.0146
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[7].u_state.q[20]`` (``sal_aggr``)
+   * - +0.0445
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[0].u_state.q[30]`` (``sal_aggr``)
+   * - +0.0445
+     - ``apb_sal_psel`` (``sal_receiver_top``)
+     - ``u_aggr.g_state[0].u_state.q[34]`` (``sal_aggr``)
+   * - +0.0520
      - ``apb_sal_psel`` (``sal_receiver_top``)
      - ``u_aggr.g_state[15].u_state.q[36]`` (``sal_aggr``)
-   * - -0.4260
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[35]`` (``sal_aggr``)
-   * - -0.4260
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[37]`` (``sal_aggr``)
-   * - -0.4260
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[40]`` (``sal_aggr``)
-   * - -0.4260
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[42]`` (``sal_aggr``)
-   * - -0.3682
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[44]`` (``sal_aggr``)
-   * - -0.3497
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[47]`` (``sal_aggr``)
-   * - -0.3299
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[32]`` (``sal_aggr``)
-   * - -0.3274
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[30]`` (``sal_aggr``)
-   * - -0.3098
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[8].u_state.q[24]`` (``sal_aggr``)
 
 Notes
 -----
@@ -444,8 +449,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 97
-     - 90
+     - 43
+     - 46
    * - Compare points
      - 2,853
      - 4,687
@@ -456,8 +461,8 @@ Both builds are proved whole.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 16,049
-     - 29,482
+     - 16,068
+     - 29,557
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout equal, register by register, to the
@@ -487,11 +492,11 @@ keeps every flop.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 9
-     - 9
+     - 3
+     - 4
    * - Compare points
-     - 51,000
-     - 93,133
+     - 51,057
+     - 93,358
    * - Of which outputs of the top
      - 461
      - 461
@@ -499,11 +504,11 @@ keeps every flop.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 48,147
-     - 88,446
+     - 48,204
+     - 88,671
    * - Flops paired
-     - 16,019 of 16,049
-     - 29,482 of 29,482
+     - 16,038 of 16,068
+     - 29,557 of 29,557
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
@@ -572,13 +577,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 1.24 s
-     - 1.56 s
+     - 1.22 s
+     - 1.73 s
    * - ``top_stream`` on both netlists
      - passes, 102,189 checks and 1,908 capture checks
      - same run
    * - ``top_stream`` run time, compilation included, beside a CI run
-     - 457 s, 475 CPU-seconds in user mode
+     - 160 s, 178 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
@@ -648,44 +653,44 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.111
-     - +0.640
+     - +1.166
+     - +1.125
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.141
-     - +0.137
+     - +0.152
+     - +0.108
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +2.99
-     - +3.72
+     - +3.11
+     - +3.88
    * - Die (um)
-     - 2,433.3 x 2,433.3
-     - 3,094.0 x 3,094.0
+     - 2,434.8 x 2,434.8
+     - 3,098.2 x 3,098.2
    * - Die area (um2)
-     - 5,920,710
-     - 9,573,080
+     - 5,928,060
+     - 9,599,120
    * - Core area (um2)
-     - 5,745,900
-     - 9,341,580
+     - 5,749,350
+     - 9,377,930
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.7 %
-     - 52.1 %
+     - 57.4 %
+     - 52.0 %
    * - Standard-cell share of the core outside the macros
-     - 43.7 %
+     - 43.3 %
      - 39.7 %
    * - Standard cells after layout, fillers left out
-     - 136,893
-     - 200,924
+     - 134,943
+     - 201,583
    * - Flops after layout
-     - 16,019
-     - 29,482
+     - 16,038
+     - 29,557
    * - Macros
      - 8
      - 15
@@ -696,24 +701,24 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 95.8
+     - 79.2
      - 138
    * - Power estimate, fast corner (mW)
-     - 149
+     - 122
      - 213
    * - Run time of the flow (s)
-     - 444
-     - 258
+     - 87
+     - 123
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
 RTL. In both builds the setup paths with the least slack start at APB
 inputs, which arrive 3.125 ns into the cycle. In the source the worst path
 runs from ``paddr`` into the address decode of the register block
-(``u_regs.u_decode``), and paths from ``paddr`` into the read data flops
-(``u_regs.u_read_data``) follow from +0.265 ns. In the receiver
-the worst path runs from ``paddr`` into the read data flops of the register
-block, and the next from +0.672 ns. The least hold slack of both
+(``u_regs.u_decode``), and the next from +1.185 ns. In the receiver the
+worst path runs from ``pwdata`` into the error flag of a placement entry
+of the host DMA (``u_host_dma.g_receiver.u_place.g_entry[2].u_error``), and
+the next from +1.131 ns. The least hold slack of both
 builds is at a data input of an SRAM macro. The reset tree is timed from
 clock tree synthesis on. The flops that the source layout removed are
 listed under Equivalence.
@@ -785,11 +790,10 @@ Notes
 - The router repaired antenna violations with diodes (23 in global
   routing and 10 after detailed routing in the source, 80 in global
   routing in the receiver), and none was left after detailed routing.
-- The source's global route ends with one gcell edge over its capacity by
-  one track. The receiver's ends with 17 gcell edges over their adjusted
-  capacity by one track each, none of them short of tracks, and detailed
-  routing left no DRC violation in either build.
-- The macro placement step took 62 s in the source and 65 s in the
+- The global route's congestion report lists 12 gcell edges in the source
+  and 17 in the receiver over their capacity, by one or two tracks each,
+  and detailed routing left no DRC violation in either build.
+- The macro placement step took 23 s in the source and 26 s in the
   receiver.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.

@@ -172,17 +172,17 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 118,785 | 175,617 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,164,376, 1,429,391 | 4,677,401, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.056 ns | +0.035 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -1.365 ns on 94 endpoints | -0.426 ns on 63 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.111 ns | +0.640 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.141 ns | +0.137 ns | `make layout` |
+| cells | 119,041 | 175,990 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,168,343, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.061 ns | +0.050 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -1.117 ns on 116 endpoints | -0.052 ns on 7 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.166 ns | +1.125 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.152 ns | +0.108 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,433.3 x 2,433.3 µm, 57.7 % | 3,094.0 x 3,094.0 µm, 52.1 % | `make layout` |
-| power estimate, vectorless, slow corner | 95.8 mW | 138 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 97 s | yes, 4,687 compare points, 90 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,000 compare points, 9 s (30 unread flops removed by the layout) | yes, 93,133 compare points, 9 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,434.8 x 2,434.8 µm, 57.4 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
+| power estimate, vectorless, slow corner | 79.2 mW | 138 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 43 s | yes, 4,687 compare points, 46 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,057 compare points, 3 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 4 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,189 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -273,10 +273,10 @@ compilation.
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
 - In the netlist as written, synthesis misses 96 MHz in both builds: by
-  1.365 ns on 94 endpoints of the source, from the scheduler's offered job
-  through the take into the read path's room bits, and from the group field
-  of a host DMA read slot through the other slots' same-group compare into
-  the retirement and issue choices, and by 0.426 ns on 63 endpoints of the
+  1.117 ns on 116 endpoints of the source, from the issued count of a host
+  DMA read slot into the read path's room bits, and from the group field of
+  a read slot through the other slots' same-group compare into the
+  retirement and issue choices, and by 0.052 ns on 7 endpoints of the
   receiver, from the APB select input through the group close pulse into
   the aggregator's per-group state. Both builds meet the clock in the layout
   estimate and after place and route (see Measured results), but these
