@@ -54,11 +54,8 @@ Results
 -------
 
 Every row in ``MUTANT_IDS`` was run in the simulator by ``make mutants``
-in the last recorded ``make ci``, which ran on the RTL before the slot lists,
-the read share and the stale marks. The lines of rows 15 and 39 were
-rewritten after that run, and those two rows were run again on the current
-RTL (note 3). The line numbers are those of the draw, and the runner found
-every line by its text.
+in the last recorded ``make ci``, on the current RTL. The line numbers are
+those of the draw, and the runner found every line by its text.
 
 ===  =======  ===============================  =======  =================  ==========
 Id   Unit     Line                             Class    Test               Outcome
@@ -121,10 +118,9 @@ test first.
 3. The line of row 15 gained a term that leaves events of an old run out of
    the count. The row applies the same fault, the first ``&&`` made ``||``,
    to the line as it reads now. The line of row 39 gained the LOST
-   register's stale mark, and the row applies the same ``!=`` made ``==``
-   to it, at its new line 134. Both rows were killed on the current RTL by
-   ``scripts/mutants.py run --all --ids 15 39``, whose runs of
-   ``aggr_random`` and ``tracker`` without a fault passed.
+   register's stale mark, which now compares with the group's run count,
+   and the row applies the same ``!=`` made ``==`` to it, at its new line
+   134.
 
 Removed rows:
 
