@@ -48,8 +48,9 @@ must be hit or waived.
 Results
 -------
 
-The figures below come from ``make ci`` on a clean clone, over the 36 unit
-tests and the 55 top-level tests that run in Verilator, all of which passed.
+The figures below come from ``make ci`` on a clean clone, over the 47 unit
+tests and the 66 top-level tests that ran in Verilator and passed. The
+known failure ``top_slow_reads_half_park2`` is not merged, and
 ``top_repair`` and ``top_repair_full`` run in the simulator only.
 
 .. list-table::
@@ -59,13 +60,13 @@ tests and the 55 top-level tests that run in Verilator, all of which passed.
      - Result
      - Target
    * - RTL lines
-     - 1,855 of 1,925 (96.4 %)
+     - 1,893 of 1,965 (96.3 %)
      - 90 %
    * - RTL branches
-     - 7,071 of 7,401 (95.5 %)
+     - 7,195 of 7,535 (95.5 %)
      - 90 %
    * - Cover points
-     - 98 of 99 hit, 1 waived
+     - 116 of 117 hit, 1 waived
      - every point hit or waived
 
 One point is waived:
@@ -270,8 +271,8 @@ The test column names the unit tests that hit the point in the last run.
      - ``aggr_directed``, ``aggr_random``
    * - ``c_child_ack_waits``
      - aggr
-     - A child ACK beyond *h* + 1 waits for segments queued before it
-     - D11; Requests that meet (two events of one group)
+     - A child ACK beyond *h* + 1 waits for the frames queued for the tracker before it
+     - D11, E3; Requests that meet (two events of one group)
      - ``aggr_directed``
    * - ``c_close_withdraws_frame``
      - aggr
@@ -571,7 +572,7 @@ The test column names the unit tests that hit the point in the last run.
    * - ``c_drop_no_buffer``
      - frame_rx
      - A frame is dropped for DROP_NO_BUFFER
-     - Errors and their outcome (DATA with no free receive-buffer slot)
+     - Errors and their outcome (DATA or REPAIR that finds fewer free receive-buffer slots than its payload needs)
      - ``frame_rx_receiver``, ``frame_rx_source``
    * - ``c_drop_two_reasons``
      - frame_rx
