@@ -197,9 +197,9 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
 | the same after a leaf was dropped and admitted again | 0.043 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,855 of 1,925), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.5 % (7,071 of 7,401) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 98 of 99, 1 waived with its reason | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,893 of 1,965), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.5 % (7,195 of 7,535) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 116 of 117, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 65 min on two cores, 23 min on six, 118 and 128 CPU-minutes | | `.ci/run` (`make ci`) |
 
@@ -364,7 +364,7 @@ compilation.
   run. A monitor that reads the count at that edge before it moves then
   numbers the edge one lower, so a check of a frame against a disable can
   pass a frame offered one cycle late in such a simulator.
-- Line and branch coverage are 96.4 % and 95.5 %. The register block's
+- Line and branch coverage are 96.3 % and 95.5 %. The register block's
   functions that pick each build's fields run only at elaboration, so
   Verilator counts their 39 lines as never run and the block shows 68.5 % of
   its lines. In the tracker's decide stage the join by DATA at the ring limit
