@@ -740,7 +740,7 @@ Results
 ~~~~~~~
 
 One run in the simulator with the test's seed gave 304 of 304 trials in
-time, a lower bound of 99.02 %, with the line at 98.5 % while losses ran.
+time, a lower bound of 99.02 %, with the line at 98.4 % while losses ran.
 The stages are cut at the frames seen on the links: the next DATA of the
 group at the receiver that sent the first NACK, that NACK leaving, the first
 NACK listing the PSN at the source, the REPAIR's first beat offered to the
@@ -754,33 +754,33 @@ and that receiver's completion record.
      - Upstream
      - At one leaf
    * - gap found
-     - 13.6, 20.7
-     - 13.6, 20.4
+     - 13.6, 20.5
+     - 13.6, 20.5
    * - suppression and NACK out
-     - 5.2, 16.1
-     - 29.4, 47.3
+     - 5.2, 16.3
+     - 26.4, 47.4
    * - NACK climb to the source
-     - 1.0, 8.9
-     - 7.6, 9.3
+     - 1.0, 9.0
+     - 7.3, 9.3
    * - source queue and fetch
-     - 12.1, 17.3
-     - 11.4, 17.0
+     - 11.8, 16.5
+     - 11.3, 18.4
    * - REPAIR on the source's line
      - 3.3, 3.3
      - 3.3, 3.3
    * - downstream
-     - 3.8, 4.5
+     - 3.9, 4.9
      - 3.7, 3.7
    * - placement
      - 3.3, 3.3
      - 3.1, 3.3
    * - loss to record
-     - 44.4, 57.8 (longest 57.8)
-     - 71.0, 94.9 (longest 95.1)
+     - 44.6, 57.7 (longest 58.1)
+     - 71.1, 91.6 (longest 94.9)
 
 A leaf loss spends most of its time in the suppression draw. The source
 stage matches the repair waiting behind the DATA already fetched into the
 transmit buffer, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial took
-95.1 µs, so the margin at 4 groups is under 5 µs. ``make ci`` runs the test in the
+94.9 µs, so the margin at 4 groups is about 5 µs. ``make ci`` runs the test in the
 simulator only, as it does ``top_repair``.

@@ -187,15 +187,15 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,189 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
-| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.016 (191 repairs for 188 PSNs), 95 % upper bound 1.029 | | `make test TESTS=top_repair_loss` |
+| repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.005 (186 repairs for 185 PSNs), 95 % upper bound 1.015 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
-| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.8 µs upstream and 56.2 µs at one receiver, medians 12.3 µs and 31.7 µs | | `make test TESTS=top_repair` |
-| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.8 µs upstream and 94.9 µs at one leaf, medians 44.4 µs and 71.0 µs, longest 95.1 µs | | `make test TESTS=top_repair_full` |
-| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 4,800 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.043 % | 0.023 % | `make test TESTS=top_idle` |
+| isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.9 µs upstream and 56.2 µs at one receiver, medians 12.0 µs and 31.6 µs | | `make test TESTS=top_repair` |
+| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.7 µs upstream and 91.6 µs at one leaf, medians 44.6 µs and 71.1 µs, longest 94.9 µs | | `make test TESTS=top_repair_full` |
+| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 5,056 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.042 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.043 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.042 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
 | RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,893 of 1,965), both builds' RTL together | | `make test coverage-check` |
 | RTL branches taken, same runs (target 90 %) | 95.5 % (7,195 of 7,535) | | `make test coverage-check` |
@@ -236,8 +236,8 @@ found as soon as it would be with full segments at line rate. Each group has
 a loss every 30 PSNs (100 µs), and the losses of the groups are spread
 evenly in between. A trial is therefore over before the next loss of its
 group, and every trial stays an isolated loss within its group. The bound on
-repairs per lost PSN rests on only three extra repairs, and a Poisson bound
-on those three gives 1.042, which also meets the target.
+repairs per lost PSN rests on a single extra repair, and a one-sided 95 %
+Poisson bound on that count gives 1.026, which also meets the target.
 
 `top_repair_full` sends 4,096-byte segments at line rate in four groups
 that share the line, so a group gets a segment every 13.6 µs and a receiver
