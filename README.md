@@ -109,14 +109,17 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-`.ci/run` passed on two clean clones of the same commit run side by side,
-one held to two cores (`taskset -c 0,1`) and one to the other six. On two
-cores it took 65 minutes and 118 CPU-minutes, on six 23 minutes and 128
-CPU-minutes. `make test` ran 184 tests, 91 in Verilator and 93 in the
-simulator, and all passed. On two cores its bench builds took 16
-CPU-minutes, 7 of them the top-level bench, and its runs 88 CPU-minutes: 52
-in Verilator and 36 in the simulator. `make formal` passed its nine tasks
-and `make mutants` killed its 27 rows.
+`.ci/run` passed on two clean clones of the same commit, one held to two
+cores (`taskset -c 0,1`) and one to the other six, started together. On six
+cores it took 35 minutes. On two it took 81 minutes, over the aim of 75;
+for its first 35 minutes the six-core run shared the machine with it, and a
+two-core run of the commit before the last mutant-table change took 62
+minutes beside synthesis and layout runs. `make test` ran 230 tests, 114 in
+Verilator and 116 in the simulator: 228 passed, and
+`top_slow_reads_half_park2` failed in both as a listed known issue. On two
+cores its bench builds took 14 CPU-minutes and its runs 128: 74 in
+Verilator and 54 in the simulator. `make formal` passed its nine tasks and
+`make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -201,7 +204,7 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | RTL branches taken, same runs (target 90 %) | 95.5 % (7,195 of 7,535) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 116 of 117, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 65 min on two cores, 23 min on six, 118 and 128 CPU-minutes | | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 81 min on two cores (over the aim, partly beside the six-core run), 35 min on six | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. Both
 layouts are full runs of the flow from the netlists of `make synth`, on the
