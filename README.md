@@ -261,6 +261,9 @@ compilation.
 
 ## Known issues
 
+- `.ci/run` took 81 minutes on two cores against an aim of 75, measured
+  partly beside a six-core run; a two-core run on a quiet machine was not
+  measured on the final commit.
 - `make model` is not part of CI. `make formal` is, and its large bounded
   tasks run in an engine that does not check at every cycle that the
   assumptions can still be met (`doc/formal.rst`, Engines). `aggr-minimum`
