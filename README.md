@@ -353,6 +353,11 @@ compilation.
   repair being fetched and holds the released PSN at START_PSN, and the old
   run's jobs count towards PARK_LIMIT, until those reads drain. Nothing of
   the old run is sent.
+- A receiver group's run count steps by two when its close and a tracker
+  stop of the same group fall in one cycle. The stale-marking queues mark an
+  entry only when the count's low bit flips, so an item waiting in the frame
+  receiver's queues through exactly that cycle is not marked there. No test
+  covers this coincidence, and it was not mended.
 - A segment that the tracker takes in the cycle of the disable write itself
   is still tracked: its DATA pulse and highest PSN reach the aggregator,
   while its placement is dropped. The aggregator also sees the group's old
