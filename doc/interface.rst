@@ -400,9 +400,9 @@ Aggregator
   the enable), a waiting bit, the PARTIAL flag of its last ACK, a
   missed-interval count and a heard bit. The node's own tracker is a ninth
   input that is always alive.
-- The reported value *r* is the value of the last ACK sent upstream. Until
-  the first ACK after an enable it is START_PSN, or in join mode the own
-  tracker's first value.
+- The reported value *r* is the value of the last ACK sent upstream. An
+  enable sets it to START_PSN, and in join mode the own tracker's first ACK
+  then sets it to that ACK's value.
 - A child's ACK or NACK must come from the IP address configured for its
   child index, with the index enabled in CHILD_MASK. Anything else is counted
   (CHILD_BAD_IP) and dropped.
@@ -896,8 +896,8 @@ transmitter accepts after it and has no other defined effect.
      - RO
      - both
      - [23:0] released PSN (source) or last reported ACK (receiver). An
-       enable sets it to START_PSN, or in join mode to 0 until the node's
-       own first ACK
+       enable sets it to START_PSN, and in join mode the node's own first
+       ACK then sets it to that ACK's value
 
 Child addresses (receiver only) are at 0xC00 + (group x 8 + child) x 4, one
 32-bit IPv4 address each, reset 0 by the initialisation. An access to a child
