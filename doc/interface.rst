@@ -305,7 +305,11 @@ Source
 - A group is eligible only while its segment can be placed in the transmit
   buffer, either now or once the frames whose data is already in the buffer
   have left. A group with a job still waiting on host data must also leave
-  the block of every active group that has no such job. A group passed over for room keeps its share credit, and the
+  the block of every active group that has no such job, and four slots
+  beyond them. Jobs waiting on host data therefore never hold the last four
+  slots, and a group that becomes active while they wait finds a full block
+  free or held only by frames on their way to the MAC, unless other groups
+  without such a job took it first. A group passed over for room keeps its share credit, and the
   winner's job waits only for frames to leave, never for a host read.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
@@ -558,10 +562,11 @@ in the host DMA. A group with no read in flight starts one whenever a read
 is free. A group with reads in flight issues another only while it has fewer
 than ceil(12 / n) of them, where n is the number of groups with a job in the
 host DMA that still has reads to issue (12 for one group), and while more
-reads are free than there are active groups with none.
-One group therefore has at most 12 reads (3 KiB) in flight, and a group that
-stays active always finds a read while others wait on slow host memory. A
-group that becomes active while every read is held waits for one to return.
+reads are free than four plus the active groups with none. One group
+therefore has at most 12 reads (3 KiB) in flight, and groups with reads in
+flight never take the last four free reads. A group that stays active
+always finds a read while others wait on slow host memory, and so do up to
+four groups that become active while every other read waits on it.
 
 Host memory
 -----------

@@ -3,7 +3,8 @@ module sal_dma_read_checker
   import sal_pkg::*;
 #(
     localparam int unsigned COUNT_W = $clog2(BURSTS_PER_SEG) + 1,
-    localparam int unsigned READS_CAP = 12  // reads of a group that is active alone
+    localparam int unsigned READS_CAP = 12,  // reads of a group that is active alone
+    localparam int unsigned READS_RESERVE = 4  // free tags left to groups holding none
 ) (
     input logic clk,
     input logic rst_n,
@@ -141,8 +142,8 @@ module sal_dma_read_checker
   // A group is active while the scheduler says so or while it has a job that
   // has not issued every read. A group that holds reads takes another only
   // below its cap, ceil(12 / n) for n groups with a job that has not issued
-  // every read, and only while more tags are free than active groups hold
-  // none. A group that holds none takes a free tag at once.
+  // every read, and only while more tags are free than four plus the active
+  // groups holding none. A group that holds none takes a free tag at once.
   logic [GROUPS-1:0] group_active;
   logic [GROUPS-1:0] group_reading;
   int                reading_count;
@@ -179,7 +180,7 @@ module sal_dma_read_checker
 
   a_holder_leaves_waiting_tags :
   assert property (@(posedge clk) disable iff (!checks_on)
-      holder_take |-> tags_free - 1 >= waiting_count);
+      holder_take |-> tags_free - 1 >= waiting_count + int'(READS_RESERVE));
 
   a_idle_group_takes_free_tag :
   assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
@@ -270,7 +271,7 @@ module sal_dma_read_checker
   // have all returned, less the slots taken, one cycle later. It is never set
   // for slots that a job still waiting on host memory holds. A group with a
   // job waiting on host data must also leave the block of each active group
-  // that has none.
+  // that has none, and one full block beyond them.
   int                room_count;
   int                room_reserve;
   logic [GROUPS-1:0] room_expected;
@@ -299,7 +300,7 @@ module sal_dma_read_checker
     if (job_accept) begin
       group_waiting[job_group] = 1'b1;
     end
-    room_reserve = 0;
+    room_reserve = int'(BLOCK_SLOTS);
     for (int group = 0; group < GROUPS; group++) begin
       if (sched_active[group] && !group_waiting[group]) begin
         room_reserve += int'(group_size[group]) + 1;

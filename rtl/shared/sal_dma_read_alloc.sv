@@ -29,7 +29,7 @@ module sal_dma_read_alloc
 );
 
   localparam int unsigned ROOM_W = $clog2(TX_SLOTS + 1);
-  localparam int unsigned NEED_W = $clog2(GROUPS * BLOCK_SLOTS + 1);
+  localparam int unsigned NEED_W = $clog2((GROUPS + 1) * BLOCK_SLOTS + 1);
 
   typedef logic [TX_SIZE_W-1:0] size_t;
   typedef logic [ROOM_W-1:0] room_count_t;
@@ -95,10 +95,12 @@ module sal_dma_read_alloc
   // A group's bit is set while its block fits in the open slots, those free
   // or held by jobs whose reads have all returned, which leave without
   // waiting on host memory. A group with a job still waiting on host data
-  // also leaves open the block of every active group that has none, so the
-  // jobs of slow groups never take the last slots such a group needs. The take of the cycle is subtracted, which never passes the open
-  // slots because a take needs its slots free, and counts its group as
-  // waiting. A job that completes in the cycle is counted one cycle late.
+  // also leaves open the block of every active group that has none, and one
+  // full block beyond them for groups that turn active later, so the jobs of
+  // slow groups never take the last slots such groups need. The take of the
+  // cycle is subtracted, which never passes the open slots because a take
+  // needs its slots free, and counts its group as waiting. A job that
+  // completes in the cycle is counted one cycle late.
   typedef logic [NEED_W-1:0] need_t;
 
   logic        [  TX_SLOTS-1:0]                  slot_open;
@@ -129,7 +131,7 @@ module sal_dma_read_alloc
       group_waiting[job_group] = 1'b1;
     end
     open_next = need_t'(open_count) - (alloc_take ? need_t'(alloc_size) + 1'b1 : '0);
-    reserve = '0;
+    reserve = need_t'(BLOCK_SLOTS);
     for (int group = 0; group < GROUPS; group++) begin
       if (group_active[group] && !group_waiting[group]) begin
         reserve += need_t'(group_size_q[group]) + 1'b1;

@@ -51,8 +51,10 @@ module sal_dma_read_tags
   localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
   localparam int unsigned FREE_W = $clog2(TAGS + 1);
   localparam int unsigned READS_CAP = 12;  // reads of a group that is active alone
+  localparam int unsigned READS_RESERVE = 4;  // free tags that holders leave to groups holding none
   localparam int unsigned CAP_W = $clog2(READS_CAP + 1);
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUPS + 1);
+  localparam int unsigned SPARE_W = $clog2(GROUPS + READS_RESERVE + 2);
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
@@ -111,8 +113,10 @@ module sal_dma_read_tags
   // SHARE OF THE TAGS
   // A group that holds no tag takes any free one. A group that holds tags
   // takes another only while it holds fewer than its cap, ceil(12 / n) for n
-  // groups with reads still to issue, and while more tags are free than there
-  // are active groups holding none.
+  // groups with reads still to issue, and while more tags are free than four
+  // plus the active groups holding none. The four are left to groups that
+  // turn active later, which may find every other tag held by reads waiting
+  // on slow host memory.
   logic         [GROUPS-1:0] group_idle;
   logic         [GROUPS-1:0] active_next;
   logic         [GROUPS-1:0] active_q;
@@ -120,6 +124,7 @@ module sal_dma_read_tags
   group_count_t              reading_count;
   group_count_t              waiting_count;  // active groups that hold no tag
   free_t                     tags_free_q;
+  logic         [ SPARE_W-1:0] spare_need;  // free tags that a holder's take must leave
   logic                      spare_idle;
   logic                      spare_issue;
   logic                      holder_spare_d;
@@ -173,13 +178,14 @@ module sal_dma_read_tags
   // except for a group that the scheduler turns active in the next cycle, so
   // holders take nothing in a cycle in which any group turns active. A take
   // by a holder then never passes its cap, nor leaves fewer free tags than
-  // active groups holding none. The cap counts only groups with reads to
+  // four plus the active groups holding none. The cap counts only groups with reads to
   // issue, so a group whose active peers are between jobs keeps its rate.
   assign active_next    = sched_tags_active | read_tags_wanted;
   assign reading_count  = count_of(read_tags_wanted);
   assign waiting_count  = count_of(active_next & group_idle);
-  assign spare_idle     = tags_free_q > FREE_W'(waiting_count);
-  assign spare_issue    = tags_free_q > FREE_W'(waiting_count) + 1'b1;
+  assign spare_need     = SPARE_W'(waiting_count) + SPARE_W'(READS_RESERVE);
+  assign spare_idle     = SPARE_W'(tags_free_q) > spare_need;
+  assign spare_issue    = SPARE_W'(tags_free_q) > spare_need + 1'b1;
   assign holder_spare_d = issue_tags_valid ? spare_issue : spare_idle;
   assign read_cap       = cap_of(reading_count);
 
