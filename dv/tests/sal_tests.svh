@@ -61,6 +61,7 @@
 `include "sal_test_rx_mix.svh"
 `include "sal_test_slow_quads.svh"
 `include "sal_test_slow_reads.svh"
+`include "sal_test_late_slots.svh"
 `include "sal_test_disable_offered.svh"
 `include "sal_test_epoch_wrap_source.svh"
 `include "sal_test_sync_ack.svh"
@@ -131,6 +132,7 @@ task automatic run_test(input string name);
     "rx_run": fork test_rx_run(); join_none
     "slow_quads": fork test_slow_quads(); join_none
     "slow_reads": fork test_slow_reads(); join_none
+    "late_slots": fork test_late_slots(); join_none
     "disable_offered": fork test_disable_offered(); join_none
     "epoch_wrap_source": fork test_epoch_wrap_source(); join_none
     "sync_ack": fork test_sync_ack(); join_none
