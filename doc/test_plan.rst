@@ -474,6 +474,11 @@ The test column names the unit tests that hit the point in the last run.
      - A four-slot job is taken while one-slot jobs waiting on host memory sit in every run of four slots
      - E1
      - ``dma_source``, ``dma_source_scatter``
+   * - ``c_block_left_by_waiting_jobs``
+     - dma
+     - A four-slot job takes the block that jobs waiting on host memory left free
+     - E2
+     - ``dma_source``, ``dma_source_late``
    * - ``c_room_clear_with_slots_free``
      - dma
      - A group's room bit is clear while slots are free, because jobs waiting on host memory hold the rest

@@ -42,6 +42,7 @@ module sal_dma_cover
   logic [TX_SLOTS-1:0] slow_single;
   logic                slow_singles_in_every_quad;
   logic                other_holds_many;
+  int unsigned         waiting_slots;  // slots of blocks still waiting on host memory
 
   always_comb begin
     for (int entry = 0; entry < TX_SLOTS; entry++) begin
@@ -54,6 +55,12 @@ module sal_dma_cover
       end
       slow_single[entry] = slot_busy[entry] && slot_fetch[entry] && !slot_complete[entry]
           && slot_size[entry] == '0;
+    end
+    waiting_slots = 0;
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      if (slot_busy[entry] && slot_fetch[entry] && !slot_complete[entry]) begin
+        waiting_slots += int'(slot_size[entry]) + 1;
+      end
     end
     slow_singles_in_every_quad = 1'b1;
     for (int quad = 0; quad < TX_SLOTS / QUAD_SLOTS; quad++) begin
@@ -113,6 +120,11 @@ module sal_dma_cover
   c_four_slots_among_slow_singles :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_accept && job_size == TX_SIZE_W'(BLOCK_SLOTS - 1) && slow_singles_in_every_quad);
+
+  c_block_left_by_waiting_jobs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_accept && job_size == TX_SIZE_W'(BLOCK_SLOTS - 1)
+      && waiting_slots == TX_SLOTS - BLOCK_SLOTS);
 
   c_room_clear_with_slots_free :
   cover property (@(posedge clk) disable iff (!rst_n) room != '1 && slot_used != '1);

@@ -17,6 +17,7 @@ module tb_sal_dma_source;
   localparam int unsigned STOP_HOLD_CYCLES = 600;
   localparam longint unsigned STOP_BOUND_CYCLES = 2;  // error beat to the group's stop
   localparam int unsigned READS_CAP = 12;  // reads of a group that is active alone
+  localparam int unsigned READS_RESERVE = 4;  // free reads that holders leave to groups holding none
   localparam group_t SLOW_GROUP = group_t'(3);  // 4,096-byte segments, 16 bursts
   localparam group_t FAST_GROUP = group_t'(7);  // 256-byte segments, one burst
   localparam longint unsigned SLOW_READ_CYCLES = 30_000;
@@ -40,6 +41,8 @@ module tb_sal_dma_source;
   localparam int unsigned SHARE_WINDOW_CYCLES = 4000;
   localparam group_t WRAP_GROUP = group_t'(10);
   localparam int unsigned WRAP_STEPS = 1 << EPOCH_W;
+  localparam int unsigned LATE_SINGLE_GROUPS[4] = '{7, 8, 5, 14};  // 256, 16, 17, 33 bytes
+  localparam longint unsigned LATE_BOUND_CYCLES = 800;  // 16 reads one at a time, up to 40 cycles each
   localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
   localparam int unsigned WAIT_CYCLES = 2000;
 
@@ -1912,6 +1915,24 @@ module tb_sal_dma_source;
     return u_dut.g_source.u_read.slot_used == used;
   endfunction
 
+  function automatic int unsigned slots_used();
+    return $countones(u_dut.g_source.u_read.slot_used);
+  endfunction
+
+  // Offers jobs of one group, one at a time, while its room bit is set, as
+  // the scheduler would. A job that is not taken ends the offers.
+  task automatic offer_while_room(group_t group, int unsigned limit, ref read_job jobs[$]);
+    read_job order[$];
+    while (room[group] && jobs.size() < limit) begin
+      jobs.push_back(directed_job(group, next_psn[group], 1'b0));
+      next_psn[group]++;
+      order = {jobs[jobs.size()-1]};
+      offer_all(order, WAIT_CYCLES, "offer while room");
+      if (!jobs[jobs.size()-1].accepted) break;
+      repeat (4) @(posedge clk);
+    end
+  endtask
+
   // FOUR SLOTS AMONG SCATTERED SLOW SLOTS
   // Sixteen one-slot jobs fill the buffer in order, and every segment but
   // those of slots 0, 4, 8 and 12 stays held once sent. Four one-slot jobs
@@ -1927,6 +1948,8 @@ module tb_sal_dma_source;
     read_job         slow_jobs[$];
     read_job         more_jobs[$];
     read_job         quad_job;
+    read_job         fast_job;
+    read_job         order    [$];
     int unsigned     done_mark;
     int unsigned     slow_done_mark;
     int unsigned     slow_read_mark;
@@ -2023,9 +2046,11 @@ module tb_sal_dma_source;
     $display("scatter: 4 KiB job taken %0d cycles after its offer, sent from slots %s", take_cycles,
              list_text(quad_job.sent_list));
 
-    // Room beside jobs that wait on host memory. Nine more slow jobs leave
-    // three slots free, so a three-slot segment has room and a 4 KiB one has
-    // none. Once their reads return, the complete segments count as room.
+    // Room beside jobs that wait on host memory. Slow jobs are offered while
+    // their group has room, which ends with four slots free, where a 4 KiB
+    // segment still fits. A fast one-slot job then takes one of the four, and
+    // its complete segment counts as room for the 4 KiB one, as do the slow
+    // segments once their reads return.
     waited = 0;
     while (held.size() != 0 && waited < WAIT_CYCLES) begin
       @(posedge clk);
@@ -2033,20 +2058,30 @@ module tb_sal_dma_source;
     end
     seg_ready_pct = 0;
     repeat (8) @(posedge clk);
-    for (int index = 0; index < 9; index++) begin
-      more_jobs.push_back(directed_job(SCATTER_GROUP, next_psn[SCATTER_GROUP], 1'b0));
-      next_psn[SCATTER_GROUP]++;
-    end
-    offer_all(more_jobs, WAIT_CYCLES, "scatter, room");
+    offer_while_room(SCATTER_GROUP, TX_SLOTS, more_jobs);
     repeat (8) @(posedge clk);
-    check(taken_count(more_jobs) == 9, $sformatf("scatter: %0d of 9 slow jobs taken",
-                                                 taken_count(more_jobs)));
-    check(!room[QUAD_GROUP] && room[THREE_SLOT_GROUP] && room[SCATTER_GROUP], $sformatf(
-          "scatter: room %b with three slots free and thirteen waiting on host memory", room));
+    check(more_jobs.size() == 8 && taken_count(more_jobs) == 8, $sformatf(
+          "scatter: %0d slow jobs offered while the group had room, %0d taken, expected 8",
+          more_jobs.size(),
+          taken_count(more_jobs)
+          ));
+    check(!room[SCATTER_GROUP] && room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
+          "scatter: room %b with four slots free and twelve waiting on host memory", room));
+    fast_job = directed_job(FAST_GROUP, next_psn[FAST_GROUP], 1'b0);
+    next_psn[FAST_GROUP]++;
+    order = {fast_job};
+    done_mark = done_count[FAST_GROUP];
+    offer_all(order, WAIT_CYCLES, "scatter, fast job");
+    wait_done(FAST_GROUP, done_mark + 1, "scatter, fast job");
+    repeat (8) @(posedge clk);
+    check(slots_used() == TX_SLOTS - 3, $sformatf(
+          "scatter: %0d slots in use, expected 13", slots_used()));
+    check(!room[SCATTER_GROUP] && room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
+          "scatter: room %b with three slots free, one complete segment and twelve waiting", room));
     release_slow_reads();
-    wait_done(SCATTER_GROUP, slow_done_mark + 13, "scatter, room");
+    wait_done(SCATTER_GROUP, slow_done_mark + 12, "scatter, room");
     repeat (8) @(posedge clk);
-    check(room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
+    check(room[QUAD_GROUP] && room[THREE_SLOT_GROUP] && room[SCATTER_GROUP], $sformatf(
           "scatter: room %b with three slots free and thirteen complete segments", room));
     seg_ready_pct = 100;
     drain("scatter");
@@ -2147,12 +2182,12 @@ module tb_sal_dma_source;
           fast_cycles
           ));
     // The first slow group reads alone, so its cap is 12, and it stops when
-    // the free tags reach the five other active groups that hold none. Each
-    // later slow group takes one tag while it holds none, and the last free
-    // tag stays for the sixth group.
+    // the free tags reach four plus the five other active groups that hold
+    // none. Each later slow group takes one tag while it holds none, which
+    // leaves five, and the sixth group takes one of them.
     foreach (SHARE_SLOW_GROUPS[slow]) begin
       int unsigned expected;
-      expected = (slow == 0) ? READS_MAX - SLOW_COUNT : 1;
+      expected = (slow == 0) ? READS_MAX - READS_RESERVE - SLOW_COUNT : 1;
       check(slow_peak[slow] == expected, $sformatf(
             "share: slow group %0d held %0d reads, expected %0d",
             SHARE_SLOW_GROUPS[slow],
@@ -2212,6 +2247,177 @@ module tb_sal_dma_source;
     u_mem.r_gap_pct = 20;
     seg_ready_pct = 70;
     hold_max = 40;
+  endtask
+
+  // GROUPS THAT TURN ACTIVE BESIDE SLOW ONES
+  // Two slow groups, the only active ones, take jobs while their room bits
+  // allow. Group 3 takes two 4 KiB jobs, because a third would leave fewer
+  // than four slots beyond the block of group 10, and group 10 then takes
+  // four one-slot jobs, the last with five slots open. Group 3 holds reads
+  // until four tags and one for group 10 are free, and group 10 takes one of
+  // the five. Four one-slot groups then turn active together, and later a
+  // 4 KiB group, and the first job of each is taken, read and complete long
+  // before a slow read returns.
+  function automatic int unsigned reads_open(group_t group);
+    return ar_count[group] - rlast_count[group];
+  endfunction
+
+  task automatic late_case();
+    logic            [GROUPS-1:0] slow_mask;
+    read_job                      quad_jobs     [$];
+    read_job                      single_jobs   [$];
+    read_job                      late_jobs     [$];
+    read_job                      quad_job;
+    int unsigned                  late_done_mark[GROUPS];
+    int unsigned                  slow_done_mark;
+    int unsigned                  free_reads;
+    int unsigned                  waited;
+    longint unsigned              start_cycle;
+    longint unsigned              late_cycles;
+    longint unsigned              take_cycles;
+    bit                           late_done;
+
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = 100;
+    hold_max = 4;
+    repeat (4) @(posedge clk);
+
+    slow_mask = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << SCATTER_GROUP);
+    slow_groups = slow_mask;
+    active_set = slow_mask;
+    slow_done_mark = done_count[SLOW_GROUP] + done_count[SCATTER_GROUP];
+    repeat (4) @(posedge clk);
+
+    // Slow jobs while their groups have room
+    offer_while_room(SLOW_GROUP, TX_SLOTS, quad_jobs);
+    repeat (200) @(posedge clk);
+    check(quad_jobs.size() == 2 && taken_count(quad_jobs) == 2, $sformatf(
+          "late: group %0d had room for %0d jobs of four slots (%0d taken), expected 2",
+          SLOW_GROUP,
+          quad_jobs.size(),
+          taken_count(quad_jobs)
+          ));
+    check(reads_open(SLOW_GROUP) == READS_MAX - READS_RESERVE - 1, $sformatf(
+          "late: group %0d holds %0d reads beside an active group holding none, expected %0d",
+          SLOW_GROUP,
+          reads_open(SLOW_GROUP),
+          READS_MAX - READS_RESERVE - 1
+          ));
+    offer_while_room(SCATTER_GROUP, TX_SLOTS, single_jobs);
+    repeat (200) @(posedge clk);
+    check(single_jobs.size() == 4 && taken_count(single_jobs) == 4, $sformatf(
+          "late: group %0d had room for %0d one-slot jobs (%0d taken), expected 4",
+          SCATTER_GROUP,
+          single_jobs.size(),
+          taken_count(single_jobs)
+          ));
+    free_reads = READS_MAX - reads_open(SLOW_GROUP) - reads_open(SCATTER_GROUP);
+    check(reads_open(SCATTER_GROUP) == 1 && free_reads == READS_RESERVE, $sformatf(
+          "late: group %0d holds %0d reads, %0d reads free, expected 1 and %0d",
+          SCATTER_GROUP,
+          reads_open(SCATTER_GROUP),
+          free_reads,
+          READS_RESERVE
+          ));
+    check(slots_used() == TX_SLOTS - BLOCK_SLOTS && room == ~slow_mask, $sformatf(
+          "late: room %b with %0d slots in use, expected %b with %0d",
+          room,
+          slots_used(),
+          ~slow_mask,
+          TX_SLOTS - BLOCK_SLOTS
+          ));
+
+    // Four one-slot groups turn active
+    foreach (LATE_SINGLE_GROUPS[index]) begin
+      group_t group;
+      group = group_t'(LATE_SINGLE_GROUPS[index]);
+      active_set[group] = 1'b1;
+      late_done_mark[group] = done_count[group];
+      late_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
+      next_psn[group]++;
+    end
+    foreach (late_jobs[index]) directed_jobs.push_back(late_jobs[index]);
+    start_cycle = cycle;
+    do begin
+      @(posedge clk);
+      late_done = 1'b1;
+      foreach (LATE_SINGLE_GROUPS[index]) begin
+        late_done &= done_count[LATE_SINGLE_GROUPS[index]] > late_done_mark[LATE_SINGLE_GROUPS[index]];
+      end
+    end while (!late_done && cycle < start_cycle + LATE_BOUND_CYCLES);
+    late_cycles = cycle - start_cycle;
+    foreach (late_jobs[index]) begin
+      check(late_jobs[index].accepted && late_jobs[index].returned == late_jobs[index].bursts
+                && done_count[late_jobs[index].group] > late_done_mark[late_jobs[index].group],
+            $sformatf(
+            "late: group %0d taken %0d, %0d of %0d reads back, %0d cycles after it turned active",
+            late_jobs[index].group,
+            late_jobs[index].accepted,
+            late_jobs[index].returned,
+            late_jobs[index].bursts,
+            late_cycles
+            ));
+    end
+    waited = 0;
+    while (!(sent_count(late_jobs) == late_jobs.size() && held.size() == 0) && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    check(sent_count(late_jobs) == late_jobs.size() && slots_used() == TX_SLOTS - BLOCK_SLOTS,
+          $sformatf(
+          "late: %0d of %0d one-slot segments sent, %0d slots in use",
+          sent_count(late_jobs),
+          late_jobs.size(),
+          slots_used()
+          ));
+    $display("late: four one-slot groups done %0d cycles after they turned active", late_cycles);
+    active_set = slow_mask;
+    repeat (8) @(posedge clk);
+
+    // A 4 KiB group turns active
+    active_set[QUAD_GROUP] = 1'b1;
+    late_done_mark[QUAD_GROUP] = done_count[QUAD_GROUP];
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    directed_jobs.push_back(quad_job);
+    start_cycle = cycle;
+    take_cycles = 0;
+    while (done_count[QUAD_GROUP] == late_done_mark[QUAD_GROUP] && cycle < start_cycle + LATE_BOUND_CYCLES) begin
+      @(posedge clk);
+      if (!quad_job.accepted) take_cycles = cycle - start_cycle;
+    end
+    late_cycles = cycle - start_cycle;
+    check(quad_job.accepted && take_cycles < SCATTER_TAKE_CYCLES, $sformatf(
+          "late: 4 KiB job of group %0d taken %0d, %0d cycles after it turned active",
+          QUAD_GROUP,
+          quad_job.accepted,
+          take_cycles
+          ));
+    check(quad_job.returned == quad_job.bursts && done_count[QUAD_GROUP] > late_done_mark[QUAD_GROUP],
+          $sformatf(
+          "late: 4 KiB job of group %0d has %0d of %0d reads back %0d cycles after it turned active",
+          QUAD_GROUP,
+          quad_job.returned,
+          quad_job.bursts,
+          late_cycles
+          ));
+    check(done_count[SLOW_GROUP] + done_count[SCATTER_GROUP] == slow_done_mark,
+          "late: a slow job retired");
+    $display("late: 4 KiB job taken %0d cycles and done %0d cycles after its group turned active",
+             take_cycles, late_cycles);
+
+    release_slow_reads();
+    active_set = '0;
+    drain("late groups");
+    seg_ready_pct = 70;
+    hold_max = 40;
+    u_mem.latency_max = 40;
+    u_mem.ar_ready_pct = 70;
+    u_mem.r_gap_pct = 20;
   endtask
 
   // A SLOW JOB THROUGH SIXTEEN EPOCH STEPS
@@ -2406,7 +2612,7 @@ module tb_sal_dma_source;
 
   // TEST SEQUENCE
   // The test runs under +TEST=source and otherwise holds its DUT in reset.
-  // +CASE=scatter, share or epoch_wrap runs that case alone after the reset.
+  // +CASE=scatter, share, epoch_wrap or late runs that case alone after the reset.
   initial begin
     string test_name;
     string case_name;
@@ -2433,6 +2639,7 @@ module tb_sal_dma_source;
         "scatter": scatter_case();
         "share": share_case();
         "epoch_wrap": epoch_wrap_case();
+        "late": late_case();
         default: check(1'b0, $sformatf("unknown case '%s'", case_name));
       endcase
       finish_test();
@@ -2573,6 +2780,7 @@ module tb_sal_dma_source;
     block_packing_case();
     scatter_case();
     share_case();
+    late_case();
     epoch_wrap_case();
     release_queue_case();
 
