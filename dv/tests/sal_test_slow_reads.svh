@@ -40,9 +40,10 @@ endtask
 // block they must leave to a group with no job waiting on host data; with
 // PARK_LIMIT 1 they hold eight.
 //
-// In the second part eight groups of 1 KiB segments may hold every read, two
-// each, when group 11 starts. Group 11 may then wait for a slow read to
-// return, and must then keep a part of the line: its share, a ninth, or half.
+// In the second part eight groups of 1 KiB segments hold what reads they can
+// when group 11 starts. Group 11 must still send its first DATA within 1,000
+// cycles of its enable, long before a slow read returns, and must then keep a
+// part of the line: its share, a ninth, or half.
 task automatic slow_reads_run(input int unsigned park, input bit half_line);
   int unsigned groups[$];
   int unsigned slow[$];
@@ -123,19 +124,14 @@ task automatic slow_reads_run(input int unsigned park, input bit half_line);
   started = apb_done_cycle[0];
   $display("slow_reads: group %0d enabled at cycle %0d with %0d reads open:%s; the first falls due at cycle %0d",
            SLOW_READS_FAST, started, held, memory[0].reads_text(), first_return);
-  limit = (held == READS_MAX ? first_return : started) + 64'(SLOW_READS_FIRST_WAIT);
+  limit = started + 64'(SLOW_READS_FIRST_WAIT);
   while (model.data_next[SLOW_READS_FAST] == first && cycle <= limit) @(posedge clk);
   first_data = cycle;
   $display("slow_reads: group %0d's first DATA ended at cycle %0d, %0d cycles after its enable", SLOW_READS_FAST,
            first_data, first_data - started);
   check(model.data_next[SLOW_READS_FAST] != first,
-        $sformatf("slow_reads: group %0d sent no DATA by cycle %0d, %0d cycles after %s", SLOW_READS_FAST, limit,
-                  SLOW_READS_FIRST_WAIT, held == READS_MAX ? "the first read could return" : "its enable"));
-  if (held == READS_MAX) begin
-    check(first_data > first_return,
-          $sformatf("slow_reads: group %0d sent DATA at cycle %0d with every read held until cycle %0d",
-                    SLOW_READS_FAST, first_data, first_return));
-  end
+        $sformatf("slow_reads: group %0d sent no DATA by cycle %0d, %0d cycles after its enable with %0d reads held",
+                  SLOW_READS_FAST, limit, SLOW_READS_FIRST_WAIT, held));
 
   // It streams from then on
   sent_before = model.off(SLOW_READS_FAST, model.data_next[SLOW_READS_FAST]);

@@ -70,6 +70,7 @@
 `include "sal_test_reopen_own_nack.svh"
 `include "sal_test_reopen_quick.svh"
 `include "sal_test_reopen_source_ack.svh"
+`include "sal_test_late_reads.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -141,6 +142,7 @@ task automatic run_test(input string name);
     "reopen_own_nack": fork test_reopen_own_nack(); join_none
     "reopen_quick": fork test_reopen_quick(); join_none
     "reopen_source_ack": fork test_reopen_source_ack(); join_none
+    "late_reads": fork test_late_reads(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
