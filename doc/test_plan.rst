@@ -685,6 +685,27 @@ The test column names the unit tests that hit the point in the last run.
      - Interrupts
      - ``regs_receiver``, ``regs_source``
 
+Randomized top-level tests
+--------------------------
+
+These tests draw their stimulus from the seed, so a run with another
+``SEED`` covers other cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``top_late_random``
+     - 24 rounds, each with a random PARK_LIMIT, one to eight groups whose
+       reads and repairs turn slow (30,000 cycles), then one to four idle
+       groups that turn active on a DOORBELL or a NACK
+     - each late group's first frame and every later gap stay within a
+       bound of buffer drain, share order and fast fetches, well before the
+       first slow read returns
+
 Repair latency with full segments
 ---------------------------------
 

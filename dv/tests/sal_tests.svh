@@ -71,6 +71,7 @@
 `include "sal_test_reopen_quick.svh"
 `include "sal_test_reopen_source_ack.svh"
 `include "sal_test_late_reads.svh"
+`include "sal_test_late_random.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -143,6 +144,7 @@ task automatic run_test(input string name);
     "reopen_quick": fork test_reopen_quick(); join_none
     "reopen_source_ack": fork test_reopen_source_ack(); join_none
     "late_reads": fork test_late_reads(); join_none
+    "late_random": fork test_late_random(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
