@@ -60,6 +60,7 @@ bind sal_dma_read sal_dma_read_checker u_checker (
     .slot_job       (slot_job_q),
     .tag_valid      (tag_valid_q),
     .inflight       (group_inflight_q),
+    .reads_slow     (reads_slow),
     .job_valid      (sched_dma_job_valid),
     .job_group      (sched_dma_job.group),
     .job_ready      (dma_sched_job_ready),

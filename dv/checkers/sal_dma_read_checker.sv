@@ -23,6 +23,7 @@ module sal_dma_read_checker
     input tx_job_t    [ TX_SLOTS-1:0]                slot_job,
     input logic       [READS_MAX-1:0]                tag_valid,
     input inflight_t  [   GROUPS-1:0]                inflight,
+    input logic                                      reads_slow,
 
     input logic                                  job_valid,
     input group_t                                job_group,
@@ -185,6 +186,35 @@ module sal_dma_read_checker
   a_idle_group_takes_free_tag :
   assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
 
+  // SLOW READS
+  // The flag rises once a read has waited 256 to 512 cycles, and only then.
+  localparam int unsigned SLOW_EARLIEST = 256;
+  localparam int unsigned SLOW_LATEST = 514;
+
+  int unsigned tag_age[READS_MAX];
+  int unsigned oldest_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (tag_age[tag]) tag_age[tag] <= 0;
+    end else begin
+      foreach (tag_age[tag]) tag_age[tag] <= tag_valid[tag] ? tag_age[tag] + 1 : 0;
+    end
+  end
+
+  always_comb begin
+    oldest_read = 0;
+    foreach (tag_age[tag]) begin
+      if (tag_valid[tag] && tag_age[tag] > oldest_read) oldest_read = tag_age[tag];
+    end
+  end
+
+  a_slow_after_budget :
+  assert property (@(posedge clk) disable iff (!checks_on) reads_slow |-> $past(oldest_read) >= SLOW_EARLIEST);
+
+  a_slow_when_late :
+  assert property (@(posedge clk) disable iff (!checks_on) oldest_read >= SLOW_LATEST |-> reads_slow);
+
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     a_group_tags_bounded :
     assert property (@(posedge clk) disable iff (!checks_on) int'(inflight[group]) <= READS_CAP);
@@ -271,9 +301,12 @@ module sal_dma_read_checker
   // have all returned, less the slots taken, one cycle later. It is never set
   // for slots that a job still waiting on host memory holds. A group with a
   // job waiting on host data must also leave the block of each active group
-  // that has none, and one full block beyond them.
+  // that has none, and one full block beyond them. A group with none leaves
+  // one full block too, unless a read has waited past the memory budget and
+  // the group was not active when it did.
   int                room_count;
   int                room_reserve;
+  logic [GROUPS-1:0] active_at_slow;  // scheduler's active groups in the last cycle before the reads turned slow
   logic [GROUPS-1:0] room_expected;
   logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
@@ -310,11 +343,20 @@ module sal_dma_read_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_at_slow <= '0;
+    end else if (!reads_slow) begin
+      active_at_slow <= sched_active;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       room_expected <= '1;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
         room_expected[group] <= room_count - (job_accept ? int'(alloc_size) + 1 : 0)
-            > int'(group_size[group]) + (group_waiting[group] ? room_reserve : 0);
+            > int'(group_size[group]) + (group_waiting[group] ? room_reserve
+            : ((reads_slow && !active_at_slow[group]) ? 0 : int'(BLOCK_SLOTS)));
       end
     end
   end

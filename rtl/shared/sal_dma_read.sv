@@ -162,6 +162,7 @@ module sal_dma_read
   logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  GROUPS-1:0]                group_fetching;  // a job still waiting on host data
+  logic                               reads_slow;  // a read has waited past the memory budget
 
 
   sal_dma_read_alloc u_alloc (
@@ -181,6 +182,7 @@ module sal_dma_read
       .entry_settled   (slot_settled),
       .group_active    (sched_dma_active),
       .group_fetching  (group_fetching),
+      .reads_slow      (reads_slow),
       .group_room      (dma_sched_room),
       .group_size      (group_size)
   );
@@ -428,6 +430,7 @@ module sal_dma_read
       .sched_tags_active  (sched_dma_active),
       .read_tags_wanted   (group_wanted),
       .tags_issue_room    (group_tag_room),
+      .tags_slow          (reads_slow),
       .mem_dma_rid        (mem_dma_rid),
       .mem_dma_rdata      (mem_dma_rdata),
       .mem_dma_rresp      (mem_dma_rresp),

@@ -24,6 +24,7 @@ module sal_dma_read_alloc
     input  logic [TX_SLOTS-1:0]                entry_settled,  // job's reads all returned
     input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
     input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
+    input  logic                               reads_slow,     // a read has waited past the memory budget
     output logic [  GROUPS-1:0]                group_room,
     output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
 );
@@ -94,21 +95,27 @@ module sal_dma_read_alloc
   // ROOM FOR EACH GROUP
   // A group's bit is set while its block fits in the open slots, those free
   // or held by jobs whose reads have all returned, which leave without
-  // waiting on host memory. A group with a job still waiting on host data
-  // also leaves open the block of every active group that has none, and one
-  // full block beyond them for groups that turn active later, so the jobs of
-  // slow groups never take the last slots such groups need. The take of the
-  // cycle is subtracted, which never passes the open slots because a take
-  // needs its slots free, and counts its group as waiting. A job that
-  // completes in the cycle is counted one cycle late.
+  // waiting on host memory. Every take leaves one full block open beyond it
+  // for groups that turn active later, because any job may end up waiting on
+  // slow host memory. A group with a job still waiting on host data also
+  // leaves the block of every active group that has none. Once a read has
+  // waited past the memory budget, a group with no job waiting may take the
+  // last block, unless it was already active when the reads turned slow. The
+  // groups active then are the ones whose reads may be slow, and their new
+  // jobs would hold the block as long. The take of the cycle is subtracted,
+  // which never passes the open slots because a take needs its slots free,
+  // and counts its group as waiting. A job that completes in the cycle is
+  // counted one cycle late.
   typedef logic [NEED_W-1:0] need_t;
 
   logic        [  TX_SLOTS-1:0]                  slot_open;
   room_count_t                                   open_count;
   need_t                                         open_next;
   need_t                                         reserve;
+  need_t                                         spare;  // what a group with no job waiting leaves
   logic        [    GROUPS-1:0]                  group_waiting;
   logic        [    GROUPS-1:0]                  group_room_d;
+  logic        [    GROUPS-1:0]                  active_before_slow_q;
 
   always_comb begin
     slot_open = ~slot_used;
@@ -138,9 +145,21 @@ module sal_dma_read_alloc
       end
     end
     for (int group = 0; group < GROUPS; group++) begin
-      group_room_d[group] = open_next > need_t'(group_size_q[group]) + (group_waiting[group] ? reserve : '0);
+      spare = (reads_slow && !active_before_slow_q[group]) ? '0 : need_t'(BLOCK_SLOTS);
+      group_room_d[group] = open_next > need_t'(group_size_q[group]) + (group_waiting[group] ? reserve : spare);
     end
   end
+
+  // The active groups follow the scheduler's until a read turns slow.
+  sal_reg #(
+      .WIDTH(GROUPS)
+  ) u_active_before_slow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (!reads_slow && (group_active != active_before_slow_q)),
+      .d    (group_active),
+      .q    (active_before_slow_q)
+  );
 
   sal_reg #(
       .WIDTH      (GROUPS),

@@ -19,6 +19,7 @@ module sal_dma_read_tags
     input  logic [GROUPS-1:0] sched_tags_active,  // scheduler's active groups
     input  logic [GROUPS-1:0] read_tags_wanted,   // groups with a job to issue, or taken
     output logic [GROUPS-1:0] tags_issue_room,    // group may take a free tag now
+    output logic              tags_slow,          // a read has waited past the memory budget
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -55,6 +56,9 @@ module sal_dma_read_tags
   localparam int unsigned CAP_W = $clog2(READS_CAP + 1);
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUPS + 1);
   localparam int unsigned SPARE_W = $clog2(GROUPS + READS_RESERVE + 2);
+  localparam int unsigned AGE_TICK_W = 8;  // ticks of 256 cycles, 2.7 us
+  localparam int unsigned AGE_W = 2;
+  localparam int unsigned AGE_SLOW = 2;  // two ticks, 2.7 to 5.3 us after the AR
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
@@ -62,6 +66,7 @@ module sal_dma_read_tags
   typedef logic [FREE_W-1:0] free_t;
   typedef logic [CAP_W-1:0] cap_t;
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
+  typedef logic [AGE_W-1:0] age_t;
 
   // TAG TABLE
   logic      [    TAGS-1:0] tag_valid_q;
@@ -213,6 +218,53 @@ module sal_dma_read_tags
   assign active_rise    = |(sched_tags_active & ~active_q);
   assign holder_take_ok = holder_spare_q && !active_rise;
   assign tags_issue_room = group_idle | (below_cap_q & {GROUPS{holder_take_ok}});
+
+  // AGE OF THE READS
+  // A read that has waited two ticks of 256 cycles is past the 2 us budget of
+  // host memory, with its beats and those of fifteen other reads behind it.
+  // The tick only runs while a read is in flight, so an idle block holds
+  // still.
+  logic [AGE_TICK_W-1:0] age_tick_q;
+  logic                  age_step;
+  age_t [      TAGS-1:0] tag_age_q;
+  logic [      TAGS-1:0] tag_old;
+
+  sal_reg #(
+      .WIDTH(AGE_TICK_W)
+  ) u_age_tick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (|tag_valid_q),
+      .d    (age_tick_q + 1'b1),
+      .q    (age_tick_q)
+  );
+
+  assign age_step = (&age_tick_q) && (|tag_valid_q);
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_age
+    logic age_alloc;
+
+    assign age_alloc = issue_tags_valid && (tag_free == TAG_W'(tag));
+    assign tag_old[tag] = tag_valid_q[tag] && (tag_age_q[tag] >= age_t'(AGE_SLOW));
+
+    sal_reg #(
+        .WIDTH(AGE_W)
+    ) u_age (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (age_alloc || (age_step && tag_valid_q[tag] && !(&tag_age_q[tag]))),
+        .d    (age_alloc ? '0 : tag_age_q[tag] + 1'b1),
+        .q    (tag_age_q[tag])
+    );
+  end
+
+  sal_reg u_slow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ((|tag_old) != tags_slow),
+      .d    (|tag_old),
+      .q    (tags_slow)
+  );
 
   // READ DATA CAPTURE
   assign dma_mem_rready = running && (|tag_valid_q);
