@@ -61,6 +61,7 @@ bind sal_dma_read sal_dma_read_checker u_checker (
     .tag_valid      (tag_valid_q),
     .inflight       (group_inflight_q),
     .reads_slow     (reads_slow),
+    .age_tick       (read_age_tick),
     .job_valid      (sched_dma_job_valid),
     .job_group      (sched_dma_job.group),
     .job_ready      (dma_sched_job_ready),

@@ -24,6 +24,7 @@ module sal_dma_read_checker
     input logic       [READS_MAX-1:0]                tag_valid,
     input inflight_t  [   GROUPS-1:0]                inflight,
     input logic                                      reads_slow,
+    input logic                                      age_tick,
 
     input logic                                  job_valid,
     input group_t                                job_group,
@@ -303,10 +304,13 @@ module sal_dma_read_checker
   // job waiting on host data must also leave the block of each active group
   // that has none, and one full block beyond them. A group with none leaves
   // one full block too, unless a read has waited past the memory budget and
-  // the group was not active when it did.
+  // the group was not active in the tick interval that ended at or before
+  // that read's AR.
   int                room_count;
   int                room_reserve;
-  logic [GROUPS-1:0] active_at_slow;  // scheduler's active groups in the last cycle before the reads turned slow
+  logic [GROUPS-1:0] active_at_slow;  // active groups of the tick interval ended at or before the slow read's AR
+  logic [GROUPS-1:0] active_seen;
+  logic [GROUPS-1:0] active_ticks[3];
   logic [GROUPS-1:0] room_expected;
   logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
@@ -343,9 +347,13 @@ module sal_dma_read_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_seen    <= '0;
+      active_ticks   <= '{default: '0};
       active_at_slow <= '0;
-    end else if (!reads_slow) begin
-      active_at_slow <= sched_active;
+    end else begin
+      active_seen <= age_tick ? sched_active : (active_seen | sched_active);
+      if (age_tick) active_ticks <= '{active_seen | sched_active, active_ticks[0], active_ticks[1]};
+      if (!reads_slow) active_at_slow <= active_ticks[2];
     end
   end
 

@@ -163,6 +163,7 @@ module sal_dma_read
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  GROUPS-1:0]                group_fetching;  // a job still waiting on host data
   logic                               reads_slow;  // a read has waited past the memory budget
+  logic                               read_age_tick;
 
 
   sal_dma_read_alloc u_alloc (
@@ -183,6 +184,7 @@ module sal_dma_read
       .group_active    (sched_dma_active),
       .group_fetching  (group_fetching),
       .reads_slow      (reads_slow),
+      .age_tick        (read_age_tick),
       .group_room      (dma_sched_room),
       .group_size      (group_size)
   );
@@ -431,6 +433,7 @@ module sal_dma_read
       .read_tags_wanted   (group_wanted),
       .tags_issue_room    (group_tag_room),
       .tags_slow          (reads_slow),
+      .tags_age_tick      (read_age_tick),
       .mem_dma_rid        (mem_dma_rid),
       .mem_dma_rdata      (mem_dma_rdata),
       .mem_dma_rresp      (mem_dma_rresp),

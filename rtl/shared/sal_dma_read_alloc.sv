@@ -25,6 +25,7 @@ module sal_dma_read_alloc
     input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
     input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
     input  logic                               reads_slow,     // a read has waited past the memory budget
+    input  logic                               age_tick,       // the read ages step
     output logic [  GROUPS-1:0]                group_room,
     output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
 );
@@ -100,9 +101,11 @@ module sal_dma_read_alloc
   // slow host memory. A group with a job still waiting on host data also
   // leaves the block of every active group that has none. Once a read has
   // waited past the memory budget, a group with no job waiting may take the
-  // last block, unless it was already active when the reads turned slow. The
-  // groups active then are the ones whose reads may be slow, and their new
-  // jobs would hold the block as long. The take of the cycle is subtracted,
+  // last block, unless it was active in the tick interval that ended at or
+  // before the slow read's AR, two ticks before the one that made it slow. The groups active
+  // then are the ones whose reads may be slow, and their new jobs would hold
+  // the block as long. A group that turned active since is free to take it.
+  // The take of the cycle is subtracted,
   // which never passes the open slots because a take needs its slots free,
   // and counts its group as waiting. A job that completes in the cycle is
   // counted one cycle late.
@@ -115,6 +118,10 @@ module sal_dma_read_alloc
   need_t                                         spare;  // what a group with no job waiting leaves
   logic        [    GROUPS-1:0]                  group_waiting;
   logic        [    GROUPS-1:0]                  group_room_d;
+  logic        [    GROUPS-1:0]                  active_seen_q;  // since the last age tick
+  logic        [    GROUPS-1:0]                  active_tick_q;  // in the interval to the last tick
+  logic        [    GROUPS-1:0]                  active_early_q;  // in the interval before
+  logic        [    GROUPS-1:0]                  active_earlier_q;  // two intervals before
   logic        [    GROUPS-1:0]                  active_before_slow_q;
 
   always_comb begin
@@ -150,14 +157,38 @@ module sal_dma_read_alloc
     end
   end
 
-  // The active groups follow the scheduler's until a read turns slow.
+  // ACTIVE BEFORE THE SLOW READS
+  // A group counts as active in an interval if it was active in any cycle of
+  // it, since a streaming group can be idle for a few cycles between jobs. A
+  // read turns slow the second cycle after the second tick of its age, so in
+  // the cycle before, the third interval back ended at or before its AR.
+  sal_reg #(
+      .WIDTH(GROUPS)
+  ) u_active_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (age_tick || ((group_active & ~active_seen_q) != '0)),
+      .d    (age_tick ? group_active : (active_seen_q | group_active)),
+      .q    (active_seen_q)
+  );
+
+  sal_reg #(
+      .WIDTH(3 * GROUPS)
+  ) u_active_ticks (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (age_tick),
+      .d    ({active_seen_q | group_active, active_tick_q, active_early_q}),
+      .q    ({active_tick_q, active_early_q, active_earlier_q})
+  );
+
   sal_reg #(
       .WIDTH(GROUPS)
   ) u_active_before_slow (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (!reads_slow && (group_active != active_before_slow_q)),
-      .d    (group_active),
+      .en   (!reads_slow && (active_earlier_q != active_before_slow_q)),
+      .d    (active_earlier_q),
       .q    (active_before_slow_q)
   );
 

@@ -20,6 +20,7 @@ module sal_dma_read_tags
     input  logic [GROUPS-1:0] read_tags_wanted,   // groups with a job to issue, or taken
     output logic [GROUPS-1:0] tags_issue_room,    // group may take a free tag now
     output logic              tags_slow,          // a read has waited past the memory budget
+    output logic              tags_age_tick,      // the ages step, every 256 cycles with reads in flight
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -240,6 +241,7 @@ module sal_dma_read_tags
   );
 
   assign age_step = (&age_tick_q) && (|tag_valid_q);
+  assign tags_age_tick = age_step;
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_age
     logic age_alloc;
