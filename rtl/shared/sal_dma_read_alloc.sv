@@ -102,13 +102,11 @@ module sal_dma_read_alloc
   // leaves the block of every active group that has none. Once a read has
   // waited past the memory budget, a group with no job waiting may take the
   // last block, unless it was active in the tick interval that ended at or
-  // before the slow read's AR, two ticks before the one that made it slow. The groups active
-  // then are the ones whose reads may be slow, and their new jobs would hold
-  // the block as long. A group that turned active since is free to take it.
-  // The take of the cycle is subtracted,
-  // which never passes the open slots because a take needs its slots free,
-  // and counts its group as waiting. A job that completes in the cycle is
-  // counted one cycle late.
+  // before the slow read's AR. The groups active then are the ones whose
+  // reads may be slow, and their new jobs would hold the block as long.
+  // The take of the cycle is subtracted, which never passes the open slots
+  // because a take needs its slots free, and counts its group as waiting. A
+  // job that completes in the cycle is counted one cycle late.
   typedef logic [NEED_W-1:0] need_t;
 
   logic        [  TX_SLOTS-1:0]                  slot_open;

@@ -130,7 +130,7 @@ module sal_dma_read_tags
   group_count_t              reading_count;
   group_count_t              waiting_count;  // active groups that hold no tag
   free_t                     tags_free_q;
-  logic         [ SPARE_W-1:0] spare_need;  // free tags that a holder's take must leave
+  logic         [SPARE_W-1:0] spare_need;  // free tags that a holder's take must leave
   logic                      spare_idle;
   logic                      spare_issue;
   logic                      holder_spare_d;
@@ -184,8 +184,9 @@ module sal_dma_read_tags
   // except for a group that the scheduler turns active in the next cycle, so
   // holders take nothing in a cycle in which any group turns active. A take
   // by a holder then never passes its cap, nor leaves fewer free tags than
-  // four plus the active groups holding none. The cap counts only groups with reads to
-  // issue, so a group whose active peers are between jobs keeps its rate.
+  // four plus the active groups holding none. The cap counts only groups
+  // with reads to issue, so a group whose active peers are between jobs
+  // keeps its rate.
   assign active_next    = sched_tags_active | read_tags_wanted;
   assign reading_count  = count_of(read_tags_wanted);
   assign waiting_count  = count_of(active_next & group_idle);
