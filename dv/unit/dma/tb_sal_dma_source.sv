@@ -42,7 +42,10 @@ module tb_sal_dma_source;
   localparam group_t WRAP_GROUP = group_t'(10);
   localparam int unsigned WRAP_STEPS = 1 << EPOCH_W;
   localparam int unsigned LATE_SINGLE_GROUPS[4] = '{7, 8, 5, 14};  // 256, 16, 17, 33 bytes
-  localparam longint unsigned LATE_BOUND_CYCLES = 800;  // 16 reads one at a time, up to 40 cycles each
+  localparam longint unsigned LATE_BOUND_CYCLES = 800;  // from the slow flag, four short jobs and 16 reads one at a time
+  localparam group_t EARLY_GROUP = group_t'(9);  // 15-byte segments, one slot
+  localparam int unsigned SLOW_EARLIEST = 257;  // AR to the rise of the slow flag
+  localparam int unsigned SLOW_LATEST = 514;
   localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
   localparam int unsigned WAIT_CYCLES = 2000;
 
@@ -100,6 +103,11 @@ module tb_sal_dma_source;
     group_t group;
     psn_t   psn;
   } release_t;
+
+  typedef struct {
+    longint unsigned ar;
+    longint unsigned done;
+  } read_span_t;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -308,6 +316,8 @@ module tb_sal_dma_source;
 
   read_job                  open_jobs                [   GROUPS] [$];
   read_job                  burst_jobs               [   GROUPS] [$];
+  longint unsigned          burst_ar                 [   GROUPS] [$];  // cycle of each open read's AR
+  read_span_t               closed_reads             [        $];  // reads closed in the last two cycles
   psn_t                     next_psn                 [   GROUPS];
   psn_t                     recent_psns              [   GROUPS] [$];
   int unsigned              accepted_count           [   GROUPS];
@@ -531,6 +541,7 @@ module tb_sal_dma_source;
               ));
         owner.issued++;
         burst_jobs[group].push_back(owner);
+        burst_ar[group].push_back(cycle);
         ar_count[group]++;
       end
     end
@@ -552,6 +563,7 @@ module tb_sal_dma_source;
         if (rlast) begin
           burst_failed[rid] = 1'b0;
           void'(burst_jobs[rid].pop_front());
+          closed_reads.push_back('{ar: burst_ar[rid].pop_front(), done: cycle});
           owner.returned++;
           rlast_count[rid]++;
         end
@@ -1118,6 +1130,64 @@ module tb_sal_dma_source;
     end
   endfunction
 
+  // SLOW READS
+  // The DUT's flag is set while a read is in flight 257 to 514 cycles past
+  // its AR. The bench follows the flag and checks it against the AR and last
+  // beat of every read. The tag is taken a cycle before the AR only while
+  // ARs are taken at once, so a case turns the check on only then.
+  bit                slow_watch_on = 1'b0;
+  logic              reads_slow_seen = 1'b0;
+  longint            slow_rise_age = -1;  // oldest read past its AR when the flag rose
+  logic [GROUPS-1:0] active_at_slow = '0;  // scheduler's active groups in the last cycle before the rise
+
+  function automatic logic reads_slow_now();
+    return u_dut.g_source.u_read.reads_slow;
+  endfunction
+
+  // Cycles since the AR of the oldest read whose tag was held a cycle ago,
+  // counting a read whose last beat came up to two cycles ago, or -1
+  function automatic longint oldest_read_age();
+    longint age;
+    age = -1;
+    while (closed_reads.size() != 0 && closed_reads[0].done + 2 < cycle) begin
+      void'(closed_reads.pop_front());
+    end
+    foreach (closed_reads[index]) begin
+      if (longint'(cycle - 1 - closed_reads[index].ar) > age) begin
+        age = longint'(cycle - 1 - closed_reads[index].ar);
+      end
+    end
+    foreach (burst_ar[group]) begin
+      if (burst_ar[group].size() != 0 && longint'(cycle - 1 - burst_ar[group][0]) > age) begin
+        age = longint'(cycle - 1 - burst_ar[group][0]);
+      end
+    end
+    return age;
+  endfunction
+
+  function automatic void monitor_slow();
+    logic   slow;
+    longint age;
+    slow = reads_slow_now();
+    age  = oldest_read_age();
+    if (slow_watch_on) begin
+      if (slow) begin
+        check(age >= longint'(SLOW_EARLIEST), $sformatf(
+              "reads slow with the oldest read %0d cycles past its AR", age));
+      end else begin
+        check(age < longint'(SLOW_LATEST), $sformatf(
+              "reads not slow with a read %0d cycles past its AR", age));
+      end
+    end
+    if (slow && !reads_slow_seen) begin
+      slow_rise_age = age;
+    end
+    if (!slow) begin
+      active_at_slow = sched_active;
+    end
+    reads_slow_seen = slow;
+  endfunction
+
   // TESTBENCH PROCESS
   always @(posedge clk) begin
     job_valid_next = job_valid;
@@ -1160,6 +1230,7 @@ module tb_sal_dma_source;
     end else begin
       first_access = 1'b0;
       check_counts();
+      monitor_slow();
       monitor_reads();
       monitor_stop_case();
       monitor_order_case();
@@ -1189,12 +1260,14 @@ module tb_sal_dma_source;
     for (int group = 0; group < GROUPS; group++) begin
       open_jobs[group].delete();
       burst_jobs[group].delete();
+      burst_ar[group].delete();
       recent_psns[group].delete();
       accepted_count[group] = 0;
       done_count[group] = 0;
       ar_count[group] = 0;
       rlast_count[group] = 0;
     end
+    closed_reads.delete();
     held.delete();
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       slot_held[slot] = 1'b0;
@@ -1919,6 +1992,89 @@ module tb_sal_dma_source;
     return $countones(u_dut.g_source.u_read.slot_used);
   endfunction
 
+  // ROOM RULE
+  // Open slots are free or held by taken jobs whose reads have all returned
+  // and whose segments are not sent yet. A group with a job waiting on host
+  // data needs its block, four slots and the block of every active group
+  // that has none. A group with none needs its block and four slots, or only
+  // its block once the reads are slow if it was not active when they turned.
+  function automatic int unsigned group_block(int unsigned group);
+    return block_slots(SEG_LENS[group]);
+  endfunction
+
+  function automatic logic [GROUPS-1:0] groups_waiting();
+    logic [GROUPS-1:0] waiting;
+    waiting = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int index = 0; index < open_jobs[group].size(); index++) begin
+        read_job taken;
+        taken = open_jobs[group][index];
+        if (taken.accepted && taken.returned < taken.bursts) waiting[group] = 1'b1;
+      end
+    end
+    return waiting;
+  endfunction
+
+  function automatic int unsigned open_slots();
+    int unsigned open;
+    open = TX_SLOTS - slots_used();
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int index = 0; index < open_jobs[group].size(); index++) begin
+        read_job taken;
+        taken = open_jobs[group][index];
+        if (taken.accepted && taken.returned == taken.bursts && !taken.delivered) begin
+          open += group_block(group);
+        end
+      end
+    end
+    return open;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] room_rule(int unsigned open, logic [GROUPS-1:0] waiting,
+                                                  logic [GROUPS-1:0] active, bit slow,
+                                                  logic [GROUPS-1:0] active_at);
+    logic [GROUPS-1:0] rule;
+    int unsigned       reserve;
+    int unsigned       need;
+    reserve = BLOCK_SLOTS;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (active[group] && !waiting[group]) reserve += group_block(group);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      need = group_block(group)
+          + (waiting[group] ? reserve : (slow && !active_at[group]) ? 0 : BLOCK_SLOTS);
+      rule[group] = open >= need;
+    end
+    return rule;
+  endfunction
+
+  // Checks the room bits against the case's expectation, and that against
+  // the rule for the present slots, jobs, active groups and slow flag
+  function automatic void check_room(string what, logic [GROUPS-1:0] expected);
+    logic [GROUPS-1:0] rule;
+    rule = room_rule(open_slots(), groups_waiting(), sched_active, reads_slow_seen, active_at_slow);
+    check(rule == expected, $sformatf(
+          "%s: the case expects room %b, the rule gives %b with %0d slots open, reads slow %0d",
+          what, expected, rule, open_slots(), reads_slow_seen));
+    check(room == rule, $sformatf(
+          "%s: room %b with %0d slots open, reads slow %0d, expected %b",
+          what, room, open_slots(), reads_slow_seen, rule));
+  endfunction
+
+  // Waits until the slow flag is set, at most SLOW_LATEST cycles past the
+  // oldest AR with margin, and a few cycles more for the room bits
+  task automatic wait_reads_slow(string what);
+    int unsigned waited;
+    waited = 0;
+    while (!reads_slow_seen && waited < 2 * SLOW_LATEST) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(reads_slow_seen, $sformatf("%s: reads not slow after %0d cycles", what, waited));
+    $display("%s: reads slow %0d cycles after the oldest AR in flight", what, slow_rise_age);
+    repeat (4) @(posedge clk);
+  endtask
+
   // Offers jobs of one group, one at a time, while its room bit is set, as
   // the scheduler would. A job that is not taken ends the offers.
   task automatic offer_while_room(group_t group, int unsigned limit, ref read_job jobs[$]);
@@ -1942,7 +2098,7 @@ module tb_sal_dma_source;
   // free slots. The scheduler's room for each group then counts the slots
   // that are free or held by jobs whose reads have all returned.
   task automatic scatter_case();
-    localparam group_t THREE_SLOT_GROUP = group_t'(15);  // 3,000-byte segments
+    localparam logic [GROUPS-1:0] ALL_BUT_SLOW = ~(GROUPS'(1) << SCATTER_GROUP);
     localparam logic [TX_SLOTS-1:0] SCATTERED = 16'h1111;
     read_job         fill_jobs[$];
     read_job         slow_jobs[$];
@@ -1964,6 +2120,7 @@ module tb_sal_dma_source;
     seg_ready_pct = 0;
     hold_max = 4;
     repeat (4) @(posedge clk);
+    slow_watch_on = 1'b1;
 
     // Fill the buffer
     done_mark = done_count[FAST_GROUP];
@@ -2017,8 +2174,8 @@ module tb_sal_dma_source;
     end
     repeat (8) @(posedge clk);
     check(slots_are(SCATTERED), "scatter: only the slow jobs' slots in use");
-    check(room[QUAD_GROUP] && room[SCATTER_GROUP], $sformatf(
-          "scatter: room %b with twelve slots free", room));
+    check(!reads_slow_seen, "scatter: reads slow with twelve slots free");
+    check_room("scatter, twelve slots free", '1);
 
     // A 4 KiB job among the slow slots
     quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
@@ -2047,10 +2204,11 @@ module tb_sal_dma_source;
              list_text(quad_job.sent_list));
 
     // Room beside jobs that wait on host memory. Slow jobs are offered while
-    // their group has room, which ends with four slots free, where a 4 KiB
-    // segment still fits. A fast one-slot job then takes one of the four, and
-    // its complete segment counts as room for the 4 KiB one, as do the slow
-    // segments once their reads return.
+    // their group has room, which ends with four slots free. Once the reads
+    // are slow, a 4 KiB segment of a group that was not active fits there. A
+    // fast one-slot job then takes one of the four, and its complete segment
+    // counts as room for the 4 KiB one, as do the slow segments once their
+    // reads return.
     waited = 0;
     while (held.size() != 0 && waited < WAIT_CYCLES) begin
       @(posedge clk);
@@ -2065,8 +2223,11 @@ module tb_sal_dma_source;
           more_jobs.size(),
           taken_count(more_jobs)
           ));
-    check(!room[SCATTER_GROUP] && room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
-          "scatter: room %b with four slots free and twelve waiting on host memory", room));
+    wait_reads_slow("scatter");
+    check(slots_used() == TX_SLOTS - 4, $sformatf(
+          "scatter: %0d slots in use, expected 12", slots_used()));
+    check_room("scatter, four slots free, twelve waiting on host memory and the reads slow",
+               ALL_BUT_SLOW);
     fast_job = directed_job(FAST_GROUP, next_psn[FAST_GROUP], 1'b0);
     next_psn[FAST_GROUP]++;
     order = {fast_job};
@@ -2076,15 +2237,20 @@ module tb_sal_dma_source;
     repeat (8) @(posedge clk);
     check(slots_used() == TX_SLOTS - 3, $sformatf(
           "scatter: %0d slots in use, expected 13", slots_used()));
-    check(!room[SCATTER_GROUP] && room[QUAD_GROUP] && room[THREE_SLOT_GROUP], $sformatf(
-          "scatter: room %b with three slots free, one complete segment and twelve waiting", room));
+    check_room("scatter, three slots free, one complete segment and twelve waiting", ALL_BUT_SLOW);
     release_slow_reads();
     wait_done(SCATTER_GROUP, slow_done_mark + 12, "scatter, room");
+    waited = 0;
+    while (reads_slow_seen && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
     repeat (8) @(posedge clk);
-    check(room[QUAD_GROUP] && room[THREE_SLOT_GROUP] && room[SCATTER_GROUP], $sformatf(
-          "scatter: room %b with three slots free and thirteen complete segments", room));
+    check(!reads_slow_seen, "scatter: reads still slow after the slow reads returned");
+    check_room("scatter, three slots free and thirteen complete segments", '1);
     seg_ready_pct = 100;
     drain("scatter");
+    slow_watch_on = 1'b0;
 
     u_mem.latency_max = 40;
     u_mem.ar_ready_pct = 70;
@@ -2249,21 +2415,39 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
-  // GROUPS THAT TURN ACTIVE BESIDE SLOW ONES
+  // GROUPS THAT TURN ACTIVE ONCE THE READS ARE SLOW
   // Two slow groups, the only active ones, take jobs while their room bits
   // allow. Group 3 takes two 4 KiB jobs, because a third would leave fewer
   // than four slots beyond the block of group 10, and group 10 then takes
   // four one-slot jobs, the last with five slots open. Group 3 holds reads
   // until four tags and one for group 10 are free, and group 10 takes one of
-  // the five. Four one-slot groups then turn active together, and later a
-  // 4 KiB group, and the first job of each is taken, read and complete long
-  // before a slow read returns.
+  // the five. Until the reads turn slow no group may take the last four
+  // slots, and group 9 turns active in that time. Once they are slow, four
+  // one-slot groups and a 4 KiB group turn active. The first job of each is
+  // offered while its room bit is set, and all five are taken, read and
+  // complete within LATE_BOUND_CYCLES of the rise, long before a slow read
+  // returns. Group 9 was active when the reads turned slow, so it never gets
+  // the last block.
   function automatic int unsigned reads_open(group_t group);
     return ar_count[group] - rlast_count[group];
   endfunction
 
+  // Waits until a group has the given count of reads open, and then a while
+  // longer in case it takes more
+  task automatic wait_reads_open(group_t group, int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (reads_open(group) < count && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
   task automatic late_case();
+    localparam logic [GROUPS-1:0] EARLY_MASK = GROUPS'(1) << EARLY_GROUP;
     logic            [GROUPS-1:0] slow_mask;
+    logic            [GROUPS-1:0] late_mask;
     read_job                      quad_jobs     [$];
     read_job                      single_jobs   [$];
     read_job                      late_jobs     [$];
@@ -2272,9 +2456,14 @@ module tb_sal_dma_source;
     int unsigned                  slow_done_mark;
     int unsigned                  free_reads;
     int unsigned                  waited;
-    longint unsigned              start_cycle;
-    longint unsigned              late_cycles;
-    longint unsigned              take_cycles;
+    int unsigned                  offered;
+    int unsigned                  room_before_slow;
+    int unsigned                  early_room;
+    longint unsigned              first_ar;
+    longint unsigned              rise_cycle;
+    longint unsigned              offer_cycle   [$];
+    longint unsigned              take_cycle    [$];
+    longint unsigned              done_cycle    [$];
     bit                           late_done;
 
     u_mem.latency_min = 2;
@@ -2284,6 +2473,7 @@ module tb_sal_dma_source;
     seg_ready_pct = 100;
     hold_max = 4;
     repeat (4) @(posedge clk);
+    slow_watch_on = 1'b1;
 
     slow_mask = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << SCATTER_GROUP);
     slow_groups = slow_mask;
@@ -2293,7 +2483,8 @@ module tb_sal_dma_source;
 
     // Slow jobs while their groups have room
     offer_while_room(SLOW_GROUP, TX_SLOTS, quad_jobs);
-    repeat (200) @(posedge clk);
+    first_ar = burst_ar[SLOW_GROUP].size() != 0 ? burst_ar[SLOW_GROUP][0] : cycle;
+    wait_reads_open(SLOW_GROUP, READS_MAX - READS_RESERVE - 1);
     check(quad_jobs.size() == 2 && taken_count(quad_jobs) == 2, $sformatf(
           "late: group %0d had room for %0d jobs of four slots (%0d taken), expected 2",
           SLOW_GROUP,
@@ -2307,7 +2498,7 @@ module tb_sal_dma_source;
           READS_MAX - READS_RESERVE - 1
           ));
     offer_while_room(SCATTER_GROUP, TX_SLOTS, single_jobs);
-    repeat (200) @(posedge clk);
+    wait_reads_open(SCATTER_GROUP, 1);
     check(single_jobs.size() == 4 && taken_count(single_jobs) == 4, $sformatf(
           "late: group %0d had room for %0d one-slot jobs (%0d taken), expected 4",
           SCATTER_GROUP,
@@ -2322,45 +2513,116 @@ module tb_sal_dma_source;
           free_reads,
           READS_RESERVE
           ));
-    check(slots_used() == TX_SLOTS - BLOCK_SLOTS && room == ~slow_mask, $sformatf(
-          "late: room %b with %0d slots in use, expected %b with %0d",
-          room,
-          slots_used(),
-          ~slow_mask,
-          TX_SLOTS - BLOCK_SLOTS
-          ));
 
-    // Four one-slot groups turn active
+    // No room for the last four slots before the reads are slow
+    check(slots_used() == TX_SLOTS - BLOCK_SLOTS, $sformatf(
+          "late: %0d slots in use, expected %0d", slots_used(), TX_SLOTS - BLOCK_SLOTS));
+    check(!reads_slow_seen && cycle < first_ar + 64'(SLOW_EARLIEST), $sformatf(
+          "late: four slots left %0d cycles after the first slow AR, reads slow %0d",
+          cycle - first_ar,
+          reads_slow_seen
+          ));
+    check_room("late, four slots open before the reads turn slow", '0);
+    active_set[EARLY_GROUP] = 1'b1;
+    room_before_slow = 0;
+    waited = 0;
+    while (!reads_slow_now() && waited < 2 * SLOW_LATEST) begin
+      @(posedge clk);
+      waited++;
+      room_before_slow += int'(room != '0);
+    end
+    check(reads_slow_now(), $sformatf("late: reads not slow %0d cycles after the first AR",
+                                      cycle - first_ar));
+    check(room_before_slow == 0, $sformatf(
+          "late: room set in %0d cycles with four slots open before the reads turned slow",
+          room_before_slow));
+    rise_cycle = cycle - 1;
+    $display("late: reads slow %0d cycles after the first AR, %0d after the oldest AR in flight",
+             rise_cycle - first_ar, oldest_read_age());
+
+    // Four one-slot groups and a 4 KiB group turn active
+    late_mask = '0;
+    foreach (LATE_SINGLE_GROUPS[index]) late_mask[LATE_SINGLE_GROUPS[index]] = 1'b1;
+    late_mask[QUAD_GROUP] = 1'b1;
+    active_set |= late_mask;
     foreach (LATE_SINGLE_GROUPS[index]) begin
       group_t group;
       group = group_t'(LATE_SINGLE_GROUPS[index]);
-      active_set[group] = 1'b1;
-      late_done_mark[group] = done_count[group];
       late_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
       next_psn[group]++;
     end
-    foreach (late_jobs[index]) directed_jobs.push_back(late_jobs[index]);
-    start_cycle = cycle;
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    late_jobs.push_back(quad_job);
+    foreach (late_jobs[index]) begin
+      late_done_mark[late_jobs[index].group] = done_count[late_jobs[index].group];
+      offer_cycle.push_back(0);
+      take_cycle.push_back(0);
+      done_cycle.push_back(0);
+    end
+    repeat (4) @(posedge clk);
+    check(active_at_slow == (slow_mask | EARLY_MASK), $sformatf(
+          "late: groups %b active before the reads turned slow, expected %b",
+          active_at_slow,
+          slow_mask | EARLY_MASK
+          ));
+    check_room("late, four slots open once the reads are slow", ~(slow_mask | EARLY_MASK));
+
+    // Each job is offered in turn once its group has room, as the scheduler would
+    offered = 0;
+    early_room = 0;
     do begin
-      @(posedge clk);
-      late_done = 1'b1;
-      foreach (LATE_SINGLE_GROUPS[index]) begin
-        late_done &= done_count[LATE_SINGLE_GROUPS[index]] > late_done_mark[LATE_SINGLE_GROUPS[index]];
+      if (offered < late_jobs.size() && presented == null && directed_jobs.size() == 0
+          && room[late_jobs[offered].group]) begin
+        directed_jobs.push_back(late_jobs[offered]);
+        offer_cycle[offered] = cycle;
+        offered++;
       end
-    end while (!late_done && cycle < start_cycle + LATE_BOUND_CYCLES);
-    late_cycles = cycle - start_cycle;
+      @(posedge clk);
+      early_room += int'(room[EARLY_GROUP]);
+      late_done = 1'b1;
+      foreach (late_jobs[index]) begin
+        if (late_jobs[index].accepted && take_cycle[index] == 0) take_cycle[index] = cycle;
+        if (done_count[late_jobs[index].group] > late_done_mark[late_jobs[index].group]
+            && done_cycle[index] == 0) begin
+          done_cycle[index] = cycle;
+        end
+        late_done &= done_cycle[index] != 0;
+      end
+    end while (!late_done && cycle < rise_cycle + LATE_BOUND_CYCLES);
     foreach (late_jobs[index]) begin
       check(late_jobs[index].accepted && late_jobs[index].returned == late_jobs[index].bursts
-                && done_count[late_jobs[index].group] > late_done_mark[late_jobs[index].group],
-            $sformatf(
-            "late: group %0d taken %0d, %0d of %0d reads back, %0d cycles after it turned active",
+                && done_cycle[index] != 0, $sformatf(
+            "late: group %0d offered %0d, taken %0d, %0d of %0d reads back, %0d cycles after the reads turned slow",
             late_jobs[index].group,
+            offer_cycle[index] != 0,
             late_jobs[index].accepted,
             late_jobs[index].returned,
             late_jobs[index].bursts,
-            late_cycles
+            cycle - rise_cycle
             ));
     end
+    check(quad_job.accepted && take_cycle[late_jobs.size()-1] - offer_cycle[late_jobs.size()-1]
+              < SCATTER_TAKE_CYCLES, $sformatf(
+          "late: 4 KiB job of group %0d taken %0d, %0d cycles after its offer",
+          QUAD_GROUP,
+          quad_job.accepted,
+          take_cycle[late_jobs.size()-1] - offer_cycle[late_jobs.size()-1]
+          ));
+    check(early_room == 0, $sformatf(
+          "late: group %0d, active when the reads turned slow, had room in %0d cycles",
+          EARLY_GROUP,
+          early_room
+          ));
+    check(done_count[SLOW_GROUP] + done_count[SCATTER_GROUP] == slow_done_mark,
+          "late: a slow job retired");
+    foreach (late_jobs[index]) begin
+      $display("late: group %0d offered %0d, taken %0d and done %0d cycles after the reads turned slow",
+               late_jobs[index].group, offer_cycle[index] - rise_cycle,
+               take_cycle[index] - rise_cycle, done_cycle[index] - rise_cycle);
+    end
+
+    // Back to the four slots
     waited = 0;
     while (!(sent_count(late_jobs) == late_jobs.size() && held.size() == 0) && waited < WAIT_CYCLES) begin
       @(posedge clk);
@@ -2369,50 +2631,17 @@ module tb_sal_dma_source;
     repeat (8) @(posedge clk);
     check(sent_count(late_jobs) == late_jobs.size() && slots_used() == TX_SLOTS - BLOCK_SLOTS,
           $sformatf(
-          "late: %0d of %0d one-slot segments sent, %0d slots in use",
+          "late: %0d of %0d segments sent, %0d slots in use",
           sent_count(late_jobs),
           late_jobs.size(),
           slots_used()
           ));
-    $display("late: four one-slot groups done %0d cycles after they turned active", late_cycles);
-    active_set = slow_mask;
-    repeat (8) @(posedge clk);
-
-    // A 4 KiB group turns active
-    active_set[QUAD_GROUP] = 1'b1;
-    late_done_mark[QUAD_GROUP] = done_count[QUAD_GROUP];
-    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
-    next_psn[QUAD_GROUP]++;
-    directed_jobs.push_back(quad_job);
-    start_cycle = cycle;
-    take_cycles = 0;
-    while (done_count[QUAD_GROUP] == late_done_mark[QUAD_GROUP] && cycle < start_cycle + LATE_BOUND_CYCLES) begin
-      @(posedge clk);
-      if (!quad_job.accepted) take_cycles = cycle - start_cycle;
-    end
-    late_cycles = cycle - start_cycle;
-    check(quad_job.accepted && take_cycles < SCATTER_TAKE_CYCLES, $sformatf(
-          "late: 4 KiB job of group %0d taken %0d, %0d cycles after it turned active",
-          QUAD_GROUP,
-          quad_job.accepted,
-          take_cycles
-          ));
-    check(quad_job.returned == quad_job.bursts && done_count[QUAD_GROUP] > late_done_mark[QUAD_GROUP],
-          $sformatf(
-          "late: 4 KiB job of group %0d has %0d of %0d reads back %0d cycles after it turned active",
-          QUAD_GROUP,
-          quad_job.returned,
-          quad_job.bursts,
-          late_cycles
-          ));
-    check(done_count[SLOW_GROUP] + done_count[SCATTER_GROUP] == slow_done_mark,
-          "late: a slow job retired");
-    $display("late: 4 KiB job taken %0d cycles and done %0d cycles after its group turned active",
-             take_cycles, late_cycles);
+    check_room("late, four slots open after the late jobs", ~(slow_mask | EARLY_MASK));
 
     release_slow_reads();
     active_set = '0;
     drain("late groups");
+    slow_watch_on = 1'b0;
     seg_ready_pct = 70;
     hold_max = 40;
     u_mem.latency_max = 40;
