@@ -38,7 +38,8 @@ so one slow group never blocks the others.
 
 The host DMA reads each segment in 256-byte bursts with ARID equal to the
 group, at most 16 in flight, into the 16 KiB transmit buffer. The reads are
-shared so that every active group keeps one. The buffer has sixteen 1 KiB
+shared so that every active group keeps one, and groups with reads in
+flight leave four free for groups that turn active later. The buffer has sixteen 1 KiB
 slots, and a segment takes as many as its length needs, any free ones. Reads
 of one group return in order, reads of different groups interleave. A segment is offered to the frame transmitter only once all of
 its data is in the buffer, because the MAC must see ``tvalid`` held for the
@@ -576,7 +577,9 @@ Host DMA:
 - The read count per group runs up to two bursts ahead of the AR handshake.
 - A group that holds no read tag takes any free one. A group that holds tags
   takes another only below its cap, ceil(12 / n) for n groups with reads to
-  issue, and while more tags are free than active groups hold none. Active
+  issue, and while more tags are free than four plus the active groups
+  holding none. The four are kept for groups that turn active later, since
+  reads waiting on slow host memory hold their tags for any time. Active
   groups come from the scheduler (enabled, not stopped, with data or a
   repair to send) and from the job table. The cap counts only groups with
   reads to issue, because with the scheduler's active groups a group of 4 KiB
@@ -587,8 +590,8 @@ Host DMA:
   cycle's issue, and no return. The bounds only overstate what is held,
   except for a group that the scheduler turns active in the next cycle, so
   holders take nothing in a cycle in which any group turns active. A take
-  by a holder then never leaves fewer free tags than active groups holding
-  none, which the checker asserts.
+  by a holder then never leaves fewer free tags than four plus the active
+  groups holding none, which the checker asserts.
 - Reads issue by slot age, not from a queue. Each slot keeps a mask of the
   slots taken before it, written when its job is taken. The oldest slot that
   is canceled or has tag room issues, so a slot waiting for room does not
@@ -615,17 +618,30 @@ Host DMA:
   way to the MAC, never behind a host read.
 - A group with a job still waiting on host data must also leave the block
   of every active group that has none, which the room bit adds from the
-  scheduler's active groups and the job table. Without it, five groups
-  waiting on slow reads with PARK_LIMIT 2 held all 16 slots and a sixth
-  group sent 2 DATA in 29,000 cycles (``top_slow_reads``).
+  scheduler's active groups and the job table, and one full block beyond
+  them for groups that turn active later. A group with no job waiting
+  leaves that block as well, because its new job may end up waiting on
+  slow host memory too. Without it, six groups streaming from fast memory
+  held all sixteen slots with one job each when their reads slowed down.
+- The tag unit ages every read in ticks of 256 cycles, which run only
+  while a group is active or a read is in flight, and sets a flag once a
+  read has seen two ticks, 257 to 514 cycles after its AR. While the flag
+  is set, a group with no job waiting may take the last block, unless it
+  was active in the tick interval that ended at or before the slow read's
+  AR. The allocator gathers the active groups of each interval and keeps
+  the last three. Groups that were streaming when host memory slowed down
+  are the ones whose new jobs would wait as long, and a group that turns
+  active after the slowdown is taken to be fast. Taking the active groups
+  at the flag's rise instead would also bar a group that turned active
+  between the slow read's AR and the flag, for as long as the reads stay
+  slow.
 - A group that takes many reads while its peers hold none keeps them
   through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
-  holds 11 reads when host memory slows down, so the one group still
-  streaming gets one read at a time and sends 444 DATA in 29,000 cycles,
-  40 % of the line and more than twice its share, where
-  ``top_slow_reads_half_park2`` asks half the line and fails. Capping reads by the
-  active groups would prevent it, but cost a group of 4 KiB segments its
-  share in ``top_buffer_mix`` at 2 µs of memory latency.
+  holds seven reads when host memory slows down, and the one group still
+  streaming 256-byte segments uses the four reserved reads and sends 778 DATA
+  in 29,000 cycles, 71 % of the line. Capping reads by the active groups
+  would leave more, but cost a group of 4 KiB segments its share in
+  ``top_buffer_mix`` at 2 µs of memory latency.
 - The setup cuts a job's length to its slots. A SEG_LEN write taken up to
   two cycles after the job therefore never lets that job write past its
   slots.

@@ -20,7 +20,7 @@ module sal_dma_read_tags
     input  logic [GROUPS-1:0] read_tags_wanted,   // groups with a job to issue, or taken
     output logic [GROUPS-1:0] tags_issue_room,    // group may take a free tag now
     output logic              tags_slow,          // a read has waited past the memory budget
-    output logic              tags_age_tick,      // the ages step, every 256 cycles with reads in flight
+    output logic              tags_age_tick,      // the ages step, every 256 cycles of activity
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -224,9 +224,10 @@ module sal_dma_read_tags
   // AGE OF THE READS
   // A read that has waited two ticks of 256 cycles is past the 2 us budget of
   // host memory, with its beats and those of fifteen other reads behind it.
-  // The tick only runs while a read is in flight, so an idle block holds
-  // still.
+  // The tick runs only while a group is active or a read is in flight, so an
+  // idle block holds still.
   logic [AGE_TICK_W-1:0] age_tick_q;
+  logic                  age_running;
   logic                  age_step;
   age_t [      TAGS-1:0] tag_age_q;
   logic [      TAGS-1:0] tag_old;
@@ -236,12 +237,13 @@ module sal_dma_read_tags
   ) u_age_tick (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (|tag_valid_q),
+      .en   (age_running),
       .d    (age_tick_q + 1'b1),
       .q    (age_tick_q)
   );
 
-  assign age_step = (&age_tick_q) && (|tag_valid_q);
+  assign age_running = (|tag_valid_q) || (|sched_tags_active);
+  assign age_step = (&age_tick_q) && age_running;
   assign tags_age_tick = age_step;
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_age
