@@ -42,8 +42,9 @@ module tb_sal_dma_source;
   localparam group_t WRAP_GROUP = group_t'(10);
   localparam int unsigned WRAP_STEPS = 1 << EPOCH_W;
   localparam int unsigned LATE_SINGLE_GROUPS[4] = '{7, 8, 5, 14};  // 256, 16, 17, 33 bytes
-  localparam longint unsigned LATE_BOUND_CYCLES = 800;  // from the slow flag, four short jobs and 16 reads one at a time
+  localparam longint unsigned LATE_BOUND_CYCLES = 800;  // from the slow flag, 16 reads one at a time
   localparam group_t EARLY_GROUP = group_t'(9);  // 15-byte segments, one slot
+  localparam group_t MIDWAY_GROUP = group_t'(4);  // 257-byte segments, one slot, two bursts
   localparam int unsigned SLOW_EARLIEST = 257;  // AR to the rise of the slow flag
   localparam int unsigned SLOW_LATEST = 514;
   localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
@@ -1135,13 +1136,35 @@ module tb_sal_dma_source;
   // its AR. The bench follows the flag and checks it against the AR and last
   // beat of every read. The tag is taken a cycle before the AR only while
   // ARs are taken at once, so a case turns the check on only then.
+  // The bench also follows the age ticks and gathers the scheduler's active
+  // groups of each tick interval. A group counts as active before the slow
+  // reads if it was active in the interval that ended at or before the slow
+  // read's AR, which is two intervals back from the tick before the rise.
   bit                slow_watch_on = 1'b0;
   logic              reads_slow_seen = 1'b0;
   longint            slow_rise_age = -1;  // oldest read past its AR when the flag rose
-  logic [GROUPS-1:0] active_at_slow = '0;  // scheduler's active groups in the last cycle before the rise
+  int unsigned       age_ticks = 0;
+  logic [GROUPS-1:0] active_seen = '0;  // since the last tick
+  logic [GROUPS-1:0] active_last = '0;  // in the interval to the last tick
+  logic [GROUPS-1:0] active_early = '0;  // in the interval before
+  logic [GROUPS-1:0] active_earlier = '0;  // two intervals before
+  logic [GROUPS-1:0] active_before_slow = '0;
 
   function automatic logic reads_slow_now();
     return u_dut.g_source.u_read.reads_slow;
+  endfunction
+
+  function automatic logic age_tick_now();
+    return u_dut.g_source.u_read.read_age_tick;
+  endfunction
+
+  function automatic void clear_slow_model();
+    reads_slow_seen = 1'b0;
+    active_seen = '0;
+    active_last = '0;
+    active_early = '0;
+    active_earlier = '0;
+    active_before_slow = '0;
   endfunction
 
   // Cycles since the AR of the oldest read whose tag was held a cycle ago,
@@ -1182,10 +1205,21 @@ module tb_sal_dma_source;
     if (slow && !reads_slow_seen) begin
       slow_rise_age = age;
     end
-    if (!slow) begin
-      active_at_slow = sched_active;
-    end
     reads_slow_seen = slow;
+
+    // Active groups per interval
+    if (!slow) begin
+      active_before_slow = active_earlier;
+    end
+    if (age_tick_now()) begin
+      age_ticks++;
+      active_earlier = active_early;
+      active_early = active_last;
+      active_last = active_seen | sched_active;
+      active_seen = sched_active;
+    end else begin
+      active_seen |= sched_active;
+    end
   endfunction
 
   // TESTBENCH PROCESS
@@ -1209,6 +1243,7 @@ module tb_sal_dma_source;
       release_valid_next = 1'b0;
       job_valid_next = 1'b0;
       sched_active_next = '0;
+      clear_slow_model();
       for (int group = 0; group < GROUPS; group++) begin
         epoch_next[group] = '0;
         generation[group] = 0;
@@ -1997,7 +2032,7 @@ module tb_sal_dma_source;
   // and whose segments are not sent yet. A group with a job waiting on host
   // data needs its block, four slots and the block of every active group
   // that has none. A group with none needs its block and four slots, or only
-  // its block once the reads are slow if it was not active when they turned.
+  // its block once the reads are slow if it was not active before them.
   function automatic int unsigned group_block(int unsigned group);
     return block_slots(SEG_LENS[group]);
   endfunction
@@ -2032,7 +2067,7 @@ module tb_sal_dma_source;
 
   function automatic logic [GROUPS-1:0] room_rule(int unsigned open, logic [GROUPS-1:0] waiting,
                                                   logic [GROUPS-1:0] active, bit slow,
-                                                  logic [GROUPS-1:0] active_at);
+                                                  logic [GROUPS-1:0] active_before);
     logic [GROUPS-1:0] rule;
     int unsigned       reserve;
     int unsigned       need;
@@ -2042,7 +2077,7 @@ module tb_sal_dma_source;
     end
     for (int group = 0; group < GROUPS; group++) begin
       need = group_block(group)
-          + (waiting[group] ? reserve : (slow && !active_at[group]) ? 0 : BLOCK_SLOTS);
+          + (waiting[group] ? reserve : (slow && !active_before[group]) ? 0 : BLOCK_SLOTS);
       rule[group] = open >= need;
     end
     return rule;
@@ -2052,7 +2087,8 @@ module tb_sal_dma_source;
   // the rule for the present slots, jobs, active groups and slow flag
   function automatic void check_room(string what, logic [GROUPS-1:0] expected);
     logic [GROUPS-1:0] rule;
-    rule = room_rule(open_slots(), groups_waiting(), sched_active, reads_slow_seen, active_at_slow);
+    rule = room_rule(open_slots(), groups_waiting(), sched_active, reads_slow_seen,
+                     active_before_slow);
     check(rule == expected, $sformatf(
           "%s: the case expects room %b, the rule gives %b with %0d slots open, reads slow %0d",
           what, expected, rule, open_slots(), reads_slow_seen));
@@ -2416,18 +2452,19 @@ module tb_sal_dma_source;
   endtask
 
   // GROUPS THAT TURN ACTIVE ONCE THE READS ARE SLOW
-  // Two slow groups, the only active ones, take jobs while their room bits
-  // allow. Group 3 takes two 4 KiB jobs, because a third would leave fewer
-  // than four slots beyond the block of group 10, and group 10 then takes
-  // four one-slot jobs, the last with five slots open. Group 3 holds reads
-  // until four tags and one for group 10 are free, and group 10 takes one of
-  // the five. Until the reads turn slow no group may take the last four
-  // slots, and group 9 turns active in that time. Once they are slow, four
-  // one-slot groups and a 4 KiB group turn active. The first job of each is
-  // offered while its room bit is set, and all five are taken, read and
-  // complete within LATE_BOUND_CYCLES of the rise, long before a slow read
-  // returns. Group 9 was active when the reads turned slow, so it never gets
-  // the last block.
+  // Two slow groups and group 9 turn active and stay so for two age ticks,
+  // and group 9 is never offered a job. The slow groups then take jobs while
+  // their room bits allow. Group 3 takes two 4 KiB jobs, because a third
+  // would leave fewer than four slots beyond the blocks of groups 9 and 10,
+  // and group 10 then takes three one-slot jobs, which leaves five slots
+  // open. Group 3 holds reads until four tags and one each for groups 9 and
+  // 10 are free. Until the reads turn slow only a one-slot group without a
+  // job waiting has room, and group 4 turns active in that time. Once they
+  // are slow, a 4 KiB group takes four of the five open slots, and then four
+  // one-slot groups and group 4 take the last slot in turn. All six jobs are
+  // taken, read and complete within LATE_BOUND_CYCLES of the rise, long
+  // before a slow read returns. Group 9 was active before the slow reads, so
+  // it has no room while the 4 KiB job holds its slots.
   function automatic int unsigned reads_open(group_t group);
     return ar_count[group] - rlast_count[group];
   endfunction
@@ -2448,6 +2485,7 @@ module tb_sal_dma_source;
     localparam logic [GROUPS-1:0] EARLY_MASK = GROUPS'(1) << EARLY_GROUP;
     logic            [GROUPS-1:0] slow_mask;
     logic            [GROUPS-1:0] late_mask;
+    logic            [GROUPS-1:0] single_room;
     read_job                      quad_jobs     [$];
     read_job                      single_jobs   [$];
     read_job                      late_jobs     [$];
@@ -2457,10 +2495,13 @@ module tb_sal_dma_source;
     int unsigned                  free_reads;
     int unsigned                  waited;
     int unsigned                  offered;
+    int unsigned                  ticks_mark;
     int unsigned                  room_before_slow;
     int unsigned                  early_room;
+    int unsigned                  quad_wait;
     longint unsigned              first_ar;
     longint unsigned              rise_cycle;
+    longint unsigned              quad_back_cycle;
     longint unsigned              offer_cycle   [$];
     longint unsigned              take_cycle    [$];
     longint unsigned              done_cycle    [$];
@@ -2477,83 +2518,99 @@ module tb_sal_dma_source;
 
     slow_mask = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << SCATTER_GROUP);
     slow_groups = slow_mask;
-    active_set = slow_mask;
     slow_done_mark = done_count[SLOW_GROUP] + done_count[SCATTER_GROUP];
+
+    // Two full intervals with only these groups active
+    active_set = slow_mask | EARLY_MASK;
+    ticks_mark = age_ticks;
+    waited = 0;
+    while (age_ticks < ticks_mark + 2 && waited < 4 * SLOW_LATEST) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(age_ticks >= ticks_mark + 2, $sformatf(
+          "late: %0d age ticks in %0d cycles with three groups active", age_ticks - ticks_mark, waited));
     repeat (4) @(posedge clk);
 
     // Slow jobs while their groups have room
     offer_while_room(SLOW_GROUP, TX_SLOTS, quad_jobs);
     first_ar = burst_ar[SLOW_GROUP].size() != 0 ? burst_ar[SLOW_GROUP][0] : cycle;
-    wait_reads_open(SLOW_GROUP, READS_MAX - READS_RESERVE - 1);
+    wait_reads_open(SLOW_GROUP, READS_MAX - READS_RESERVE - 2);
     check(quad_jobs.size() == 2 && taken_count(quad_jobs) == 2, $sformatf(
           "late: group %0d had room for %0d jobs of four slots (%0d taken), expected 2",
           SLOW_GROUP,
           quad_jobs.size(),
           taken_count(quad_jobs)
           ));
-    check(reads_open(SLOW_GROUP) == READS_MAX - READS_RESERVE - 1, $sformatf(
-          "late: group %0d holds %0d reads beside an active group holding none, expected %0d",
+    check(reads_open(SLOW_GROUP) == READS_MAX - READS_RESERVE - 2, $sformatf(
+          "late: group %0d holds %0d reads beside two active groups holding none, expected %0d",
           SLOW_GROUP,
           reads_open(SLOW_GROUP),
-          READS_MAX - READS_RESERVE - 1
+          READS_MAX - READS_RESERVE - 2
           ));
     offer_while_room(SCATTER_GROUP, TX_SLOTS, single_jobs);
     wait_reads_open(SCATTER_GROUP, 1);
-    check(single_jobs.size() == 4 && taken_count(single_jobs) == 4, $sformatf(
-          "late: group %0d had room for %0d one-slot jobs (%0d taken), expected 4",
+    check(single_jobs.size() == 3 && taken_count(single_jobs) == 3, $sformatf(
+          "late: group %0d had room for %0d one-slot jobs (%0d taken), expected 3",
           SCATTER_GROUP,
           single_jobs.size(),
           taken_count(single_jobs)
           ));
     free_reads = READS_MAX - reads_open(SLOW_GROUP) - reads_open(SCATTER_GROUP);
-    check(reads_open(SCATTER_GROUP) == 1 && free_reads == READS_RESERVE, $sformatf(
+    check(reads_open(SCATTER_GROUP) == 1 && free_reads == READS_RESERVE + 1, $sformatf(
           "late: group %0d holds %0d reads, %0d reads free, expected 1 and %0d",
           SCATTER_GROUP,
           reads_open(SCATTER_GROUP),
           free_reads,
-          READS_RESERVE
+          READS_RESERVE + 1
           ));
 
-    // No room for the last four slots before the reads are slow
-    check(slots_used() == TX_SLOTS - BLOCK_SLOTS, $sformatf(
-          "late: %0d slots in use, expected %0d", slots_used(), TX_SLOTS - BLOCK_SLOTS));
+    // Only one-slot groups without a job waiting have room before the reads are slow
+    single_room = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      single_room[group] = group_block(group) == 1 && !slow_mask[group];
+    end
+    check(slots_used() == TX_SLOTS - BLOCK_SLOTS - 1, $sformatf(
+          "late: %0d slots in use, expected %0d", slots_used(), TX_SLOTS - BLOCK_SLOTS - 1));
     check(!reads_slow_seen && cycle < first_ar + 64'(SLOW_EARLIEST), $sformatf(
-          "late: four slots left %0d cycles after the first slow AR, reads slow %0d",
+          "late: five slots left %0d cycles after the first slow AR, reads slow %0d",
           cycle - first_ar,
           reads_slow_seen
           ));
-    check_room("late, four slots open before the reads turn slow", '0);
-    active_set[EARLY_GROUP] = 1'b1;
+    check_room("late, five slots open before the reads turn slow", single_room);
+    active_set[MIDWAY_GROUP] = 1'b1;
     room_before_slow = 0;
     waited = 0;
     while (!reads_slow_now() && waited < 2 * SLOW_LATEST) begin
       @(posedge clk);
       waited++;
-      room_before_slow += int'(room != '0);
+      room_before_slow += int'((room & ~single_room) != '0);
     end
     check(reads_slow_now(), $sformatf("late: reads not slow %0d cycles after the first AR",
                                       cycle - first_ar));
     check(room_before_slow == 0, $sformatf(
-          "late: room set in %0d cycles with four slots open before the reads turned slow",
+          "late: room for the last four slots in %0d cycles before the reads turned slow",
           room_before_slow));
     rise_cycle = cycle - 1;
     $display("late: reads slow %0d cycles after the first AR, %0d after the oldest AR in flight",
              rise_cycle - first_ar, oldest_read_age());
 
-    // Four one-slot groups and a 4 KiB group turn active
+    // A 4 KiB group, four one-slot groups and group 4 with a job each
     late_mask = '0;
     foreach (LATE_SINGLE_GROUPS[index]) late_mask[LATE_SINGLE_GROUPS[index]] = 1'b1;
     late_mask[QUAD_GROUP] = 1'b1;
     active_set |= late_mask;
+    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
+    next_psn[QUAD_GROUP]++;
+    late_jobs.push_back(quad_job);
     foreach (LATE_SINGLE_GROUPS[index]) begin
       group_t group;
       group = group_t'(LATE_SINGLE_GROUPS[index]);
       late_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
       next_psn[group]++;
     end
-    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
-    next_psn[QUAD_GROUP]++;
-    late_jobs.push_back(quad_job);
+    late_jobs.push_back(directed_job(MIDWAY_GROUP, next_psn[MIDWAY_GROUP], 1'b0));
+    next_psn[MIDWAY_GROUP]++;
     foreach (late_jobs[index]) begin
       late_done_mark[late_jobs[index].group] = done_count[late_jobs[index].group];
       offer_cycle.push_back(0);
@@ -2561,16 +2618,20 @@ module tb_sal_dma_source;
       done_cycle.push_back(0);
     end
     repeat (4) @(posedge clk);
-    check(active_at_slow == (slow_mask | EARLY_MASK), $sformatf(
-          "late: groups %b active before the reads turned slow, expected %b",
-          active_at_slow,
+    check(active_before_slow == (slow_mask | EARLY_MASK), $sformatf(
+          "late: groups %b active before the slow reads, expected %b",
+          active_before_slow,
           slow_mask | EARLY_MASK
           ));
-    check_room("late, four slots open once the reads are slow", ~(slow_mask | EARLY_MASK));
+    check_room("late, five slots open once the reads are slow", ~slow_mask);
 
-    // Each job is offered in turn once its group has room, as the scheduler would
+    // Each job is offered in turn once its group has room, as the scheduler
+    // would. Group 9 is watched from the second cycle after the 4 KiB take
+    // until the 4 KiB reads are back, since the room bit is registered.
     offered = 0;
     early_room = 0;
+    quad_wait = 0;
+    quad_back_cycle = 0;
     do begin
       if (offered < late_jobs.size() && presented == null && directed_jobs.size() == 0
           && room[late_jobs[offered].group]) begin
@@ -2579,7 +2640,11 @@ module tb_sal_dma_source;
         offered++;
       end
       @(posedge clk);
-      early_room += int'(room[EARLY_GROUP]);
+      if (take_cycle[0] != 0 && cycle >= take_cycle[0] + 2 && quad_job.returned < quad_job.bursts) begin
+        quad_wait++;
+        early_room += int'(room[EARLY_GROUP]);
+      end
+      if (quad_job.returned == quad_job.bursts && quad_back_cycle == 0) quad_back_cycle = cycle;
       late_done = 1'b1;
       foreach (late_jobs[index]) begin
         if (late_jobs[index].accepted && take_cycle[index] == 0) take_cycle[index] = cycle;
@@ -2602,17 +2667,21 @@ module tb_sal_dma_source;
             cycle - rise_cycle
             ));
     end
-    check(quad_job.accepted && take_cycle[late_jobs.size()-1] - offer_cycle[late_jobs.size()-1]
-              < SCATTER_TAKE_CYCLES, $sformatf(
+    check(quad_job.accepted && take_cycle[0] - offer_cycle[0] < SCATTER_TAKE_CYCLES, $sformatf(
           "late: 4 KiB job of group %0d taken %0d, %0d cycles after its offer",
           QUAD_GROUP,
           quad_job.accepted,
-          take_cycle[late_jobs.size()-1] - offer_cycle[late_jobs.size()-1]
+          take_cycle[0] - offer_cycle[0]
           ));
-    check(early_room == 0, $sformatf(
-          "late: group %0d, active when the reads turned slow, had room in %0d cycles",
+    check(take_cycle[late_jobs.size()-1] != 0 && take_cycle[late_jobs.size()-1] < quad_back_cycle,
+          $sformatf(
+          "late: group %0d, active after the slow ARs, not taken while the 4 KiB job held its slots",
+          MIDWAY_GROUP));
+    check(quad_wait != 0 && early_room == 0, $sformatf(
+          "late: group %0d, active before the slow reads, had room in %0d of %0d cycles with one slot open",
           EARLY_GROUP,
-          early_room
+          early_room,
+          quad_wait
           ));
     check(done_count[SLOW_GROUP] + done_count[SCATTER_GROUP] == slow_done_mark,
           "late: a slow job retired");
@@ -2622,21 +2691,21 @@ module tb_sal_dma_source;
                take_cycle[index] - rise_cycle, done_cycle[index] - rise_cycle);
     end
 
-    // Back to the four slots
+    // Back to the five slots
     waited = 0;
     while (!(sent_count(late_jobs) == late_jobs.size() && held.size() == 0) && waited < WAIT_CYCLES) begin
       @(posedge clk);
       waited++;
     end
     repeat (8) @(posedge clk);
-    check(sent_count(late_jobs) == late_jobs.size() && slots_used() == TX_SLOTS - BLOCK_SLOTS,
+    check(sent_count(late_jobs) == late_jobs.size() && slots_used() == TX_SLOTS - BLOCK_SLOTS - 1,
           $sformatf(
           "late: %0d of %0d segments sent, %0d slots in use",
           sent_count(late_jobs),
           late_jobs.size(),
           slots_used()
           ));
-    check_room("late, four slots open after the late jobs", ~(slow_mask | EARLY_MASK));
+    check_room("late, five slots open after the late jobs", ~slow_mask);
 
     release_slow_reads();
     active_set = '0;
