@@ -638,7 +638,7 @@ Host DMA:
 - A group that takes many reads while its peers hold none keeps them
   through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
   holds seven reads when host memory slows down, and the one group still
-  streaming 256-byte segments uses the four reserved reads and sends 778 DATA
+  streaming 256-byte segments uses the four reserved reads and sends 780 DATA
   in 29,000 cycles, 71 % of the line. Capping reads by the active groups
   would leave more, but cost a group of 4 KiB segments its share in
   ``top_buffer_mix`` at 2 µs of memory latency.

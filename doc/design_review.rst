@@ -622,7 +622,8 @@ after it.
        ceil(12 / n) for n groups with reads to issue and while more reads
        are free than active groups hold none. A group with a job waiting
        on host data leaves the transmit-buffer block of every active group
-       without one.
+       without one. Both reserves grew for groups that turn active later
+       (E10).
      - ``top_slow_reads``; ``top_slow_reads_half``; ``dma_source_share``;
        ``a_holder_leaves_waiting_tags``
    * - E3
@@ -686,4 +687,23 @@ after it.
      - low
      - An old-run report counts nothing at the aggregator.
      - ``aggr_directed``
+   * - E10
+     - Group 4 takes 12 reads and groups 7 to 10 one each just before host
+       memory slows down to 30,000 cycles for all five, and group 11, idle
+       until then, issues no read for 27,000 cycles after its DOORBELL.
+       Groups 1 and 2 hold all 16 transmit-buffer slots in four jobs whose
+       reads take 4,800 cycles, and a REPAIR and another group's DATA wait
+       9,600 cycles for them.
+     - high
+     - Groups with reads in flight leave four free reads beyond the active
+       groups holding none. Every take of transmit-buffer slots leaves one
+       full block, beyond the blocks of active groups without a job waiting
+       for a group with one, until a host read has waited 257 to 514
+       cycles. Groups that were not active before that read's AR may then
+       take the last block.
+     - ``top_late_reads``, ``top_late_slots``, ``top_slow_reads``;
+       ``dma_source_late``; ``a_holder_leaves_waiting_tags``,
+       ``a_room_follows_slots``, ``a_slow_after_budget``,
+       ``a_slow_when_late``. ``top_late_random`` fails in 11 of its 24
+       rounds (known issue)
 

@@ -64,9 +64,9 @@ Results
 
 Every figure in the tables of this section comes from one synthesis run of
 each build by ``make synth`` on the RTL and constraints of the tree as it
-stands. The figures move with each RTL change. On the RTL before the last
-change, a second run of ``make synth`` gave the same cells, registers,
-slacks and failing endpoints in both builds.
+stands. The figures move with each RTL change. On an earlier RTL, a second
+run of ``make synth`` gave the same cells, registers, slacks and failing
+endpoints in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -75,13 +75,13 @@ slacks and failing endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 119,041
+     - 119,972
      - 175,990
    * - Registers
-     - 16,068
+     - 16,189
      - 29,557
    * - Area (um2)
-     - 3,168,343
+     - 3,179,364
      - 4,690,276
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -93,16 +93,16 @@ slacks and failing endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.061
+     - +0.011
      - +0.050
    * - Worst setup slack, netlist as written (ns)
-     - -1.1168
+     - -1.4850
      - -0.0521
    * - Total negative slack, netlist as written (ns)
-     - -72.0824
+     - -38.7152
      - -0.3268
    * - Failing endpoints, netlist as written
-     - 116
+     - 80
      - 7
 
 We give two slack figures because synthesis leaves part of the timing to the
@@ -117,15 +117,13 @@ run), and no latch.
 Both builds meet 96 MHz in the layout estimate and miss it in the netlist
 as written. In the source the worst 16 endpoints of the netlist as written
 are the room bits of the read path's allocator
-(``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the issued
-count of a host DMA read slot (``u_issued`` in ``sal_dma_read``) through
-the test of which jobs still wait on host data and the sum of the blocks
-the room bits leave to active groups. Most of the others start at the
-group field of a read slot and run through the same-group compare of the
-other slots, into the retirement choice and the slot number written to the
-segment queue (``u_host_dma.g_source.u_read.u_ready_queue``, 64 endpoints),
-or into the issue choice (``u_pick``). Eight run from ``apb_sal_paddr``
-into the statistics counters of the register block, by 0.009 ns. The
+(``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the job that
+the scheduler offers (``u_sched.u_job``) through the group of the take,
+the test of which groups still wait on host data and the sum of the blocks
+the room bits leave to active groups. The other 64 start at the group
+field of a read slot and run through the same-group compare of the other
+slots, into the retirement choice and the slot number written to the
+segment queue (``u_host_dma.g_source.u_read.u_ready_queue``). The
 receiver's seven failing paths run from ``apb_sal_psel`` through the group
 close pulse of the register block into the aggregator's per-group state
 (``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
@@ -164,7 +162,7 @@ that holds them (``registers.tsv`` of each build).
      - 1,591
      - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 4,056
+     - 4,177
      - 2,612
    * - ``u_sched`` (``sal_sched``)
      - 1,320
@@ -179,7 +177,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 16,068
+     - 16,189
      - 29,557
 
 These units hold more than 2,000 flops. The breakdowns were counted on the
@@ -219,12 +217,12 @@ repair engine.
 - ``u_host_dma`` (source): the sixteen job slots of the read path (2,256),
   each with its job (34), its burst setup (60), its row of the age order
   and its group (16 each), its issue and return counts (5 each) and its
-  stale flag. The read tag unit holds 890, with the tag fields, the beat
-  and buffer-write stages, the per-group in-flight, issue and return counts
-  and the registered flags of the read share. The block allocator
-  (``sal_dma_read_alloc``) holds 374, of which 326 are in its slot map
-  (``sal_slot_alloc``), and the rest the group sizes and the room bits for
-  the scheduler. The release-record writer takes 228, the AR skid buffer 99
+  stale flag. The read tag unit holds 931, with the tag fields, the beat
+  and buffer-write stages, the per-group in-flight, issue and return counts,
+  the registered flags of the read share and the read ages. The block
+  allocator (``sal_dma_read_alloc``) holds 454, of which 326 are in its slot
+  map (``sal_slot_alloc``), and the rest the group sizes, the room bits for
+  the scheduler and the active groups of the last age ticks. The release-record writer takes 228, the AR skid buffer 99
   and the segment queue 77.
 - ``u_host_dma`` (receiver): the placement entries with their split address
   sums, the write data path with its W beat queue (875) and the job setup
@@ -300,36 +298,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.1168
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
-   * - -1.0813
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
-   * - -1.0770
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[15]`` (``sal_dma_read_alloc``)
-   * - -1.0727
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
-   * - -1.0700
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
-   * - -1.0610
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
-   * - -1.0598
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
-   * - -1.0439
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+   * - -1.4850
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
-   * - -1.0341
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
-   * - -1.0301
-     - ``u_host_dma.g_source.u_read.g_slot[5].u_issued.q[3]`` (``sal_dma_read``)
+   * - -1.4218
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[10]`` (``sal_dma_read_alloc``)
+   * - -1.4142
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
+   * - -1.3833
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
+   * - -1.3715
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -1.3706
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
+   * - -1.3675
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
+   * - -1.3637
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
+   * - -1.3550
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
+   * - -1.3115
+     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -388,9 +386,9 @@ Notes
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
-  ``apb_sal_pwrite`` into the CONFIRM queue's entries in the repair engine
-  (``u_repair.u_ctl.u_entry``), and more paths into the same entries follow
-  from +0.059 ns. In the receiver's estimate the path with the least slack
+  the issued count of a read slot into the allocator's room bits, and paths
+  from ``apb_sal_pstrb`` into the CONFIRM queue's entries in the repair
+  engine (``u_repair.u_ctl.u_entry``) follow from +0.020 ns. In the receiver's estimate the path with the least slack
   runs from the child event waiting in the aggregator's address stage
   (``u_aggr.u_table.u_address.u_s2_event``) through its old-run test into
   the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``).
@@ -449,8 +447,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 43
-     - 46
+     - 52
+     - 60
    * - Compare points
      - 2,853
      - 4,687
@@ -461,7 +459,7 @@ Both builds are proved whole.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 16,068
+     - 16,189
      - 29,557
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
@@ -492,10 +490,10 @@ keeps every flop.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 3
-     - 4
+     - 5
+     - 5
    * - Compare points
-     - 51,057
+     - 51,420
      - 93,358
    * - Of which outputs of the top
      - 461
@@ -504,10 +502,10 @@ keeps every flop.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 48,204
+     - 48,567
      - 88,671
    * - Flops paired
-     - 16,038 of 16,068
+     - 16,159 of 16,189
      - 29,557 of 29,557
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
@@ -517,7 +515,7 @@ same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
 it. On this tree both ended as not equivalent, as required, the
-synthesized one after 592 s and the routed one after 5 s.
+synthesized one after 195 s and the routed one after 3 s.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -638,7 +636,7 @@ Results
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above, each
-on six cores beside a CI run on the other two, so the run times are not
+on four cores beside test runs on the others, so the run times are not
 those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
@@ -653,43 +651,43 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.166
+     - +1.303
      - +1.125
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.152
+     - +0.136
      - +0.108
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +3.11
+     - +2.91
      - +3.88
    * - Die (um)
-     - 2,434.8 x 2,434.8
+     - 2,438.9 x 2,438.9
      - 3,098.2 x 3,098.2
    * - Die area (um2)
-     - 5,928,060
+     - 5,948,380
      - 9,599,120
    * - Core area (um2)
-     - 5,749,350
+     - 5,768,790
      - 9,377,930
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.4 %
+     - 58.0 %
      - 52.0 %
    * - Standard-cell share of the core outside the macros
-     - 43.3 %
+     - 44.1 %
      - 39.7 %
    * - Standard cells after layout, fillers left out
-     - 134,943
+     - 136,634
      - 201,583
    * - Flops after layout
-     - 16,038
+     - 16,159
      - 29,557
    * - Macros
      - 8
@@ -701,21 +699,21 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 79.2
+     - 99.6
      - 138
    * - Power estimate, fast corner (mW)
-     - 122
+     - 155
      - 213
    * - Run time of the flow (s)
-     - 87
-     - 123
+     - 95
+     - 159
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
 RTL. In both builds the setup paths with the least slack start at APB
 inputs, which arrive 3.125 ns into the cycle. In the source the worst path
-runs from ``paddr`` into the address decode of the register block
-(``u_regs.u_decode``), and the next from +1.185 ns. In the receiver the
+runs from ``paddr`` into the read data register of the register block
+(``u_regs.u_read_data``), and the next from +1.308 ns. In the receiver the
 worst path runs from ``pwdata`` into the error flag of a placement entry
 of the host DMA (``u_host_dma.g_receiver.u_place.g_entry[2].u_error``), and
 the next from +1.131 ns. The least hold slack of both
@@ -787,13 +785,14 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The router repaired antenna violations with diodes (23 in global
-  routing and 10 after detailed routing in the source, 80 in global
-  routing in the receiver), and none was left after detailed routing.
-- The global route's congestion report lists 12 gcell edges in the source
-  and 17 in the receiver over their capacity, by one or two tracks each,
-  and detailed routing left no DRC violation in either build.
-- The macro placement step took 23 s in the source and 26 s in the
+- The router repaired antenna violations with diodes (30 in global
+  routing and 2 after detailed routing in the source, 71 in global routing
+  and 1 after detailed routing in the receiver), and none was left after
+  detailed routing.
+- The global route reported a few gcell edges over their capacity by one
+  track each in both builds, and detailed routing left no DRC violation in
+  either build.
+- The macro placement step took 8 s in the source and 35 s in the
   receiver.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.

@@ -477,7 +477,7 @@ The test column names the unit tests that hit the point in the last run.
    * - ``c_block_left_by_waiting_jobs``
      - dma
      - A four-slot job takes the block that jobs waiting on host memory left free
-     - E2
+     - E10
      - ``dma_source``, ``dma_source_late``
    * - ``c_room_clear_with_slots_free``
      - dma

@@ -37,7 +37,7 @@ endtask
 // line while they wait: its share, a sixth, as the six groups have equal
 // SHARE, or half the line with half_line set. With PARK_LIMIT 2 the jobs of
 // the five waiting groups could hold all 16 transmit-buffer slots but for the
-// block they must leave to a group with no job waiting on host data; with
+// slots they must leave to groups with no job waiting on host data; with
 // PARK_LIMIT 1 they hold eight.
 //
 // In the second part eight groups of 1 KiB segments hold what reads they can

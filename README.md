@@ -175,17 +175,17 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 119,041 | 175,990 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,168,343, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.061 ns | +0.050 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -1.117 ns on 116 endpoints | -0.052 ns on 7 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.166 ns | +1.125 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.152 ns | +0.108 ns | `make layout` |
+| cells | 119,972 | 175,990 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,179,364, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.011 ns | +0.050 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -1.485 ns on 80 endpoints | -0.052 ns on 7 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.303 ns | +1.125 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.136 ns | +0.108 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,434.8 x 2,434.8 µm, 57.4 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
-| power estimate, vectorless, slow corner | 79.2 mW | 138 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 43 s | yes, 4,687 compare points, 46 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,057 compare points, 3 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 4 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,438.9 x 2,438.9 µm, 58.0 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
+| power estimate, vectorless, slow corner | 99.6 mW | 138 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 52 s | yes, 4,687 compare points, 60 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,420 compare points, 5 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 5 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,189 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -279,10 +279,10 @@ compilation.
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
 - In the netlist as written, synthesis misses 96 MHz in both builds: by
-  1.117 ns on 116 endpoints of the source, from the issued count of a host
-  DMA read slot into the read path's room bits, and from the group field of
+  1.485 ns on 80 endpoints of the source, from the job offered by the
+  scheduler into the read path's room bits, and from the group field of
   a read slot through the other slots' same-group compare into the
-  retirement and issue choices, and by 0.052 ns on 7 endpoints of the
+  retirement choice, and by 0.052 ns on 7 endpoints of the
   receiver, from the APB select input through the group close pulse into
   the aggregator's per-group state. Both builds meet the clock in the layout
   estimate and after place and route (see Measured results), but these
@@ -295,21 +295,28 @@ compilation.
   128-byte segments 3 of 400, which the repairs then recover (review row
   B5). Each short segment
   holds a whole 1 KiB slot, so taking any free slots did not change this.
-- Slow host memory still limits what other groups get. A group that took
-  many reads while its peers held none keeps them through a slow wait: in
-  `top_slow_reads` a group of 4 KiB segments holds 11 reads when host memory
-  slows down to 30,000 cycles, so the one group still streaming 256-byte
-  segments gets one read at a time and sends 444 DATA in 29,000 cycles, 40 %
-  of the line and more than its share of a sixth. `top_slow_reads_half_park2`
-  asks half the line in the same case and fails (a known issue of
-  `make test`); with PARK_LIMIT 1 the group of 4 KiB segments holds 3 reads
-  and the streaming group sends 766 DATA, 70 % of the line
-  (`top_slow_reads_half`). Capping reads by the active
-  groups would prevent it, but cost a group of 4 KiB segments its share in
-  `top_buffer_mix` at 2 µs of memory latency. A group that becomes active
-  while every read is held waits for one to return, and one whose segment
-  needs more slots than the waiting jobs leave is passed over until they
-  return.
+- Reads that a group took while its peers held none stay with it through a
+  slow wait, and groups that turn active meanwhile share the four reads and
+  the block of transmit-buffer slots that waiting groups leave. In
+  `top_slow_reads` a group of 4 KiB segments holds 7 reads when host memory
+  slows down to 30,000 cycles, and the one group still streaming 256-byte
+  segments sends 780 DATA in 29,000 cycles, 71 % of the line
+  (`make test TESTS=top_slow_reads`). Late groups whose own reads are slow
+  can still take the whole reserve (four reads, four slots), and a group
+  that turns active after them waits for a read to return. A group that
+  turns active within 512 cycles of the slow reads' issue waits for the
+  slow-read flag before it may take the last block.
+- `top_late_random` fails and is a known issue of `make test`. It draws
+  24 rounds of one to eight groups whose reads turn slow and one to four
+  idle groups that turn active after them, and asks each late group's first
+  frame within a bound of buffer drain, share order and fast fetches. With
+  the default seed 12 late groups of 61 in 11 rounds miss it. In about half
+  of them a late group with a larger block (three or four slots) is passed
+  over for room while smaller late groups take the slots as they free up,
+  so it waits until the slow reads return. In the others the slow groups
+  were given their segments as host memory slowed down, so they count as
+  groups that turned active after it, and their first jobs take the last
+  block and hold it.
 - The tracker paces the LOST records of a sweep by the done events it
   takes, since a job counts as outstanding until its done event leaves the
   done queue. A sweep writes about one record every five cycles, where the

@@ -441,3 +441,60 @@ and E7): the own NACK waited in the frame transmitter or the aggregator's
 queue rather than in the tracker's, and the quick reopen did not meet the
 cycles between the enable's fall and the tracker's epoch step. The tracker
 cases `tracker_nack_wrap` and `tracker_reopen` show both faults.
+
+## F24. A group that turns active while others wait on slow host memory finds every read or slot held (`top_late_reads`, `top_late_slots`, `top_slow_reads`, settled)
+
+- Stimulus: `top_late_reads` has group 4 (4 KiB segments) and groups 7 to 10
+  (256 bytes) streaming with PARK_LIMIT 2 until their reads slow to 30,000
+  cycles, while group 11 is enabled with nothing posted. Group 11 posts
+  2,000 cycles later. In a second part four idle groups start together
+  beside eight slow groups of 1 KiB segments. `top_late_slots` has groups 1
+  and 2 post four 4 KiB segments each with reads answered after 4,800
+  cycles, then group 6 post four 256-byte segments and a NACK ask for group
+  5's PSN 1, and later an idle group post a 4 KiB segment beside two other
+  slow groups. `top_slow_reads` enables group 11 beside eight slow groups.
+- Expected: a context waiting on host memory yields its slots, so repairs,
+  confirms and new data never block one another (requirements). The late
+  groups' first DATA and the REPAIR leave within a few hundred cycles, and
+  group 11 keeps at least its share of the line.
+- Seen on the previous RTL: at group 11's DOORBELL all 16 reads were held
+  (12 by group 4, one by each of groups 7 to 10), and group 11 sent no DATA
+  in the next 26,000 cycles. The four idle groups of the second part found
+  16 reads held and sent nothing in 3,000 cycles. In `top_late_slots` the
+  REPAIR left 9,701 cycles after the NACK, group 6's last DATA 9,806 cycles
+  after its DOORBELL and the idle group's first DATA 10,224 cycles after
+  its DOORBELL, all behind the slow reads. `top_slow_reads` enabled group
+  11 with 16 reads held, and it sent no DATA within 1,000 cycles.
+
+Outcome: groups with reads in flight leave four free reads beyond the
+active groups holding none, and every take of transmit-buffer slots leaves
+one full block until a host read has waited past the memory budget, when
+groups that were not active before that read's AR may take it (review row
+E10). All three pass. Group 11's first DATA of `top_late_reads` leaves 66
+cycles after its DOORBELL and it sends 71 % of the line. The REPAIR of
+`top_late_slots` leaves 95 cycles after the NACK and group 6's last DATA
+194 cycles after its DOORBELL. `top_slow_reads_half_park2` passes as well,
+with 71 % of the line.
+
+## F25. Late groups still wait in a randomized mix of slow and idle groups (`top_late_random`, open)
+
+- Stimulus: 24 rounds, each with a random PARK_LIMIT, one to eight groups
+  of random segment lengths whose reads turn slow (30,000 cycles) as their
+  segments are posted, some with a repair pending, and then one to four
+  idle groups that turn active on a DOORBELL or a NACK.
+- Expected: each late group's first frame, and every later gap, within a
+  bound of buffer drain, share order and fast fetches, long before the
+  first slow read returns (requirements: repairs, confirms and new data
+  never block one another).
+- Seen on the RTL before both reserves: 51 of 61 late groups waited for
+  the slow reads. With the first form of the slot reserve, which every
+  group's first job could take, 14 of 61 in 11 rounds, six groups holding
+  all sixteen slots with one job each in one round. On the current RTL, 12
+  of 61 in 11 rounds. A late group with a block of three or four slots is
+  passed over for room while its smaller late peers take the slots as they
+  free up, or slow groups that were given their segments as host memory
+  slowed down count as groups that turned active after the slowdown and
+  take the last block.
+
+Outcome: open, listed in `dv/known_issues.list` and the README's known
+issues.
