@@ -575,13 +575,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 1.22 s
-     - 1.73 s
+     - 0.61 s
+     - 0.70 s
    * - ``top_stream`` on both netlists
-     - passes, 102,189 checks and 1,908 capture checks
+     - passes, 102,187 checks and 1,908 capture checks
      - same run
-   * - ``top_stream`` run time, compilation included, beside a CI run
-     - 160 s, 178 CPU-seconds in user mode
+   * - ``top_stream`` run time, compilation included, beside other runs
+     - 193 s, 213 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's

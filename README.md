@@ -187,7 +187,7 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 52 s | yes, 4,687 compare points, 60 s | `make eqcheck` |
 | routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,420 compare points, 5 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 5 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
-| `top_stream` on both synthesized netlists, started from unknown state | passes, 102,189 checks | | `make gls` |
+| `top_stream` on both synthesized netlists, started from unknown state | passes, 102,187 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
 | new-data goodput, one group to 8 receivers with 1 % loss each, 592 full segments, steady state over the middle 512 in 16 stretches, 1 µs hops (target at least 88 % of the line's payload rate) | 92.6 % in steady state, 95 % lower bound 90.8 %, 92.1 % first DATA to last completion | | `make test TESTS=top_goodput` |
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.005 (186 repairs for 185 PSNs), 95 % upper bound 1.015 | | `make test TESTS=top_repair_loss` |
