@@ -188,9 +188,9 @@ module sal_dma_read_checker
   assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
 
   // SLOW READS
-  // The flag rises once a read has waited 256 to 512 cycles, and only then.
-  localparam int unsigned SLOW_EARLIEST = 256;
-  localparam int unsigned SLOW_LATEST = 514;
+  // The flag rises once a read has waited 512 to 768 cycles, and only then.
+  localparam int unsigned SLOW_EARLIEST = 512;
+  localparam int unsigned SLOW_LATEST = 770;
 
   int unsigned tag_age[READS_MAX];
   int unsigned oldest_read;
@@ -310,7 +310,7 @@ module sal_dma_read_checker
   int                room_reserve;
   logic [GROUPS-1:0] active_at_slow;  // active groups of the tick interval ended at or before the slow read's AR
   logic [GROUPS-1:0] active_seen;
-  logic [GROUPS-1:0] active_ticks[3];
+  logic [GROUPS-1:0] active_ticks[4];
   logic [GROUPS-1:0] room_expected;
   logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
@@ -352,8 +352,8 @@ module sal_dma_read_checker
       active_at_slow <= '0;
     end else begin
       active_seen <= age_tick ? sched_active : (active_seen | sched_active);
-      if (age_tick) active_ticks <= '{active_seen | sched_active, active_ticks[0], active_ticks[1]};
-      if (!reads_slow) active_at_slow <= active_ticks[2];
+      if (age_tick) active_ticks <= '{active_seen | sched_active, active_ticks[0], active_ticks[1], active_ticks[2]};
+      if (!reads_slow) active_at_slow <= active_ticks[3];
     end
   end
 

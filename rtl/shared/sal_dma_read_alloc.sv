@@ -120,6 +120,7 @@ module sal_dma_read_alloc
   logic        [    GROUPS-1:0]                  active_tick_q;  // in the interval to the last tick
   logic        [    GROUPS-1:0]                  active_early_q;  // in the interval before
   logic        [    GROUPS-1:0]                  active_earlier_q;  // two intervals before
+  logic        [    GROUPS-1:0]                  active_earliest_q;  // three intervals before
   logic        [    GROUPS-1:0]                  active_before_slow_q;
 
   always_comb begin
@@ -158,8 +159,8 @@ module sal_dma_read_alloc
   // ACTIVE BEFORE THE SLOW READS
   // A group counts as active in an interval if it was active in any cycle of
   // it, since a streaming group can be idle for a few cycles between jobs. A
-  // read turns slow the second cycle after the second tick of its age, so in
-  // the cycle before, the third interval back ended at or before its AR.
+  // read turns slow the second cycle after the third tick of its age, so in
+  // the cycle before, the fourth interval back ended at or before its AR.
   sal_reg #(
       .WIDTH(GROUPS)
   ) u_active_seen (
@@ -171,13 +172,13 @@ module sal_dma_read_alloc
   );
 
   sal_reg #(
-      .WIDTH(3 * GROUPS)
+      .WIDTH(4 * GROUPS)
   ) u_active_ticks (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (age_tick),
-      .d    ({active_seen_q | group_active, active_tick_q, active_early_q}),
-      .q    ({active_tick_q, active_early_q, active_earlier_q})
+      .d    ({active_seen_q | group_active, active_tick_q, active_early_q, active_earlier_q}),
+      .q    ({active_tick_q, active_early_q, active_earlier_q, active_earliest_q})
   );
 
   sal_reg #(
@@ -185,8 +186,8 @@ module sal_dma_read_alloc
   ) u_active_before_slow (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (!reads_slow && (active_earlier_q != active_before_slow_q)),
-      .d    (active_earlier_q),
+      .en   (!reads_slow && (active_earliest_q != active_before_slow_q)),
+      .d    (active_earliest_q),
       .q    (active_before_slow_q)
   );
 

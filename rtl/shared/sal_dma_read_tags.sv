@@ -59,7 +59,7 @@ module sal_dma_read_tags
   localparam int unsigned SPARE_W = $clog2(GROUPS + READS_RESERVE + 2);
   localparam int unsigned AGE_TICK_W = 8;  // ticks of 256 cycles, 2.7 us
   localparam int unsigned AGE_W = 2;
-  localparam int unsigned AGE_SLOW = 2;  // two ticks, 2.7 to 5.3 us after the AR
+  localparam int unsigned AGE_SLOW = 3;  // three ticks, 5.3 to 8 us after the AR
 
   typedef logic [BURST_W-1:0] burst_t;
   typedef logic [BEAT_W-1:0] beat_t;
@@ -222,8 +222,9 @@ module sal_dma_read_tags
   assign tags_issue_room = group_idle | (below_cap_q & {GROUPS{holder_take_ok}});
 
   // AGE OF THE READS
-  // A read that has waited two ticks of 256 cycles is past the 2 us budget of
-  // host memory, with its beats and those of fifteen other reads behind it.
+  // A read that has waited three ticks of 256 cycles is past the 2 us budget
+  // of host memory even with the 256 beats of sixteen reads queued ahead of
+  // its last beat. After two ticks it need not be.
   // The tick runs only while a group is active or a read is in flight, so an
   // idle block holds still.
   logic [AGE_TICK_W-1:0] age_tick_q;

@@ -45,8 +45,8 @@ module tb_sal_dma_source;
   localparam longint unsigned LATE_BOUND_CYCLES = 800;  // from the slow flag, 16 reads one at a time
   localparam group_t EARLY_GROUP = group_t'(9);  // 15-byte segments, one slot
   localparam group_t MIDWAY_GROUP = group_t'(4);  // 257-byte segments, one slot, two bursts
-  localparam int unsigned SLOW_EARLIEST = 257;  // AR to the rise of the slow flag
-  localparam int unsigned SLOW_LATEST = 514;
+  localparam int unsigned SLOW_EARLIEST = 513;  // AR to the rise of the slow flag
+  localparam int unsigned SLOW_LATEST = 770;
   localparam int unsigned DEPTH_LATENCY = 192;  // 2 us at 96 MHz
   localparam int unsigned WAIT_CYCLES = 2000;
 
@@ -1132,14 +1132,14 @@ module tb_sal_dma_source;
   endfunction
 
   // SLOW READS
-  // The DUT's flag is set while a read is in flight 257 to 514 cycles past
+  // The DUT's flag is set while a read is in flight 513 to 770 cycles past
   // its AR. The bench follows the flag and checks it against the AR and last
   // beat of every read. The tag is taken a cycle before the AR only while
   // ARs are taken at once, so a case turns the check on only then.
   // The bench also follows the age ticks and gathers the scheduler's active
   // groups of each tick interval. A group counts as active before the slow
   // reads if it was active in the interval that ended at or before the slow
-  // read's AR, which is two intervals back from the tick before the rise.
+  // read's AR, which is three intervals back from the tick before the rise.
   bit                slow_watch_on = 1'b0;
   logic              reads_slow_seen = 1'b0;
   longint            slow_rise_age = -1;  // oldest read past its AR when the flag rose
@@ -1148,6 +1148,7 @@ module tb_sal_dma_source;
   logic [GROUPS-1:0] active_last = '0;  // in the interval to the last tick
   logic [GROUPS-1:0] active_early = '0;  // in the interval before
   logic [GROUPS-1:0] active_earlier = '0;  // two intervals before
+  logic [GROUPS-1:0] active_earliest = '0;  // three intervals before
   logic [GROUPS-1:0] active_before_slow = '0;
 
   function automatic logic reads_slow_now();
@@ -1164,6 +1165,7 @@ module tb_sal_dma_source;
     active_last = '0;
     active_early = '0;
     active_earlier = '0;
+    active_earliest = '0;
     active_before_slow = '0;
   endfunction
 
@@ -1209,10 +1211,11 @@ module tb_sal_dma_source;
 
     // Active groups per interval
     if (!slow) begin
-      active_before_slow = active_earlier;
+      active_before_slow = active_earliest;
     end
     if (age_tick_now()) begin
       age_ticks++;
+      active_earliest = active_earlier;
       active_earlier = active_early;
       active_early = active_last;
       active_last = active_seen | sched_active;
