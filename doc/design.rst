@@ -625,16 +625,18 @@ Host DMA:
   held all sixteen slots with one job each when their reads slowed down.
 - The tag unit ages every read in ticks of 256 cycles, which run only
   while a group is active or a read is in flight, and sets a flag once a
-  read has seen two ticks, 257 to 514 cycles after its AR. While the flag
-  is set, a group with no job waiting may take the last block, unless it
-  was active in the tick interval that ended at or before the slow read's
-  AR. The allocator gathers the active groups of each interval and keeps
-  the last three. Groups that were streaming when host memory slowed down
-  are the ones whose new jobs would wait as long, and a group that turns
-  active after the slowdown is taken to be fast. Taking the active groups
-  at the flag's rise instead would also bar a group that turned active
-  between the slow read's AR and the flag, for as long as the reads stay
-  slow.
+  read has seen three ticks, 513 to 770 cycles after its AR. After two
+  ticks a read at the 2 µs budget could still be waiting behind the beats
+  of fifteen others, and a flag raised in fast operation would let new jobs
+  take the last block. While the flag is set, a group with no job waiting
+  may take the last block, unless it was active in the tick interval that
+  ended at or before the slow read's AR. The allocator gathers the active
+  groups of each interval and keeps the last four. Groups that were
+  streaming when host memory slowed down are the ones whose new jobs would
+  wait as long, and a group that turns active after the slowdown is taken
+  to be fast. Taking the active groups at the flag's rise instead would
+  also bar a group that turned active between the slow read's AR and the
+  flag, for as long as the reads stay slow.
 - A group that takes many reads while its peers hold none keeps them
   through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
   holds seven reads when host memory slows down, and the one group still

@@ -698,12 +698,12 @@ after it.
      - Groups with reads in flight leave four free reads beyond the active
        groups holding none. Every take of transmit-buffer slots leaves one
        full block, beyond the blocks of active groups without a job waiting
-       for a group with one, until a host read has waited 257 to 514
+       for a group with one, until a host read has waited 513 to 770
        cycles. Groups that were not active before that read's AR may then
        take the last block.
      - ``top_late_reads``, ``top_late_slots``, ``top_slow_reads``;
        ``dma_source_late``; ``a_holder_leaves_waiting_tags``,
        ``a_room_follows_slots``, ``a_slow_after_budget``,
-       ``a_slow_when_late``. ``top_late_random`` fails in 11 of its 24
+       ``a_slow_when_late``. ``top_late_random`` fails in 12 of its 24
        rounds (known issue)
 

@@ -307,15 +307,15 @@ Source
   have left. A group with a job still waiting on host data must also leave
   the block of every active group that has no such job, and four slots
   beyond them. A group with no such job leaves the four slots too, until a
-  host read has been in flight for 256 to 512 cycles, past the 2 µs budget
-  of host memory. While such a read is in flight, a group that was not
+  host read has been in flight for 513 to 770 cycles. That is past the 2 µs
+  budget of host memory even with the beats of sixteen reads queued ahead
+  of its last one. While such a read is in flight, a group that was not
   active in the last 256-cycle interval ending at or before the read's
   issue may take the last four slots (intervals count only cycles in which
-  a group is active or a read is in flight). A group that
-  becomes active while others wait on slow host memory therefore finds a
-  full block free, or held only by frames on their way to the MAC, within
-  512 cycles of the slow reads' issue, unless another such group took it
-  first. A group passed over for room keeps its share credit, and the
+  a group is active or a read is in flight). A group that becomes active
+  while others wait on slow host memory therefore finds a full block free,
+  or held only by frames on their way to the MAC, within 770 cycles of the
+  slow reads' issue, unless another such group took it first. A group passed over for room keeps its share credit, and the
   winner's job waits only for frames to leave, never for a host read.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two

@@ -304,19 +304,21 @@ compilation.
   (`make test TESTS=top_slow_reads`). Late groups whose own reads are slow
   can still take the whole reserve (four reads, four slots), and a group
   that turns active after them waits for a read to return. A group that
-  turns active within 512 cycles of the slow reads' issue waits for the
+  turns active within 770 cycles of the slow reads' issue waits for the
   slow-read flag before it may take the last block.
 - `top_late_random` fails and is a known issue of `make test`. It draws
   24 rounds of one to eight groups whose reads turn slow and one to four
   idle groups that turn active after them, and asks each late group's first
   frame within a bound of buffer drain, share order and fast fetches. With
-  the default seed 12 late groups of 61 in 11 rounds miss it. In about half
+  the default seed 13 late groups of 61 in 12 rounds miss it. In about half
   of them a late group with a larger block (three or four slots) is passed
   over for room while smaller late groups take the slots as they free up,
-  so it waits until the slow reads return. In the others the slow groups
-  were given their segments as host memory slowed down, so they count as
-  groups that turned active after it, and their first jobs take the last
-  block and hold it.
+  so it waits until the slow reads return. In the others the 256-cycle
+  intervals misjudge which groups turned active after the slowdown: slow
+  groups that started streaming only a few hundred cycles before it count
+  as late, and their first jobs take the last block and hold it, while a
+  late group that sent its own segments shortly before counts as early and
+  may not take it.
 - The tracker paces the LOST records of a sweep by the done events it
   takes, since a job counts as outstanding until its done event leaves the
   done queue. A sweep writes about one record every five cycles, where the

@@ -479,9 +479,9 @@ with 71 % of the line.
 ## F25. Late groups still wait in a randomized mix of slow and idle groups (`top_late_random`, open)
 
 - Stimulus: 24 rounds, each with a random PARK_LIMIT, one to eight groups
-  of random segment lengths whose reads turn slow (30,000 cycles) as their
-  segments are posted, some with a repair pending, and then one to four
-  idle groups that turn active on a DOORBELL or a NACK.
+  of random segment lengths that stream from fast host memory until their
+  reads turn slow (30,000 cycles), some with a repair pending, and then one
+  to four idle groups that turn active on a DOORBELL or a NACK.
 - Expected: each late group's first frame, and every later gap, within a
   bound of buffer drain, share order and fast fetches, long before the
   first slow read returns (requirements: repairs, confirms and new data
@@ -489,12 +489,13 @@ with 71 % of the line.
 - Seen on the RTL before both reserves: 51 of 61 late groups waited for
   the slow reads. With the first form of the slot reserve, which every
   group's first job could take, 14 of 61 in 11 rounds, six groups holding
-  all sixteen slots with one job each in one round. On the current RTL, 12
-  of 61 in 11 rounds. A late group with a block of three or four slots is
+  all sixteen slots with one job each in one round. On the current RTL, 13
+  of 61 in 12 rounds. A late group with a block of three or four slots is
   passed over for room while its smaller late peers take the slots as they
-  free up, or slow groups that were given their segments as host memory
-  slowed down count as groups that turned active after the slowdown and
-  take the last block.
+  free up. Or the 256-cycle intervals misjudge which groups turned active
+  after the slowdown: slow groups that started streaming only a few
+  hundred cycles before it count as late and take the last block, and a
+  late group that sent its own segments shortly before counts as early.
 
 Outcome: open, listed in `dv/known_issues.list` and the README's known
 issues.
