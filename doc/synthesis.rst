@@ -75,13 +75,13 @@ endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 119,972
+     - 119,988
      - 175,990
    * - Registers
-     - 16,189
+     - 16,205
      - 29,557
    * - Area (um2)
-     - 3,179,364
+     - 3,181,050
      - 4,690,276
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -93,16 +93,16 @@ endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.011
+     - +0.065
      - +0.050
    * - Worst setup slack, netlist as written (ns)
-     - -1.4850
+     - -1.3061
      - -0.0521
    * - Total negative slack, netlist as written (ns)
-     - -38.7152
+     - -32.8945
      - -0.3268
    * - Failing endpoints, netlist as written
-     - 80
+     - 94
      - 7
 
 We give two slack figures because synthesis leaves part of the timing to the
@@ -120,10 +120,12 @@ are the room bits of the read path's allocator
 (``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the job that
 the scheduler offers (``u_sched.u_job``) through the group of the take,
 the test of which groups still wait on host data and the sum of the blocks
-the room bits leave to active groups. The other 64 start at the group
-field of a read slot and run through the same-group compare of the other
-slots, into the retirement choice and the slot number written to the
-segment queue (``u_host_dma.g_source.u_read.u_ready_queue``). The
+the room bits leave to active groups. The next 64 start at the group field
+of a read slot and run through the same-group compare of the other slots,
+into the retirement choice and the slot number written to the segment
+queue (``u_host_dma.g_source.u_read.u_ready_queue``). The last 14 run from
+the offered job into the registered flags of the read share
+(``u_tags.u_share``). The
 receiver's seven failing paths run from ``apb_sal_psel`` through the group
 close pulse of the register block into the aggregator's per-group state
 (``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
@@ -162,7 +164,7 @@ that holds them (``registers.tsv`` of each build).
      - 1,591
      - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 4,177
+     - 4,193
      - 2,612
    * - ``u_sched`` (``sal_sched``)
      - 1,320
@@ -177,7 +179,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 16,189
+     - 16,205
      - 29,557
 
 These units hold more than 2,000 flops. The breakdowns were counted on the
@@ -220,7 +222,7 @@ repair engine.
   stale flag. The read tag unit holds 931, with the tag fields, the beat
   and buffer-write stages, the per-group in-flight, issue and return counts,
   the registered flags of the read share and the read ages. The block
-  allocator (``sal_dma_read_alloc``) holds 454, of which 326 are in its slot
+  allocator (``sal_dma_read_alloc``) holds 470, of which 326 are in its slot
   map (``sal_slot_alloc``), and the rest the group sizes, the room bits for
   the scheduler and the active groups of the last age ticks. The release-record writer takes 228, the AR skid buffer 99
   and the segment queue 77.
@@ -298,36 +300,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.4850
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
-   * - -1.4218
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[10]`` (``sal_dma_read_alloc``)
-   * - -1.4142
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+   * - -1.3061
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
-   * - -1.3833
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
-   * - -1.3715
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
-   * - -1.3706
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
-   * - -1.3675
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
-   * - -1.3637
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
-   * - -1.3550
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
-   * - -1.3115
-     - ``u_sched.u_job.q[32]`` (``sal_sched``)
+   * - -1.2924
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
+   * - -1.2174
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
+   * - -1.2094
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -1.2009
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[9]`` (``sal_dma_read_alloc``)
+   * - -1.1998
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[15]`` (``sal_dma_read_alloc``)
+   * - -1.1808
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[10]`` (``sal_dma_read_alloc``)
+   * - -1.1484
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
+   * - -1.1430
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
+   * - -1.1271
+     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -386,9 +388,9 @@ Notes
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
-  the issued count of a read slot into the allocator's room bits, and paths
-  from ``apb_sal_pstrb`` into the CONFIRM queue's entries in the repair
-  engine (``u_repair.u_ctl.u_entry``) follow from +0.020 ns. In the receiver's estimate the path with the least slack
+  the scheduler's offered job into the allocator's room bits, and paths
+  from ``apb_sal_psel`` into the CONFIRM queue's entries in the repair
+  engine (``u_repair.u_ctl.u_entry``) follow from +0.073 ns. In the receiver's estimate the path with the least slack
   runs from the child event waiting in the aggregator's address stage
   (``u_aggr.u_table.u_address.u_s2_event``) through its old-run test into
   the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``).
@@ -447,8 +449,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 52
-     - 60
+     - 48
+     - 48
    * - Compare points
      - 2,853
      - 4,687
@@ -459,7 +461,7 @@ Both builds are proved whole.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 16,189
+     - 16,205
      - 29,557
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
@@ -490,10 +492,10 @@ keeps every flop.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 5
-     - 5
+     - 3
+     - 4
    * - Compare points
-     - 51,420
+     - 51,468
      - 93,358
    * - Of which outputs of the top
      - 461
@@ -502,10 +504,10 @@ keeps every flop.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 48,567
+     - 48,615
      - 88,671
    * - Flops paired
-     - 16,159 of 16,189
+     - 16,175 of 16,205
      - 29,557 of 29,557
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
@@ -636,7 +638,7 @@ Results
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above, each
-on four cores beside test runs on the others, so the run times are not
+on three cores beside test runs on the others, so the run times are not
 those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
@@ -651,43 +653,43 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +1.303
+     - +0.609
      - +1.125
    * - Total negative setup slack, slow corner (ns)
      - 0
      - 0
    * - Worst hold slack, fast corner (ns)
-     - +0.136
+     - +0.170
      - +0.108
    * - Total negative hold slack, fast corner (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +2.91
+     - +2.32
      - +3.88
    * - Die (um)
-     - 2,438.9 x 2,438.9
+     - 2,439.6 x 2,439.6
      - 3,098.2 x 3,098.2
    * - Die area (um2)
-     - 5,948,380
+     - 5,951,480
      - 9,599,120
    * - Core area (um2)
-     - 5,768,790
+     - 5,769,940
      - 9,377,930
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 58.0 %
+     - 57.3 %
      - 52.0 %
    * - Standard-cell share of the core outside the macros
-     - 44.1 %
+     - 43.2 %
      - 39.7 %
    * - Standard cells after layout, fillers left out
-     - 136,634
+     - 134,896
      - 201,583
    * - Flops after layout
-     - 16,159
+     - 16,175
      - 29,557
    * - Macros
      - 8
@@ -699,21 +701,21 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 99.6
+     - 86.8
      - 138
    * - Power estimate, fast corner (mW)
-     - 155
+     - 135
      - 213
    * - Run time of the flow (s)
-     - 95
-     - 159
+     - 118
+     - 238
 
 Both builds meet 96 MHz at the slow corner and hold at the fast corner,
 with no DRC violation left by the router, so no path is handed back to the
 RTL. In both builds the setup paths with the least slack start at APB
 inputs, which arrive 3.125 ns into the cycle. In the source the worst path
 runs from ``paddr`` into the read data register of the register block
-(``u_regs.u_read_data``), and the next from +1.308 ns. In the receiver the
+(``u_regs.u_read_data``), and the next from +0.641 ns. In the receiver the
 worst path runs from ``pwdata`` into the error flag of a placement entry
 of the host DMA (``u_host_dma.g_receiver.u_place.g_entry[2].u_error``), and
 the next from +1.131 ns. The least hold slack of both
@@ -785,15 +787,17 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The router repaired antenna violations with diodes (30 in global
-  routing and 2 after detailed routing in the source, 71 in global routing
+- The router repaired antenna violations with diodes (37 in global
+  routing and 9 after detailed routing in the source, 71 in global routing
   and 1 after detailed routing in the receiver), and none was left after
   detailed routing.
 - The global route reported a few gcell edges over their capacity by one
   track each in both builds, and detailed routing left no DRC violation in
   either build.
-- The macro placement step took 8 s in the source and 35 s in the
-  receiver.
+- The macro placement step took 10 s in the source and 49 s in the
+  receiver. The source's clock tree has 2,765 buffers. An earlier run of
+  the same flow on a netlist of 16,189 flops built 4,674 and estimated
+  99.6 mW at the slow corner, so the power figure moves with the tree.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default

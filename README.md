@@ -175,17 +175,17 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 119,972 | 175,990 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,179,364, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.011 ns | +0.050 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -1.485 ns on 80 endpoints | -0.052 ns on 7 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +1.303 ns | +1.125 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.136 ns | +0.108 ns | `make layout` |
+| cells | 119,988 | 175,990 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,181,050, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate | +0.065 ns | +0.050 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing) | -1.306 ns on 94 endpoints | -0.052 ns on 7 endpoints | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.609 ns | +1.125 ns | `make layout` |
+| after detailed routing: worst hold slack, fast corner (target met) | +0.170 ns | +0.108 ns | `make layout` |
 | routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,438.9 x 2,438.9 µm, 58.0 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
-| power estimate, vectorless, slow corner | 99.6 mW | 138 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 52 s | yes, 4,687 compare points, 60 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,420 compare points, 5 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 5 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,439.6 x 2,439.6 µm, 57.3 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
+| power estimate, vectorless, slow corner | 86.8 mW | 138 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 48 s | yes, 4,687 compare points, 48 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,468 compare points, 3 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 4 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,187 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -279,10 +279,10 @@ compilation.
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
 - In the netlist as written, synthesis misses 96 MHz in both builds: by
-  1.485 ns on 80 endpoints of the source, from the job offered by the
-  scheduler into the read path's room bits, and from the group field of
-  a read slot through the other slots' same-group compare into the
-  retirement choice, and by 0.052 ns on 7 endpoints of the
+  1.306 ns on 94 endpoints of the source, from the job offered by the
+  scheduler into the read path's room bits and read-share flags, and from
+  the group field of a read slot through the other slots' same-group
+  compare into the retirement choice, and by 0.052 ns on 7 endpoints of the
   receiver, from the APB select input through the group close pulse into
   the aggregator's per-group state. Both builds meet the clock in the layout
   estimate and after place and route (see Measured results), but these
