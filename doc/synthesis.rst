@@ -517,7 +517,7 @@ same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
 it. On this tree both ended as not equivalent, as required, the
-synthesized one after 195 s and the routed one after 3 s.
+synthesized one after 224 s and the routed one after 3 s.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -577,13 +577,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.61 s
-     - 0.70 s
+     - 0.69 s
+     - 1.00 s
    * - ``top_stream`` on both netlists
      - passes, 102,187 checks and 1,908 capture checks
      - same run
    * - ``top_stream`` run time, compilation included, beside other runs
-     - 193 s, 213 CPU-seconds in user mode
+     - 180 s, 197 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's

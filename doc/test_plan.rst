@@ -48,10 +48,10 @@ must be hit or waived.
 Results
 -------
 
-The figures below come from ``make ci`` on a clean clone, over the 47 unit
-tests and the 66 top-level tests that ran in Verilator and passed. The
-known failure ``top_slow_reads_half_park2`` is not merged, and
-``top_repair`` and ``top_repair_full`` run in the simulator only.
+The figures below come from ``make ci`` on a clean clone, over the 48 unit
+tests and the 69 top-level tests that ran in Verilator and passed. The
+known failure ``top_late_random`` is not merged, and ``top_repair`` and
+``top_repair_full`` run in the simulator only.
 
 .. list-table::
    :header-rows: 1
@@ -60,13 +60,13 @@ known failure ``top_slow_reads_half_park2`` is not merged, and
      - Result
      - Target
    * - RTL lines
-     - 1,893 of 1,965 (96.3 %)
+     - 1,894 of 1,966 (96.3 %)
      - 90 %
    * - RTL branches
-     - 7,195 of 7,535 (95.5 %)
+     - 7,219 of 7,559 (95.5 %)
      - 90 %
    * - Cover points
-     - 116 of 117 hit, 1 waived
+     - 117 of 118 hit, 1 waived
      - every point hit or waived
 
 One point is waived:
@@ -780,33 +780,33 @@ and that receiver's completion record.
      - Upstream
      - At one leaf
    * - gap found
-     - 13.6, 20.5
+     - 13.6, 20.4
      - 13.6, 20.5
    * - suppression and NACK out
-     - 5.2, 16.3
-     - 26.4, 47.4
+     - 5.1, 16.3
+     - 26.4, 47.3
    * - NACK climb to the source
-     - 1.0, 9.0
-     - 7.3, 9.3
+     - 1.0, 8.8
+     - 7.6, 9.2
    * - source queue and fetch
-     - 11.8, 16.5
-     - 11.3, 18.4
+     - 11.9, 19.5
+     - 11.4, 18.2
    * - REPAIR on the source's line
      - 3.3, 3.3
      - 3.3, 3.3
    * - downstream
-     - 3.9, 4.9
+     - 3.9, 4.7
      - 3.7, 3.7
    * - placement
      - 3.3, 3.3
      - 3.1, 3.3
    * - loss to record
-     - 44.6, 57.7 (longest 58.1)
-     - 71.1, 91.6 (longest 94.9)
+     - 45.1, 58.3 (longest 64.6)
+     - 71.0, 94.9 (longest 95.0)
 
 A leaf loss spends most of its time in the suppression draw. The source
 stage matches the repair waiting behind the DATA already fetched into the
 transmit buffer, and a leaf's NACK waits behind full frames at
 the ports of its aggregator and of the root. The longest leaf trial took
-94.9 µs, so the margin at 4 groups is about 5 µs. ``make ci`` runs the test in the
+95.0 µs, so the margin at 4 groups is about 5 µs. ``make ci`` runs the test in the
 simulator only, as it does ``top_repair``.

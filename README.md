@@ -193,16 +193,16 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | repairs per distinct lost PSN, reference tree with 1 % loss at each of its 21 receivers, 16 groups at once of 64 segments of 64 bytes each, 1 µs hops (target at most 1.1) | 1.005 (186 repairs for 185 PSNs), 95 % upper bound 1.015 | | `make test TESTS=top_repair_loss` |
 | upstream losses drawing one NACK at the source and one repair, reference tree, 304 isolated losses in 16 groups at once, 64-byte segments, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 % | | `make test TESTS=top_repair` |
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.9 µs upstream and 56.2 µs at one receiver, medians 12.0 µs and 31.6 µs | | `make test TESTS=top_repair` |
-| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 57.7 µs upstream and 91.6 µs at one leaf, medians 44.6 µs and 71.1 µs, longest 94.9 µs | | `make test TESTS=top_repair_full` |
-| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 5,056 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
+| isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 58.3 µs upstream and 94.9 µs at one leaf, medians 45.1 µs and 71.0 µs, longest 95.0 µs | | `make test TESTS=top_repair_full` |
+| peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 5,248 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
 | idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.042 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
 | the same after a leaf was dropped and admitted again | 0.042 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,893 of 1,965), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.5 % (7,195 of 7,535) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 116 of 117, 1 waived with its reason | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,894 of 1,966), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.5 % (7,219 of 7,559) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 117 of 118, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 81 min on two cores (over the aim, partly beside the six-core run), 35 min on six | | `.ci/run` (`make ci`) |
 
@@ -336,7 +336,7 @@ compilation.
   line. A receiver finds a loss only when the next segment of its group
   arrives, so the figure depends on how often a group gets a segment, which
   the requirement does not state. At four groups the slowest leaf loss took
-  98.2 µs. At eight groups, on the RTL of release 1.0, 5 of 48 leaf losses took longer than 100 µs (the
+  95.0 µs in the last `make ci`. At eight groups, on the RTL of release 1.0, 5 of 48 leaf losses took longer than 100 µs (the
   longest 105.6 µs) in one run of 96 trials, so the target is missed there.
   Most of a leaf loss's time is its suppression draw (up to 49 µs), the gap
   (one segment time of its group), the NACK waiting behind full frames on
