@@ -188,7 +188,7 @@ module sal_dma_read_checker
   assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
 
   // SLOW READS
-  // The flag rises once a read has waited 512 to 768 cycles, and only then.
+  // The flag rises once a read has waited 513 to 770 cycles, and only then.
   localparam int unsigned SLOW_EARLIEST = 512;
   localparam int unsigned SLOW_LATEST = 770;
 
