@@ -111,14 +111,12 @@ reason. The report builds and runs nothing, so `make ci` calls it after
 
 `.ci/run` passed on two clean clones of the same commit, one held to two
 cores (`taskset -c 0,1`) and one to the other six, started together. On six
-cores it took 35 minutes. On two it took 81 minutes, over the aim of 75;
-for its first 35 minutes the six-core run shared the machine with it, and a
-two-core run of the commit before the last mutant-table change took 62
-minutes beside synthesis and layout runs. `make test` ran 230 tests, 114 in
-Verilator and 116 in the simulator: 228 passed, and
-`top_slow_reads_half_park2` failed in both as a listed known issue. On two
-cores its bench builds took 14 CPU-minutes and its runs 128: 74 in
-Verilator and 54 in the simulator. `make formal` passed its nine tasks and
+cores it took 30 minutes. On two it took 69 minutes, within the aim of 75,
+and for its first 30 minutes the six-core run shared the machine with it.
+`make test` ran 238 tests, 118 in Verilator and 120 in the simulator: 236
+passed, and `top_late_random` failed in both as a listed known issue. On two
+cores its bench builds took 16 CPU-minutes and its runs 104: 63 in
+Verilator and 41 in the simulator. `make formal` passed its nine tasks and
 `make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
@@ -204,7 +202,7 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | RTL branches taken, same runs (target 90 %) | 95.5 % (7,219 of 7,559) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 117 of 118, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 81 min on two cores (over the aim, partly beside the six-core run), 35 min on six | | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 69 min on two cores (partly beside the six-core run), 30 min on six | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. Both
 layouts are full runs of the flow from the netlists of `make synth`, on the
@@ -261,9 +259,6 @@ compilation.
 
 ## Known issues
 
-- `.ci/run` took 81 minutes on two cores against an aim of 75, measured
-  partly beside a six-core run; a two-core run on a quiet machine was not
-  measured on the final commit.
 - `make model` is not part of CI. `make formal` is, and its large bounded
   tasks run in an engine that does not check at every cycle that the
   assumptions can still be met (`doc/formal.rst`, Engines). `aggr-minimum`
