@@ -1637,6 +1637,18 @@ module tb_sal_dma_source;
     seg_ready_pct = 100;
     drain("read error stop, slots back");
 
+    memory_default();
+  endtask
+
+  // A group that holds reads takes another only below ceil(12 / n) for n
+  // active groups
+  function automatic int unsigned read_cap(int unsigned active_count);
+    return (active_count <= 1) ? READS_CAP : (READS_CAP + active_count - 1) / active_count;
+  endfunction
+
+  // MEMORY SETTINGS
+  // The random timing most cases run with
+  task automatic memory_default();
     u_mem.latency_min = 2;
     u_mem.latency_max = 40;
     u_mem.ar_ready_pct = 70;
@@ -1645,11 +1657,16 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
-  // A group that holds reads takes another only below ceil(12 / n) for n
-  // active groups
-  function automatic int unsigned read_cap(int unsigned active_count);
-    return (active_count <= 1) ? READS_CAP : (READS_CAP + active_count - 1) / active_count;
-  endfunction
+  // Host memory that answers within 20 cycles and never stalls a handshake
+  task automatic memory_quick(int unsigned seg_pct, int unsigned hold);
+    u_mem.latency_min = 2;
+    u_mem.latency_max = 20;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_gap_pct = 0;
+    seg_ready_pct = seg_pct;
+    hold_max = hold;
+    repeat (4) @(posedge clk);
+  endtask
 
   // SLOW GROUP BESIDE A FAST ONE
   // The slow group's reads take SLOW_READ_CYCLES. As the scheduler parks it,
@@ -1848,12 +1865,7 @@ module tb_sal_dma_source;
     seg_ready_pct = 100;
     drain("zero-length jobs");
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 40;
-    u_mem.ar_ready_pct = 70;
-    u_mem.r_gap_pct = 20;
-    seg_ready_pct = 70;
-    hold_max = 40;
+    memory_default();
   endtask
 
   // BLOCK PACKING
@@ -1878,13 +1890,7 @@ module tb_sal_dma_source;
     int unsigned sent_mark;
     slot_list_t  quad_expected;
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 20;
-    u_mem.ar_ready_pct = 100;
-    u_mem.r_gap_pct = 0;
-    seg_ready_pct = 0;
-    hold_max = 0;
-    repeat (4) @(posedge clk);
+    memory_quick(0, 0);
 
     for (int index = 0; index < TX_SLOTS - 3; index++) begin
       group_t group;
@@ -2152,13 +2158,7 @@ module tb_sal_dma_source;
     longint unsigned offered_cycle;
     longint unsigned take_cycles;
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 20;
-    u_mem.ar_ready_pct = 100;
-    u_mem.r_gap_pct = 0;
-    seg_ready_pct = 0;
-    hold_max = 4;
-    repeat (4) @(posedge clk);
+    memory_quick(0, 4);
     slow_watch_on = 1'b1;
 
     // Fill the buffer
@@ -2325,13 +2325,7 @@ module tb_sal_dma_source;
     longint unsigned          fast_cycles;
     int unsigned              waited;
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 20;
-    u_mem.ar_ready_pct = 100;
-    u_mem.r_gap_pct = 0;
-    seg_ready_pct = 100;
-    hold_max = 4;
-    repeat (4) @(posedge clk);
+    memory_quick(100, 4);
 
     slow_mask = '0;
     foreach (SHARE_SLOW_GROUPS[index]) slow_mask[SHARE_SLOW_GROUPS[index]] = 1'b1;
@@ -2510,13 +2504,7 @@ module tb_sal_dma_source;
     longint unsigned              done_cycle    [$];
     bit                           late_done;
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 20;
-    u_mem.ar_ready_pct = 100;
-    u_mem.r_gap_pct = 0;
-    seg_ready_pct = 100;
-    hold_max = 4;
-    repeat (4) @(posedge clk);
+    memory_quick(100, 4);
     slow_watch_on = 1'b1;
 
     slow_mask = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << SCATTER_GROUP);
@@ -2785,13 +2773,7 @@ module tb_sal_dma_source;
     read_job     order   [$];
     int unsigned waited;
 
-    u_mem.latency_min = 2;
-    u_mem.latency_max = 20;
-    u_mem.ar_ready_pct = 100;
-    u_mem.r_gap_pct = 0;
-    seg_ready_pct = 100;
-    hold_max = 4;
-    repeat (4) @(posedge clk);
+    memory_quick(100, 4);
 
     epoch_wrap_round(1'b0);
     epoch_wrap_round(1'b1);
@@ -3054,12 +3036,7 @@ module tb_sal_dma_source;
       check(beat_rate > 0.9, $sformatf("streaming reached %0.3f read beats per cycle", beat_rate));
       $display("streaming: %0.3f read beats per cycle", beat_rate);
       drain("streaming");
-      u_mem.latency_min = 2;
-      u_mem.latency_max = 40;
-      u_mem.ar_ready_pct = 70;
-      u_mem.r_gap_pct = 20;
-      seg_ready_pct = 70;
-      hold_max = 40;
+      memory_default();
       job_pct = 60;
       repair_pct = 15;
     end
