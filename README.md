@@ -111,8 +111,9 @@ reason. The report builds and runs nothing, so `make ci` calls it after
 
 `.ci/run` passed on two clean clones of the same commit, one held to two
 cores (`taskset -c 0,1`) and one to the other six, started together. The
-commits after it change only figures in the documents and a comment of a
-checker. On six
+commits after it change only figures in the documents, a comment of a
+checker, and the DMA source bench's memory settings, moved into two tasks
+(its unit tests passed again in both simulators). On six
 cores it took 30 minutes. On two it took 69 minutes, within the aim of 75,
 and for its first 30 minutes the six-core run shared the machine with it.
 `make test` ran 238 tests, 118 in Verilator and 120 in the simulator: 236
