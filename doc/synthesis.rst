@@ -29,15 +29,16 @@ and of the layout.
    * - Clock on ``clk``
      - 10.417 ns (96 MHz)
      - The one clock of the block.
-   * - Input delay on every input but ``clk`` and ``rst_n``
+   * - Input delay on every input but ``clk``
      - max 3.125 ns, min 0
      - The MAC, AXI and APB partners run on ``clk`` and drive from flops, so
-       we give each side 30 % of the period.
+       we give each side 30 % of the period. ``rst_n`` gets the same delays,
+       though its paths are false.
    * - Output delay on every output
      - max 3.125 ns, min 0
      - The partners capture in flops, with the same 30 % share. A minimum of
        0 leaves all hold margin to the router.
-   * - Driving cell on every input but ``clk`` and ``rst_n``
+   * - Driving cell on every input but ``clk``
      - ``sg13g2_buf_4``, pin ``X``
      - Each partner drives its flop output through a medium buffer, so an
        input's slew and delay grow with the load that we hang on it.

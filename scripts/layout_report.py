@@ -8,7 +8,15 @@ import sys
 from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
-SECTIONS = ("setup worst slow", "setup failing slow", "hold worst fast", "hold failing fast")
+CORNERS = ("slow", "fast")
+SECTIONS = tuple(f"{check} {kind} {corner}" for check in ("setup", "hold") for corner in CORNERS
+                 for kind in ("worst", "failing"))
+ROUTED = "routed nets"
+ROUTED_LINE = re.compile(r"^(signal nets|unrouted nets) (\d+)$|^unrouted (\S+)$")
+SDC_DELAY = re.compile(r"^set_(input|output)_delay\s+(-?\d+\.\d+)\s+-clock \[get_clocks \{(\S+)\}\]\s+"
+                       r"-(min|max)\s+-add_delay\s+\[get_ports \{(\S+)\}\]$")
+SDC_CLOCK = re.compile(r"^create_clock .*\[get_ports \{(\S+)\}\]$")
+DEF_PIN = re.compile(r"^- (\S+) \+ NET \S+ .*\+ DIRECTION (INPUT|OUTPUT|INOUT) \+ USE (\S+)$")
 ENDPOINT = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
 HEADER = re.compile(r"^((max|min)_delay/(setup|hold) group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
 POWER_TOTAL = re.compile(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)\s+100\.0%$")
@@ -43,11 +51,15 @@ def metric(metrics, key, path):
 # CORNER REPORT
 def corner_sections(path):
     sections = {}
+    routed = {"unrouted": []}
     current = None
     for number, line in enumerate(read_text(path).splitlines(), 1):
         line = line.strip()
         if line in SECTIONS:
             current = sections.setdefault(line, {"endpoints": [], "empty": False})
+        elif line == ROUTED:
+            current = routed
+            sections[ROUTED] = routed
         elif line == "end":
             current = None
             sections["end"] = True
@@ -55,6 +67,14 @@ def corner_sections(path):
             continue
         elif current is None:
             raise ReportError(f"{path}:{number}: line outside a section: {line}")
+        elif current is routed:
+            match = ROUTED_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: unparsed line: {line}")
+            if match.group(1):
+                routed[match.group(1)] = int(match.group(2))
+            else:
+                routed["unrouted"].append(match.group(3))
         elif line == "No paths found.":
             current["empty"] = True
         elif HEADER.match(line):
@@ -64,7 +84,7 @@ def corner_sections(path):
             if not match:
                 raise ReportError(f"{path}:{number}: unparsed line: {line}")
             current["endpoints"].append((match.group(1), float(match.group(5))))
-    missing = [name for name in SECTIONS if name not in sections]
+    missing = [name for name in SECTIONS + (ROUTED,) if name not in sections]
     if missing or "end" not in sections:
         raise ReportError(f"{path} is incomplete, missing: {', '.join(missing) or 'end'}")
     for name in SECTIONS:
@@ -73,7 +93,67 @@ def corner_sections(path):
             raise ReportError(f"{path}: section '{name}' has no endpoint")
         if not section["endpoints"] and not section["empty"]:
             raise ReportError(f"{path}: section '{name}' has neither endpoints nor 'No paths found.'")
+    for key in ("signal nets", "unrouted nets"):
+        if key not in routed:
+            raise ReportError(f"{path}: section '{ROUTED}' has no '{key}' line")
+    if routed["signal nets"] == 0:
+        raise ReportError(f"{path}: section '{ROUTED}' counts no signal net")
+    if routed["unrouted nets"] and not routed["unrouted"]:
+        raise ReportError(f"{path}: section '{ROUTED}' counts unrouted nets but names none")
     return sections
+
+
+# PORT DELAYS
+# Every signal port but the clock needs a minimum and a maximum delay in the
+# constraints that the final timing read.
+def def_ports(path):
+    ports = {}
+    inside = False
+    with open(path) as lines:
+        for line in lines:
+            line = line.strip()
+            if line.startswith("PINS "):
+                inside = True
+            elif line == "END PINS":
+                break
+            elif inside and line.startswith("- "):
+                match = DEF_PIN.match(line)
+                if not match:
+                    raise ReportError(f"{path}: unparsed pin: {line}")
+                if match.group(3) in ("SIGNAL", "CLOCK"):
+                    ports[match.group(1)] = match.group(2)
+    if not ports:
+        raise ReportError(f"{path} has no signal pin")
+    return ports
+
+
+def ports_without_delays(def_path, sdc_path):
+    clocks = set()
+    delays = {}
+    for line in read_text(sdc_path).splitlines():
+        line = line.strip()
+        match = SDC_CLOCK.match(line)
+        if match:
+            clocks.add(match.group(1))
+            continue
+        match = SDC_DELAY.match(line)
+        if match:
+            delays.setdefault((match.group(5), match.group(1)), set()).add(match.group(4))
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            raise ReportError(f"{sdc_path}: unparsed delay: {line}")
+    if not clocks:
+        raise ReportError(f"{sdc_path} has no clock on a port")
+    missing = []
+    ports = def_ports(def_path)
+    for port, direction in sorted(ports.items()):
+        if port in clocks:
+            continue
+        wanted = {"INPUT": ["input"], "OUTPUT": ["output"], "INOUT": ["input", "output"]}[direction]
+        for kind in wanted:
+            found = delays.get((port, kind), set())
+            if found != {"min", "max"}:
+                missing.append(f"{port} ({kind} {', '.join(sorted({'min', 'max'} - found))})")
+    return missing, len(ports) - len(clocks & set(ports))
 
 
 def worst(*sections):
@@ -143,10 +223,16 @@ def report(build, work):
     logs = work / "logs" / PLATFORM / f"sal_{build}" / "base"
 
     sections = corner_sections(reports / "6_corners.rpt")
-    setup_end, setup_slack = worst(sections["setup worst slow"], sections["setup failing slow"])
-    setup_total, setup_count = negative_total(sections["setup failing slow"])
-    hold_end, hold_slack = worst(sections["hold worst fast"], sections["hold failing fast"])
-    hold_total, hold_count = negative_total(sections["hold failing fast"])
+    slacks = {}
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            end, slack = worst(sections[f"{check} worst {corner}"], sections[f"{check} failing {corner}"])
+            total, count = negative_total(sections[f"{check} failing {corner}"])
+            slacks[check, corner] = (end, slack, total, count)
+    routed = sections[ROUTED]
+
+    results = work / "results" / PLATFORM / f"sal_{build}" / "base"
+    missing_delays, port_count = ports_without_delays(results / "6_final.def", results / "6_final.sdc")
 
     final_path = logs / "6_report.json"
     final = read_metrics(final_path)
@@ -169,11 +255,15 @@ def report(build, work):
 
     power = power_by_corner(reports / "6_finish.rpt")
 
-    rows = [
-        ("setup worst slack, slow corner (ns)", f"{setup_slack:+.3f} at {setup_end}"),
-        ("setup total negative slack, slow corner (ns)", f"{setup_total:.3f} over {setup_count} endpoints"),
-        ("hold worst slack, fast corner (ns)", f"{hold_slack:+.3f} at {hold_end}"),
-        ("hold total negative slack, fast corner (ns)", f"{hold_total:.3f} over {hold_count} endpoints"),
+    rows = []
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            end, slack, total, count = slacks[check, corner]
+            rows.append((f"{check} worst slack, {corner} corner (ns)", f"{slack:+.3f} at {end}"))
+            rows.append((f"{check} total negative slack, {corner} corner (ns)", f"{total:.3f} over {count} endpoints"))
+    rows += [
+        ("signal nets, unrouted", f"{routed['signal nets']:,}, {routed['unrouted nets']}"),
+        ("ports with minimum and maximum delays", f"{port_count - len(missing_delays)} of {port_count} (clock left out)"),
         ("die area (um2)", f"{die:,.0f}"),
         ("core area (um2)", f"{core:,.0f}"),
         ("utilization, macros included", f"{100 * utilization:.1f} %"),
@@ -190,6 +280,7 @@ def report(build, work):
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
 
+    setup_count = slacks["setup", "slow"][3]
     failing = failing_paths(reports / "6_setup_paths.rpt") if setup_count else []
     if setup_count and not failing:
         raise ReportError(f"{reports / '6_setup_paths.rpt'} has no failing path, though {setup_count} endpoints fail")
@@ -198,12 +289,17 @@ def report(build, work):
         print("slack (ns)  levels  buffers  unit  start point  end point")
         for slack, start, end, levels, buffers in failing:
             print(f"{slack:+.3f}  {levels}  {buffers}  {unit_of(end)}  {start}  {end}")
+    for name in routed["unrouted"]:
+        print(f"unrouted net {name}")
+    for port in missing_delays:
+        print(f"port without a delay: {port}")
 
-    setup_met = setup_slack >= 0 and not setup_count
-    hold_met = hold_slack >= 0 and not hold_count
-    print(f"targets: setup {'met' if setup_met else 'MISSED'}, hold {'met' if hold_met else 'MISSED'}, "
-          f"routing DRC {'clean' if drc == 0 else 'NOT CLEAN'}")
-    return setup_met and hold_met and drc == 0
+    met = {key: value[1] >= 0 and not value[3] for key, value in slacks.items()}
+    checks = [(f"{check} {corner}", met[check, corner]) for check in ("setup", "hold") for corner in CORNERS]
+    checks += [("every net routed", routed["unrouted nets"] == 0), ("routing DRC clean", drc == 0),
+               ("port delays", not missing_delays)]
+    print("targets: " + ", ".join(f"{name} {'met' if passed else 'MISSED'}" for name, passed in checks))
+    return all(passed for _, passed in checks)
 
 
 def main():

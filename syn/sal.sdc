@@ -6,9 +6,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # The MAC client, the AXI host port and the APB bus are clocked by clk and
 # registered on their far side, so each side is given 30 % of the period and
 # our own logic keeps the rest. Minimum delays of 0 take the far flops to have
-# no hold margin of their own, so the router has to cover it.
+# no hold margin of their own, so the router has to cover it. rst_n gets the
+# same delays, though its paths are false (RESET below).
 set port_budget [expr {0.3 * $clock_period}]
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs [all_outputs]
 
 set_input_delay -max $port_budget -clock clk $data_inputs
