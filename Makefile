@@ -292,10 +292,25 @@ require_files = @for file in $(1); do \
   test -f $$file || { echo "$$file does not exist, so synthesis cannot run"; exit 1; }; \
 done
 
-.PHONY: synth
+.PHONY: synth synth-check
+
+# A build misses the clock when the worst slack of its layout estimate or of
+# its netlist as written is negative.
+synth_timing = awk '$$1 ~ /^(estimate|netlist)_worst_slack_ns$$/ { seen++; \
+  if ($$2 + 0 < 0) { print "FAIL  " FILENAME ": " $$1 " " $$2; missed = 1 } } \
+  END { if (seen != 2) { print "FAIL  " FILENAME ": slack lines missing"; missed = 1 } exit missed }' $(1)
 
 synth: $(addprefix synth-,$(BUILDS))
-	@for build in $(BUILDS); do echo "=== $$build"; cat $(SYN_DIR)/$$build/summary.txt; done
+	@status=0; for build in $(BUILDS); do \
+	  echo "=== $$build"; cat $(SYN_DIR)/$$build/summary.txt; \
+	  $(call synth_timing,$(SYN_DIR)/$$build/summary.txt) || status=1; \
+	done; exit $$status
+
+# The timing of the netlists that the layout reads, made again when older than their inputs
+synth-check: $(foreach build,$(BUILDS),$(SYN_DIR)/$(build)/$($(build)_TOP).v)
+	@status=0; for build in $(BUILDS); do \
+	  $(call synth_timing,$(SYN_DIR)/$$build/summary.txt) && echo "PASS  $$build meets the clock in synthesis" || status=1; \
+	done; exit $$status
 
 define synth_build
 synth-$(1):
@@ -556,3 +571,27 @@ eqcheck-selftest-routed:
 	  $(EQ_ROUTED_FAULT),,$(EQ_LIBS),routed-fault-source,-netlist) || status=$$?; \
 	if [ $$status -eq 1 ]; then echo "PASS  the faulted routed netlist was found not equivalent"; \
 	else echo "FAIL  the faulted routed netlist ended with exit $$status, not 1"; exit 1; fi
+
+# RELEASE FLOW
+# make pnr takes both builds through the flow that a release passes: the
+# timing of the netlists of make synth, the layout of each build to its
+# targets, the proofs of the synthesized and routed netlists, and the
+# gate-level runs. Every step runs even after one has failed, and the target
+# fails if any did.
+PNR_DIR := $(BUILD)/pnr
+PNR_STEPS = synth-check $(addprefix layout-,$(BUILDS)) eqcheck $(addprefix eqcheck-routed-,$(BUILDS)) gls
+
+.PHONY: pnr
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/summary.txt
+	@passed=0; failed=0; \
+	for step in $(PNR_STEPS); do \
+	  echo "=== $$step"; start=$$(date +%s); \
+	  if $(MAKE) $$step; then verdict=PASS; passed=$$((passed + 1)); else verdict=FAIL; failed=$$((failed + 1)); fi; \
+	  printf '%-5s %-24s %5d s\n' $$verdict $$step $$(( $$(date +%s) - start )) >>$(PNR_DIR)/summary.txt; \
+	done; \
+	echo "=== pnr"; cat $(PNR_DIR)/summary.txt; \
+	echo "$$passed passed, $$failed failed" | tee -a $(PNR_DIR)/summary.txt; \
+	[ $$failed -eq 0 ]

@@ -619,9 +619,20 @@ layout-source`` and ``make layout-receiver`` run one. The flow works in
 ``build/layout/<build>/`` with ``NUM_CORES`` taken from ``NPROC``, and each
 run ends with ``scripts/layout_report.py``, which prints the figures below
 from the flow's reports and logs. The script fails when a report or one of
-its sections is missing or cannot be parsed, and when a target is missed,
-in which case it also lists the worst failing setup paths with their logic
-levels and unit. Which tool runs the step is written in
+its sections is missing or cannot be parsed, and when a target is missed.
+The targets are:
+
+- no negative setup or hold slack at the slow or the fast corner,
+- every signal net with two or more pins routed, counted on the final
+  database by ``syn/corner_reports.tcl``,
+- no DRC violation left by the detailed router,
+- a minimum and a maximum delay on every port but ``clk`` in the
+  constraints that the final timing read (``6_final.sdc``), checked against
+  the pins of the final DEF.
+
+On a missed setup target the script also lists the worst failing setup
+paths with their logic levels and unit, and it names every unrouted net and
+every port without its delays. Which tool runs the step is written in
 ``tools/README.rst``. The layout is not part of CI.
 
 The flow's own synthesis step is never run. The netlist and the SDC are
@@ -803,3 +814,35 @@ Notes
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default
   seed. They will move with every RTL change.
+
+Release flow
+------------
+
+``make pnr`` runs the steps that a release must pass on both builds. Each
+build is laid out whole and at full size, from ``syn/config.mk`` and
+``syn/sal.sdc``, so no build is laid out at a reduced size or unit by unit
+and every unit is placed and routed in its build's layout. The steps are:
+
+1. ``make synth-check``: the netlists of ``make synth``, made again when
+   they are older than their RTL, constraints or synthesis script, must
+   meet the clock both in the layout estimate and in the netlist as
+   written. ``make synth`` applies the same check to its own runs.
+2. ``make layout-source`` and ``make layout-receiver``, each with the
+   targets listed under Layout.
+3. ``make eqcheck``: each synthesized netlist proved equal to its RTL.
+4. ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver``:
+   each routed netlist proved equal, register by register, to the netlist
+   it was laid out from, which must be byte for byte the one of step 3. The
+   two proofs together take each routed netlist back to its RTL.
+5. ``make gls``: the reset bench on each synthesized netlist from unknown
+   state, and ``top_stream`` on both.
+
+Every step runs even after one has failed. ``build/pnr/summary.txt`` lists
+each step with PASS or FAIL and its run time, and the target fails if any
+step failed.
+
+A proof of the routed source netlist against the RTL in one step was tried
+on this tree and ended with no answer each time: within 10 minutes with the
+synthesis stages as hints, within 10 with the synthesized netlist added to
+them as a further stage, and within 20 with the reset named as well. The
+proof therefore goes through the synthesized netlist.

@@ -45,6 +45,7 @@ proofs and the mutants. `.ci/run` installs the Debian packages it needs and call
 | `make synth` | synthesis of both builds at the slow corner with `syn/sal.sdc` (outside CI) |
 | `make gls` | the netlists of `make synth` from unknown state: the reset bench on each build and `top_stream` on both (outside CI, `doc/synthesis.rst`) |
 | `make layout` | place and route of both builds from the netlists of `make synth`, then their figures (outside CI); `make layout-source` and `make layout-receiver` run one |
+| `make pnr` | the release flow (outside CI): the synthesis timing of both builds, the layout of each build with its targets, the proofs of the synthesized and routed netlists and the gate-level runs, all steps run and any failure fails it (`doc/synthesis.rst`, Release flow) |
 | `make eqcheck` | proof that the netlist of `make synth` equals the RTL, for both builds (outside CI, `doc/synthesis.rst`) |
 | `make eqcheck-routed-<build>` | proof, register by register, that the final netlist of the layout of `source` or `receiver` equals the netlist of `make synth` it was laid out from (outside CI) |
 | `make eqcheck-selftest` | the proof of the source netlist with a planted fault, which must fail (outside CI); `make eqcheck-selftest-routed` does the same for the routed source netlist |
@@ -276,7 +277,8 @@ compilation.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- In the netlist as written, synthesis misses 96 MHz in both builds: by
+- `make synth`, and with it `make pnr`, fail because in the netlist as
+  written synthesis misses 96 MHz in both builds: by
   1.306 ns on 94 endpoints of the source, from the job offered by the
   scheduler into the read path's room bits and read-share flags, and from
   the group field of a read slot through the other slots' same-group
