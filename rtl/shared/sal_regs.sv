@@ -463,31 +463,55 @@ module sal_regs
   assign regs_host_irq = |(irq_status_q[IRQ_CAUSES-1:0] & global_q[G_IRQ_ENABLE][IRQ_CAUSES-1:0]);
 
   // GROUP ENABLE EDGES
-  // The target of a GROUP_ENABLE write is decoded in the setup phase, so the
-  // address decode stays off the open and close pulses that reset the units.
-  logic [GROUPS-1:0] enable_new;
+  // The open and close pulses leave from flops, so no APB input reaches the
+  // units that they reset. The edges of a GROUP_ENABLE write are formed in the
+  // setup phase, while the write data is stable and the enable bits cannot
+  // change before the access completes. The pulse flops are loaded one cycle
+  // ahead of pready, which for this register waits only for the slave to
+  // open, and the open flop copies init_done_q. The pulses therefore rely on
+  // the master completing every access that it sets up, as APB requires.
   logic [GROUPS-1:0] enable_q;
-  logic              enable_target;
-  logic              enable_target_q;
-  logic              enable_write;
+  logic [GROUPS-1:0] enable_new;
+  logic              enable_write_s0;
+  logic [GROUPS-1:0] open_s0;
+  logic [GROUPS-1:0] close_s0;
+  logic [GROUPS-1:0] open_q;
+  logic [GROUPS-1:0] close_q;
+  logic              edge_next;
+  logic [GROUPS-1:0] open_next;
+  logic [GROUPS-1:0] close_next;
 
-  assign enable_target = sel_global && (global_index == G_GROUP_ENABLE);
-
-  sal_reg_nr #(
-      .WIDTH(1)
-  ) u_enable_target (
-      .clk(clk),
-      .en (apb_setup),
-      .d  (enable_target),
-      .q  (enable_target_q)
-  );
-
-  assign enable_write = write_commit && enable_target_q;
   assign enable_q = global_q[G_GROUP_ENABLE][GROUPS-1:0];
   assign enable_new          = ((enable_q & ~apb_wmask[GROUPS-1:0]) |
                                 (apb_regs_pwdata[GROUPS-1:0] & apb_wmask[GROUPS-1:0]));
-  assign regs_unit_grp_open = enable_write ? (enable_new & ~enable_q) : '0;
-  assign regs_unit_grp_close = enable_write ? (enable_q & ~enable_new) : '0;
+  assign enable_write_s0 = apb_regs_pwrite && !refused && sel_global &&
+                           (global_index == G_GROUP_ENABLE);
+  assign open_s0 = enable_write_s0 ? (enable_new & ~enable_q) : '0;
+  assign close_s0 = enable_write_s0 ? (enable_q & ~enable_new) : '0;
+
+  sal_reg_nr #(
+      .WIDTH(2 * GROUPS)
+  ) u_enable_edges (
+      .clk(clk),
+      .en (apb_setup),
+      .d  ({open_s0, close_s0}),
+      .q  ({open_q, close_q})
+  );
+
+  // Pulse in the next cycle
+  assign edge_next  = init_done_q && (apb_setup || (apb_access && !regs_apb_pready));
+  assign open_next  = !edge_next ? '0 : apb_setup ? open_s0 : open_q;
+  assign close_next = !edge_next ? '0 : apb_setup ? close_s0 : close_q;
+
+  sal_reg #(
+      .WIDTH(2 * GROUPS)
+  ) u_enable_pulses (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ({open_next, close_next} != {regs_unit_grp_open, regs_unit_grp_close}),
+      .d    ({open_next, close_next}),
+      .q    ({regs_unit_grp_open, regs_unit_grp_close})
+  );
 
   // GLOBAL CONFIGURATION
   always_comb begin
