@@ -9,6 +9,7 @@ bind sal_regs sal_regs_checker #(
     .apb_regs_penable   (apb_regs_penable),
     .apb_regs_pwrite    (apb_regs_pwrite),
     .apb_regs_paddr     (apb_regs_paddr),
+    .apb_regs_pwdata    (apb_regs_pwdata),
     .apb_regs_pstrb     (apb_regs_pstrb),
     .regs_apb_prdata    (regs_apb_prdata),
     .regs_apb_pready    (regs_apb_pready),

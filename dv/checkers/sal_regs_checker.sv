@@ -11,6 +11,7 @@ module sal_regs_checker
     input logic                  apb_regs_penable,
     input logic                  apb_regs_pwrite,
     input logic [APB_ADDR_W-1:0] apb_regs_paddr,
+    input logic [APB_DATA_W-1:0] apb_regs_pwdata,
     input logic [           3:0] apb_regs_pstrb,
     input logic [APB_DATA_W-1:0] regs_apb_prdata,
     input logic                  regs_apb_pready,
@@ -123,6 +124,20 @@ module sal_regs_checker
 
   a_read_known :
   assert property (@(posedge clk) disable iff (!checks_on) done && !apb_regs_pwrite |-> read_known);
+
+  // APB MASTER
+  // The slave decodes a transfer and loads the group pulses before the access
+  // completes, so the master must follow its setup phase with the access and
+  // hold every control until pready.
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      apb_regs_psel && !apb_regs_penable |=> access
+      && $stable({apb_regs_pwrite, apb_regs_paddr, apb_regs_pwdata, apb_regs_pstrb}));
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      access && !regs_apb_pready |=> access
+      && $stable({apb_regs_pwrite, apb_regs_paddr, apb_regs_pwdata, apb_regs_pstrb}));
 
   // APB TIMING
   a_flops_answer_at_once :
