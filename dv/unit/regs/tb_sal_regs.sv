@@ -545,6 +545,7 @@ module tb_sal_regs #(
   int ring_clamps_high = 0;
   int seg_clamps = 0;
   int held_over_init = 0;
+  int enable_held = 0;  // GROUP_ENABLE writes that waited for the slave to open
   int after_init[5] = '{default: 0};
   int stat_clears = 0;
 
@@ -1069,6 +1070,10 @@ module tb_sal_regs #(
     end
 
     if (access_start <= init_edge && access_start > reset_edge) held_over_init++;
+    if (access_write && access_decode.kind == KIND_GLOBAL && access_decode.id == r_group_enable
+        && access_start > reset_edge && access_start - init_edge < OPEN_LAG) begin
+      enable_held++;
+    end
     if (access_start - init_edge >= -1 && access_start - init_edge <= 3) begin
       after_init[access_start-init_edge+1]++;
     end
@@ -1482,9 +1487,15 @@ module tb_sal_regs #(
     init_done = 1'b0;
   endtask
 
-  // An access whose setup phase comes OFFSET cycles after init_done rises
-  task automatic first_access();
+  // An access whose setup phase comes OFFSET cycles after init_done rises.
+  // At offset 0 it is a GROUP_ENABLE write, whose pulses then follow an
+  // access that waits for the slave to open.
+  task automatic first_access(input int offset);
     int id;
+    if (offset == 0) begin
+      apb(1'b1, reg_addr(r_group_enable, 0), $urandom, 4'hF, 0);
+      return;
+    end
     case ($urandom_range(
         0, 2
     ))
@@ -1512,7 +1523,7 @@ module tb_sal_regs #(
       begin
         repeat (init_delay + offset - 1) @(negedge clk);
         @(posedge clk);
-        first_access();
+        first_access(offset);
       end
     join
   endtask
@@ -2070,6 +2081,7 @@ module tb_sal_regs #(
             "no access phase %0d cycles after init_done rose", offset - 1));
     end
     check(held_over_init != 0, "no access held across the initialisation");
+    check(enable_held != 0, "no GROUP_ENABLE write waited for the slave to open");
     check(resets_seen >= RESET_HITS + 2, $sformatf("%0d resets", resets_seen));
     check(errors_seen >= 500, $sformatf("%0d pslverr cases", errors_seen));
     check(irq_high_checks != 0 && irq_low_checks != 0, $sformatf(
