@@ -115,8 +115,9 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate and miss it in the netlist
-as written. In the source the worst 16 endpoints of the netlist as written
+Both builds meet 96 MHz in the layout estimate. The receiver also meets it
+in the netlist as written, and the source misses it there. In the source
+the worst 16 endpoints of the netlist as written
 are the room bits of the read path's allocator
 (``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the job that
 the scheduler offers (``u_sched.u_job``) through the group of the take,
@@ -126,10 +127,13 @@ of a read slot and run through the same-group compare of the other slots,
 into the retirement choice and the slot number written to the segment
 queue (``u_host_dma.g_source.u_read.u_ready_queue``). The last 14 run from
 the offered job into the registered flags of the read share
-(``u_tags.u_share``). The
-receiver's seven failing paths run from ``apb_sal_psel`` through the group
-close pulse of the register block into the aggregator's per-group state
-(``u_aggr.g_state[*].u_state`` in ``sal_aggr``).
+(``u_tags.u_share``). In the receiver the group open and close pulses of
+the register block leave from flops, so no APB input reaches the
+aggregator's per-group state (``u_aggr.g_state[*].u_state``). The
+receiver's worst path of the netlist as written lies inside the wheel
+(``u_wheel.u_drain``, +0.465 ns), and every endpoint reached from an APB
+input keeps at least +0.92 ns in the receiver and +1.09 ns in the source,
+the worst being ``paddr`` into the group registers of the register block.
 
 Both builds' paths are left to the layout's sizing, and the routed layout
 below meets the clock on both builds. Synthesis trades spare time for area,
@@ -375,7 +379,10 @@ Notes
 - Each statistics pulse is registered beside its counter, and the counter
   counts in two 16-bit halves whose carry comes from a flag flop. The APB
   slave registers its address decode in the setup phase, so no path runs
-  from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``. The pacer
+  from ``paddr`` to ``pready``, ``pslverr`` or ``prdata``. It also forms the
+  open and close masks of a GROUP_ENABLE write in the setup phase and loads
+  the pulses into flops one cycle ahead of ``pready``, so no APB input
+  reaches the units that a pulse resets. The pacer
   registers its rate terms when PACE_RATE changes.
 - The repair engine picks the group of a SYNC as a one-hot grant from the
   tail unit's request flops and a flop mask of the groups passed since the
