@@ -502,47 +502,75 @@ module sal_dma_read
   assign read_error_count = error_count_q;
 
   // RETIREMENT
-  logic     retire_any;
-  tx_slot_t retire_slot;
+  logic     [TX_SLOTS-1:0][TX_SLOTS-1:0] slot_group_older_q;  // older slots of the same group
+  logic     [TX_SLOTS-1:0]               job_same_group;  // slots holding the offered job's group
+  logic     [TX_SLOTS-1:0]               retire_select;  // one-hot
+  logic                                  retire_any;
+  tx_slot_t                              retire_slot;
+  group_t                                retire_group;
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_job_t  retire_job;
+  logic                                  retire_current;  // read only by the cover
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     retire_current;
-  logic     retire_keep;
-  logic     retire_error;
-  logic     done_valid_q;
+  logic                                  retire_keep;
+  logic                                  done_valid_q;
 
   // A complete slot waits while an older current slot of its group has not
   // retired, so each group's segments enter the queue in job order. Slots of
   // other groups, and slots of an old epoch, do not hold it back.
+  // The group compare is made once, when a job is taken, and kept beside the
+  // age matrix, so the retirement choice starts from flops and the stale
+  // flags. With sixteen by sixteen group compares ahead of it, the choice and
+  // the queue push missed 96 MHz in the netlist as written.
+  for (genvar other = 0; other < TX_SLOTS; other++) begin : g_same_group
+    assign job_same_group[other] = slot_job_q[other].group == sched_dma_job.group;
+  end
+
   for (genvar slot = 0; slot < TX_SLOTS; slot++) begin : g_retire
-    logic [TX_SLOTS-1:0] same_group;
-
-    for (genvar other = 0; other < TX_SLOTS; other++) begin : g_other
-      assign same_group[other] = slot_job_q[other].group == slot_job_q[slot].group;
-    end
-
-    assign slot_retire_block[slot] = |(slot_older_q[slot] & same_group & slot_fetch_q & ~slot_stale);
+    assign slot_retire_block[slot] = |(slot_group_older_q[slot] & slot_fetch_q & ~slot_stale);
     assign slot_retire_ready[slot] = slot_complete[slot] && !slot_retire_block[slot];
   end
 
   // The lowest ready slot retires. Each slot tests the slots below it on its
-  // own and the one-hot result is ORed into the index, because a priority
-  // chain over sixteen slots missed 96 MHz in the netlist as written.
+  // own, because a priority chain over sixteen slots missed 96 MHz in the
+  // netlist as written. The one-hot result selects the group and the frees,
+  // and only the queue entry takes the index.
   always_comb begin
-    retire_any  = |slot_retire_ready;
     retire_slot = '0;
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
-      if (slot_retire_ready[slot] && !(|(slot_retire_ready & ((TX_SLOTS'(1) << slot) - 1'b1)))) begin
-        retire_slot |= tx_slot_t'(slot);
-      end
+      retire_select[slot] = slot_retire_ready[slot]
+          && !(|(slot_retire_ready & ((TX_SLOTS'(1) << slot) - 1'b1)));
+      retire_slot |= retire_select[slot] ? tx_slot_t'(slot) : '0;
     end
   end
 
-  assign retire_job = slot_job_q[retire_slot];
-  assign retire_current = !slot_stale[retire_slot];
-  assign retire_error = slot_error_q[retire_slot];
-  assign retire_keep = retire_current && !retire_error;
+  always_comb begin
+    retire_group = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      retire_group |= retire_select[slot] ? slot_job_q[slot].group : '0;
+    end
+  end
+
+  assign retire_current = |(retire_select & ~slot_stale);
+
+  // The queue push is found apart from the one-hot choice, by halving the
+  // ready slots down to the lowest, so that it does not wait for the choice.
+  always_comb begin
+    logic [TX_SLOT_W:0][TX_SLOTS-1:0] level_ready;
+    logic [TX_SLOT_W:0][TX_SLOTS-1:0] level_keep;
+    level_ready    = '0;
+    level_keep     = '0;
+    level_ready[0] = slot_retire_ready;
+    level_keep[0]  = slot_retire_ready & ~slot_stale & ~slot_error_q;
+    for (int level = 1; level <= TX_SLOT_W; level++) begin
+      for (int node = 0; node < (TX_SLOTS >> level); node++) begin
+        level_keep[level][node] = level_ready[level-1][2*node]
+            ? level_keep[level-1][2*node] : level_keep[level-1][2*node+1];
+        level_ready[level][node] = level_ready[level-1][2*node] || level_ready[level-1][2*node+1];
+      end
+    end
+    retire_any  = level_ready[TX_SLOT_W][0];
+    retire_keep = level_keep[TX_SLOT_W][0];
+  end
 
   sal_reg u_done_valid (
       .clk  (clk),
@@ -557,7 +585,7 @@ module sal_dma_read
   ) u_done_group (
       .clk(clk),
       .en (retire_any),
-      .d  (retire_job.group),
+      .d  (retire_group),
       .q  (dma_sched_done_group)
   );
 
@@ -575,7 +603,7 @@ module sal_dma_read
   logic                         head_drop;
   logic     [QUEUE_COUNT_W-1:0] ready_count;
 
-  assign ready_push = retire_any && retire_keep;
+  assign ready_push = retire_keep;
 
   sal_fifo #(
       .WIDTH(TX_SLOT_W),
@@ -635,7 +663,7 @@ module sal_dma_read
         || (slot_setup[slot] && setup_no_read);
     assign slot_return_step[slot] = burst_done && (hit_slot == tx_slot_t'(slot));
     assign slot_return_error[slot] = beat_take && beat_error_q && (hit_slot == tx_slot_t'(slot));
-    assign slot_retire[slot] = retire_any && (retire_slot == tx_slot_t'(slot));
+    assign slot_retire[slot] = retire_select[slot];
     assign slot_release[slot] = (slot_retire[slot] && !retire_keep)
         || (head_drop && (head_slot == tx_slot_t'(slot)))
         || (tx_dma_free_valid && (tx_dma_free_slot == tx_slot_t'(slot)));
@@ -694,6 +722,22 @@ module sal_dma_read
         .en   (job_accept),
         .d    (slot_accept[slot] ? slot_busy_q : slot_older_q[slot] & ~slot_accept),
         .q    (slot_older_q[slot])
+    );
+
+    // The slot's own bit follows the age matrix, because the group compare
+    // reads the job being replaced there.
+    logic [TX_SLOTS-1:0] group_older_taken;
+
+    assign group_older_taken = slot_busy_q & (job_same_group | (TX_SLOTS'(1) << slot));
+
+    sal_reg #(
+        .WIDTH(TX_SLOTS)
+    ) u_group_older (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (job_accept),
+        .d    (slot_accept[slot] ? group_older_taken : slot_group_older_q[slot] & ~slot_accept),
+        .q    (slot_group_older_q[slot])
     );
 
     sal_reg u_fetch (
