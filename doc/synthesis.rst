@@ -122,12 +122,15 @@ are the room bits of the read path's allocator
 (``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the job that
 the scheduler offers (``u_sched.u_job``) through the group of the take,
 the test of which groups still wait on host data and the sum of the blocks
-the room bits leave to active groups. The next 64 start at the group field
-of a read slot and run through the same-group compare of the other slots,
-into the retirement choice and the slot number written to the segment
-queue (``u_host_dma.g_source.u_read.u_ready_queue``). The last 14 run from
-the offered job into the registered flags of the read share
-(``u_tags.u_share``). In the receiver the group open and close pulses of
+the room bits leave to active groups. The last 14 run from the offered job
+into the registered flags of the read share (``u_tags.u_share``). The
+retirement choice of the read slots meets the clock in the netlist as
+written, because each slot keeps its older slots of the same group in flops
+and the queue push is found apart from the choice. Its worst path runs from
+a group's epoch in the scheduler through the stale flag of a slot into the
+slot number written to the segment queue
+(``u_host_dma.g_source.u_read.u_ready_queue``), with a slack of +0.6701 ns.
+In the receiver the group open and close pulses of
 the register block leave from flops, so no APB input reaches the
 aggregator's per-group state (``u_aggr.g_state[*].u_state``). The
 receiver's worst path of the netlist as written lies inside the wheel
