@@ -335,6 +335,12 @@ Register block:
   put it, and no path runs from a unit through a 32-bit increment.
 - The group registers are clocked every cycle and hold with their enables.
   The idle target is met that way, so we use no clock gate.
+- The open and close pulses of a GROUP_ENABLE write leave from flops. The
+  edges are formed in the setup phase, while PWDATA is stable, and the
+  pulse flops load a cycle ahead of ``pready``, so a pulse is high in the
+  cycle the write completes and no APB input reaches the units that it
+  resets. This relies on the master completing every access that it sets
+  up, as APB requires, which ``sal_regs_checker`` asserts.
 
 .. list-table:: Statistics counters left out of each build
    :header-rows: 1
@@ -411,8 +417,8 @@ Repair engine:
   with the group, so stage 1 subtracts from flops. The released PSN cannot
   move while the group is chosen or in the pipe. The cumulative ACK only
   moves forward and the holds are sampled a cycle after it, so the older copy
-  never lets the released PSN pass a hold. Open and close pulses arrive late
-  from APB and do not steer the choice. A group chosen in its reset cycle is
+  never lets the released PSN pass a hold. Open and close pulses do not
+  steer the choice. A group chosen in its reset cycle is
   dropped before stage 1.
 - The round-robin choices of the release unit mask the groups below the
   pointer and take the lowest group left, or the lowest of all when none is

@@ -76,14 +76,14 @@ endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 119,988
-     - 175,990
+     - 119,563
+     - 177,290
    * - Registers
-     - 16,205
-     - 29,557
+     - 16,524
+     - 29,620
    * - Area (um2)
-     - 3,181,050
-     - 4,690,276
+     - 3,196,535
+     - 4,702,906
    * - Of which SRAM macros (um2)
      - 1,429,391
      - 1,909,889
@@ -94,17 +94,17 @@ endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.065
-     - +0.050
+     - +0.018
+     - +0.002
    * - Worst setup slack, netlist as written (ns)
-     - -1.3061
-     - -0.0521
+     - -1.4854
+     - +0.4651
    * - Total negative slack, netlist as written (ns)
-     - -32.8945
-     - -0.3268
+     - -20.5980
+     - 0
    * - Failing endpoints, netlist as written
-     - 94
-     - 7
+     - 16
+     - 0
 
 We give two slack figures because synthesis leaves part of the timing to the
 layout. The layout estimate adds wires from a rough placement, the clock tree
@@ -115,31 +115,31 @@ for the layout to size can show up as failing there. Synthesis found no
 combinational loop and no net with several drivers (either would stop the
 run), and no latch.
 
-Both builds meet 96 MHz in the layout estimate. The receiver also meets it
-in the netlist as written, and the source misses it there. In the source
-the worst 16 endpoints of the netlist as written
-are the room bits of the read path's allocator
-(``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the job that
-the scheduler offers (``u_sched.u_job``) through the group of the take,
-the test of which groups still wait on host data and the sum of the blocks
-the room bits leave to active groups. The last 14 run from the offered job
-into the registered flags of the read share (``u_tags.u_share``). The
-retirement choice of the read slots meets the clock in the netlist as
-written, because each slot keeps its older slots of the same group in flops
-and the queue push is found apart from the choice. Its worst path runs from
-a group's epoch in the scheduler through the stale flag of a slot into the
-slot number written to the segment queue
-(``u_host_dma.g_source.u_read.u_ready_queue``), with a slack of +0.6701 ns.
-In the receiver the group open and close pulses of
-the register block leave from flops, so no APB input reaches the
-aggregator's per-group state (``u_aggr.g_state[*].u_state``). The
-receiver's worst path of the netlist as written lies inside the wheel
-(``u_wheel.u_drain``, +0.465 ns), and every endpoint reached from an APB
-input keeps at least +0.92 ns in the receiver and +1.09 ns in the source,
-the worst being ``paddr`` into the group registers of the register block.
+``make synth`` and ``make synth-check`` fail when either worst slack of a
+build is negative. Both builds meet 96 MHz in the layout estimate. The
+receiver also meets it in the netlist as written, and the source misses it
+there on 16 endpoints, so ``make synth`` fails on this tree. They are the
+room bits of the read path's allocator
+(``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the issue
+count of a read slot (``g_slot[*].u_issued``) through the test of which
+jobs have all their reads back, the count of open slots and the sum of the
+blocks that the room bits leave to active groups. The same endpoints lead
+the layout estimate's list from the job that the scheduler offers, at
++0.031 ns.
 
-Both builds' paths are left to the layout's sizing, and the routed layout
-below meets the clock on both builds. Synthesis trades spare time for area,
+Three paths that failed in the netlist as written on earlier trees no longer
+fail. Each read slot keeps its older slots of the same group in flops, and
+the queue push is found apart from the one-hot retirement choice, so no
+group compare of the slots lies between a slot's job and the segment queue.
+The group open and close pulses of the register block leave from flops,
+formed in the setup phase of the GROUP_ENABLE write, so no APB input
+reaches the units that they reset, among them the aggregator's per-group
+state. The read-share flags (``u_tags.u_share``) do not fail in this run.
+The receiver's worst path of the netlist as written lies inside the wheel's
+drain register (``u_wheel.u_drain``).
+
+The layout is left to size what synthesis leaves, and the routed layouts
+below meet the clock on both builds. Synthesis trades spare time for area,
 so the worst slack of the layout estimate sits close to zero whenever a
 build meets the clock, and a change anywhere in a build can move its worst
 path to another unit.
@@ -157,8 +157,8 @@ that holds them (``registers.tsv`` of each build).
      - Source build
      - Receiver build
    * - ``u_regs`` (``sal_regs``)
-     - 4,264
-     - 5,690
+     - 4,327
+     - 5,753
    * - ``u_tracker`` (``sal_tracker``)
      - \
      - 8,899
@@ -172,7 +172,7 @@ that holds them (``registers.tsv`` of each build).
      - 1,591
      - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 4,193
+     - 4,449
      - 2,612
    * - ``u_sched`` (``sal_sched``)
      - 1,320
@@ -187,8 +187,8 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 16,205
-     - 29,557
+     - 16,524
+     - 29,620
 
 These units hold more than 2,000 flops. The breakdowns were counted on the
 RTL before the receiver's run counts and the source's stale marks, which
@@ -201,9 +201,10 @@ repair engine.
   receiver), the statistics counters with their pulse and carry flops (1,020
   for the 30 counters of the source, 1,258 for the 37 of the receiver) and
   the global registers (180 and 194). Each build holds only the register
-  fields that it uses. The APB slave and the interrupt status take the rest
-  (40 in the source, 78 in the receiver, which also holds a child-address
-  access).
+  fields that it uses. The APB slave, the group open and close pulses with
+  the edges formed in the setup phase (64) and the interrupt status take the
+  rest (103 in the source, 141 in the receiver, which also holds a
+  child-address access).
 - ``u_tracker``: the per-group window base, highest PSN, block counts and
   ring state (1,904), the pending ranges with their timer slots (1,408), the
   own ACK state (1,200) and ring limits (848) of every group, the four
@@ -224,9 +225,9 @@ repair engine.
   (147), the slot map (``sal_slot_alloc``, 326, of which 288 are the slot
   lists and counts of the sixteen entries), the three registered frees
   ahead of it (15) and the slot count taken from the IP length (2).
-- ``u_host_dma`` (source): the sixteen job slots of the read path (2,256),
-  each with its job (34), its burst setup (60), its row of the age order
-  and its group (16 each), its issue and return counts (5 each) and its
+- ``u_host_dma`` (source): the sixteen job slots of the read path (2,512),
+  each with its job (34), its burst setup (60), its row of the age order,
+  its row of older slots of the same group and its group (16 each), its issue and return counts (5 each) and its
   stale flag. The read tag unit holds 931, with the tag fields, the beat
   and buffer-write stages, the per-group in-flight, issue and return counts,
   the registered flags of the read share and the read ages. The block
@@ -308,36 +309,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.3061
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
-   * - -1.2924
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
-   * - -1.2174
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
-   * - -1.2094
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
-   * - -1.2009
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[9]`` (``sal_dma_read_alloc``)
-   * - -1.1998
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[15]`` (``sal_dma_read_alloc``)
-   * - -1.1808
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[10]`` (``sal_dma_read_alloc``)
-   * - -1.1484
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+   * - -1.4854
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
-   * - -1.1430
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
+   * - -1.4268
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
-   * - -1.1271
-     - ``u_sched.u_job.q[33]`` (``sal_sched``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
+   * - -1.4105
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
+   * - -1.3850
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
+   * - -1.3790
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
+   * - -1.3306
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
+   * - -1.3151
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
+   * - -1.2757
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[2]`` (``sal_dma_read_alloc``)
+   * - -1.2554
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -1.2418
+     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[9]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -345,36 +346,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.0521
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[14]`` (``sal_aggr``)
-   * - -0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[15]`` (``sal_aggr``)
-   * - -0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[18]`` (``sal_aggr``)
-   * - -0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[21]`` (``sal_aggr``)
-   * - -0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[23]`` (``sal_aggr``)
-   * - -0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[25]`` (``sal_aggr``)
-   * - -0.0146
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[7].u_state.q[20]`` (``sal_aggr``)
-   * - +0.0445
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[0].u_state.q[30]`` (``sal_aggr``)
-   * - +0.0445
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[0].u_state.q[34]`` (``sal_aggr``)
-   * - +0.0520
-     - ``apb_sal_psel`` (``sal_receiver_top``)
-     - ``u_aggr.g_state[15].u_state.q[36]`` (``sal_aggr``)
+   * - +0.4651
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[82]`` (``sal_wheel``)
+   * - +0.4654
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[101]`` (``sal_wheel``)
+   * - +0.4658
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[77]`` (``sal_wheel``)
+   * - +0.4889
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[90]`` (``sal_wheel``)
+   * - +0.4890
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[66]`` (``sal_wheel``)
+   * - +0.4893
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[67]`` (``sal_wheel``)
+   * - +0.5016
+     - ``u_wheel.u_drain.q[14]`` (``sal_wheel``)
+     - ``u_wheel.u_drain.q[75]`` (``sal_wheel``)
+   * - +0.5314
+     - ``u_regs.g_global[13].g_rw.g_bit[0].g_field.u_reg.q[0]`` (``sal_regs``)
+     - ``u_aggr.g_state[5].u_state.q[17]`` (``sal_aggr``)
+   * - +0.5545
+     - ``u_regs.g_global[13].g_rw.g_bit[0].g_field.u_reg.q[0]`` (``sal_regs``)
+     - ``u_aggr.g_state[13].u_state.q[35]`` (``sal_aggr``)
+   * - +0.5598
+     - ``u_regs.g_global[13].g_rw.g_bit[0].g_field.u_reg.q[0]`` (``sal_regs``)
+     - ``u_aggr.g_state[13].u_state.q[36]`` (``sal_aggr``)
 
 Notes
 -----
@@ -399,12 +400,12 @@ Notes
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
 - In the layout estimate, the source's path with the least slack runs from
-  the scheduler's offered job into the allocator's room bits, and paths
-  from ``apb_sal_psel`` into the CONFIRM queue's entries in the repair
-  engine (``u_repair.u_ctl.u_entry``) follow from +0.073 ns. In the receiver's estimate the path with the least slack
-  runs from the child event waiting in the aggregator's address stage
-  (``u_aggr.u_table.u_address.u_s2_event``) through its old-run test into
-  the NACK filter's first stage (``u_aggr.u_filter.u_req_s1``).
+  the repair engine's stage 3 (``u_repair.u_stage3``) into the CONFIRM
+  queue's entries (``u_repair.u_ctl.u_entry``), +0.018 ns, and the paths
+  from the scheduler's offered job into the allocator's room bits follow
+  from +0.031 ns. In the receiver's estimate the path with the least slack
+  runs from the tracker's current pending range (``u_tracker.u_range``)
+  into the write enable of the wheel's slot RAM, +0.002 ns.
 - The repair engine's stage 3 registers the pending word split at the
   search start, and stage 4 builds the clear mask from the found index.
 - The DMA forms ring addresses as two 12-bit half sums with their own
@@ -460,8 +461,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 48
-     - 48
+     - 60
+     - 76
    * - Compare points
      - 2,853
      - 4,687
@@ -472,8 +473,8 @@ Both builds are proved whole.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 16,205
-     - 29,557
+     - 16,524
+     - 29,620
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
 the final netlist of the layout equal, register by register, to the
@@ -488,8 +489,9 @@ routed netlist is named by ``source_ROUTED_NETLIST`` or
 the work folder is ``build/eqcheck/<build>/routed/``. No hints are used.
 
 Both routed netlists were proved. The layout adds buffers and delay cells,
-and in the source it removed 30 flops that nothing reads (24 bits of
-``u_repair.u_ctl.u_entry`` and 6 of ``u_repair.u_ctl.u_out``). The proof
+and in the source it removed 30 flops that nothing reads. On an earlier
+tree the 30 were 24 bits of ``u_repair.u_ctl.u_entry`` and 6 of
+``u_repair.u_ctl.u_out``, and they were not listed again on this tree. The proof
 allows them as unread registers and pairs the others. The receiver's layout
 keeps every flop.
 
@@ -503,11 +505,11 @@ keeps every flop.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads (s)
-     - 3
-     - 4
+     - 5
+     - 5
    * - Compare points
-     - 51,468
-     - 93,358
+     - 52,425
+     - 93,547
    * - Of which outputs of the top
      - 461
      - 461
@@ -515,11 +517,11 @@ keeps every flop.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 48,615
-     - 88,671
+     - 49,572
+     - 88,860
    * - Flops paired
-     - 16,175 of 16,205
-     - 29,557 of 29,557
+     - 16,494 of 16,524
+     - 29,620 of 29,620
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
 the source netlist into ``build/eqcheck/source/fault.v``, connects the input
@@ -527,8 +529,9 @@ of the gate that drives ``sal_host_irq`` to ``rst_n`` there, and runs the
 same proof on the copy, which must end as not equivalent (exit 1).
 ``make eqcheck-selftest-routed`` does the same to the output buffer of
 ``sal_host_irq`` in the routed source netlist and runs the routed proof on
-it. On this tree both ended as not equivalent, as required, the
-synthesized one after 224 s and the routed one after 3 s.
+it. On an earlier tree both ended as not equivalent, as required, the
+synthesized one after 224 s and the routed one after 3 s. Neither was run
+again on this tree.
 
 A fault inside the register logic takes much longer to refute. On an
 earlier tree, with one two-input NAND in the cumulative ACK logic of the
@@ -588,13 +591,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.69 s
-     - 1.00 s
+     - 0.82 s
+     - 1.15 s
    * - ``top_stream`` on both netlists
      - passes, 102,187 checks and 1,908 capture checks
      - same run
    * - ``top_stream`` run time, compilation included, beside other runs
-     - 180 s, 197 CPU-seconds in user mode
+     - 293 s, 327 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
@@ -652,21 +655,21 @@ because it would otherwise remake every stage on each call. The flow then
 sees neither a new netlist nor a changed setting, so a newer netlist or a
 newer file in ``syn/`` removes the build's work folder and starts its
 layout afresh. A repeated ``make layout`` with nothing changed redoes only
-the GDS merge, which the stock flow always remakes. The merge took 20 s for
-the source and 24 s for the receiver in the runs below.
+the GDS merge, which the stock flow always remakes. Such a call of ``make
+layout-source``, with the merge and the report, took 31 s on this tree.
 
 Results
 ~~~~~~~
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
-layout-receiver`` on the netlists of the ``make synth`` run above, each
-on three cores beside test runs on the others, so the run times are not
-those of a quiet machine.
+layout-receiver`` on the netlists of the ``make synth`` run above, both
+within one run of ``make pnr`` with six cores, beside test runs on the
+others, so the run times are not those of a quiet machine.
 Slacks are taken after detailed routing, with parasitics extracted from the
-routed wires. Setup is reported at the slow corner (1.08 V, 125 C) and hold
-at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros), each
-by ``syn/corner_reports.tcl``, because the flow's own slack figures merge
-both corners.
+routed wires. Setup and hold are reported at the slow corner (1.08 V, 125 C)
+and at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros),
+each by ``syn/corner_reports.tcl``, because the flow's own slack figures
+merge both corners.
 
 .. list-table::
    :header-rows: 1
@@ -675,44 +678,53 @@ both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.609
-     - +1.125
-   * - Total negative setup slack, slow corner (ns)
-     - 0
-     - 0
+     - +0.774
+     - +1.248
+   * - Worst setup slack at 96 MHz, fast corner (ns)
+     - +3.593
+     - +2.930
+   * - Worst hold slack, slow corner (ns)
+     - +0.161
+     - +0.153
    * - Worst hold slack, fast corner (ns)
-     - +0.170
-     - +0.108
-   * - Total negative hold slack, fast corner (ns)
+     - +0.092
+     - +0.081
+   * - Total negative setup and hold slack, both corners (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +2.32
-     - +3.88
+     - +3.29
+     - +3.78
+   * - Signal nets, of which unrouted
+     - 137,378, 0
+     - 201,891, 0
+   * - Ports with a minimum and a maximum delay, ``clk`` left out
+     - 811 of 811
+     - 811 of 811
    * - Die (um)
-     - 2,439.6 x 2,439.6
-     - 3,098.2 x 3,098.2
+     - 2,445.4 x 2,445.4
+     - 3,102.4 x 3,102.4
    * - Die area (um2)
-     - 5,951,480
-     - 9,599,120
+     - 5,979,980
+     - 9,624,760
    * - Core area (um2)
-     - 5,769,940
-     - 9,377,930
+     - 5,803,140
+     - 9,401,280
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.3 %
-     - 52.0 %
+     - 57.6 %
+     - 51.8 %
    * - Standard-cell share of the core outside the macros
-     - 43.2 %
-     - 39.7 %
+     - 43.7 %
+     - 39.5 %
    * - Standard cells after layout, fillers left out
-     - 134,896
-     - 201,583
+     - 136,731
+     - 200,981
    * - Flops after layout
-     - 16,175
-     - 29,557
+     - 16,494
+     - 29,620
    * - Macros
      - 8
      - 15
@@ -723,27 +735,24 @@ both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 86.8
-     - 138
+     - 93.8
+     - 136
    * - Power estimate, fast corner (mW)
-     - 135
-     - 213
+     - 146
+     - 210
    * - Run time of the flow (s)
-     - 118
-     - 238
+     - 145
+     - 206
 
-Both builds meet 96 MHz at the slow corner and hold at the fast corner,
-with no DRC violation left by the router, so no path is handed back to the
-RTL. In both builds the setup paths with the least slack start at APB
-inputs, which arrive 3.125 ns into the cycle. In the source the worst path
-runs from ``paddr`` into the read data register of the register block
-(``u_regs.u_read_data``), and the next from +0.641 ns. In the receiver the
-worst path runs from ``pwdata`` into the error flag of a placement entry
-of the host DMA (``u_host_dma.g_receiver.u_place.g_entry[2].u_error``), and
-the next from +1.131 ns. The least hold slack of both
-builds is at a data input of an SRAM macro. The reset tree is timed from
-clock tree synthesis on. The flops that the source layout removed are
-listed under Equivalence.
+Both builds meet 96 MHz and hold at both corners, with every net routed
+and no DRC violation left by the router, so no path is handed back to the
+RTL. In the source the setup path with the least slack runs from an APB
+input, which arrives 3.125 ns into the cycle, into the read data register
+of the register block (``u_regs.u_read_data``). In the receiver it ends at
+the output ``sal_apb_prdata``. The least hold slack of both builds is at a
+data input of an SRAM macro. The reset tree is timed from clock tree
+synthesis on. The flops that the source layout removed are listed under
+Equivalence.
 
 Settings
 ~~~~~~~~
@@ -809,17 +818,14 @@ Notes
 
 - The power estimate is vectorless. Every net has the timing tool's
   default activity, and no simulation activity was read.
-- The router repaired antenna violations with diodes (37 in global
-  routing and 9 after detailed routing in the source, 71 in global routing
-  and 1 after detailed routing in the receiver), and none was left after
-  detailed routing.
-- The global route reported a few gcell edges over their capacity by one
-  track each in both builds, and detailed routing left no DRC violation in
-  either build.
-- The macro placement step took 10 s in the source and 49 s in the
-  receiver. The source's clock tree has 2,765 buffers. An earlier run of
-  the same flow on a netlist of 16,189 flops built 4,674 and estimated
-  99.6 mW at the slow corner, so the power figure moves with the tree.
+- The router repaired antenna violations with diodes in global and in
+  detailed routing, and none was left after detailed routing.
+- The macro placement step took 39 s in the source and 52 s in the
+  receiver. The clock trees have 2,756 buffers in the source and 5,580 in
+  the receiver. An earlier run of the same flow on a source netlist of
+  16,189 flops built 4,674 and estimated 99.6 mW at the slow corner, and
+  another on one of 16,205 built 2,765 and estimated 86.8 mW, so the power
+  figure moves with the tree.
 - The router's DRC is the only design rule check. KLayout's DRC and LVS of
   the merged GDS were not run.
 - The figures come from one run of each build with the flow's default

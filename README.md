@@ -177,17 +177,18 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 119,988 | 175,990 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,181,050, 1,429,391 | 4,690,276, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate | +0.065 ns | +0.050 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing) | -1.306 ns on 94 endpoints | -0.052 ns on 7 endpoints | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow corner (target met) | +0.609 ns | +1.125 ns | `make layout` |
-| after detailed routing: worst hold slack, fast corner (target met) | +0.170 ns | +0.108 ns | `make layout` |
-| routing DRC violations, antenna violations left (target 0) | 0, 0 | 0, 0 | `make layout` |
-| die, utilization with macros | 2,439.6 x 2,439.6 µm, 57.3 % | 3,098.2 x 3,098.2 µm, 52.0 % | `make layout` |
-| power estimate, vectorless, slow corner | 86.8 mW | 138 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 48 s | yes, 4,687 compare points, 48 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 51,468 compare points, 3 s (30 unread flops removed by the layout) | yes, 93,358 compare points, 4 s | `make eqcheck-routed-<build>` |
+| cells | 119,563 | 177,290 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,196,535, 1,429,391 | 4,702,906, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate (target 0 or more) | +0.018 ns | +0.002 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing; target 0 or more) | -1.485 ns on 16 endpoints (missed) | +0.465 ns | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow and fast corner (target 0 or more) | +0.774 ns, +3.593 ns | +1.248 ns, +2.930 ns | `make layout` |
+| after detailed routing: worst hold slack, slow and fast corner (target 0 or more) | +0.161 ns, +0.092 ns | +0.153 ns, +0.081 ns | `make layout` |
+| unrouted signal nets, routing DRC violations, antenna violations left (target 0, 0) | 0 of 137,378, 0, 0 | 0 of 201,891, 0, 0 | `make layout` |
+| ports with a minimum and a maximum delay, `clk` left out (target all) | 811 of 811 | 811 of 811 | `make layout` |
+| die, utilization with macros | 2,445.4 x 2,445.4 µm, 57.6 % | 3,102.4 x 3,102.4 µm, 51.8 % | `make layout` |
+| power estimate, vectorless, slow corner | 93.8 mW | 136 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 60 s | yes, 4,687 compare points, 76 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 52,425 compare points, 5 s (30 unread flops removed by the layout) | yes, 93,547 compare points, 5 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,187 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -208,10 +209,14 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 69 min on two cores (partly beside the six-core run), 30 min on six | | `.ci/run` (`make ci`) |
 
-`doc/synthesis.rst` has the worst paths and the flops of each unit. Both
-layouts are full runs of the flow from the netlists of `make synth`, on the
-RTL of this tree. No ECO or metal change was made, so the tree holds no
-script or patch for one. The
+`doc/synthesis.rst` has the worst paths and the flops of each unit. Each
+build is laid out whole and at full size, with every unit in it, from one
+config (`syn/config.mk`) and one SDC (`syn/sal.sdc`), so neither is laid
+out at a reduced size or unit by unit. The synthesis, layout, equivalence
+and gate-level figures come from one run of `make pnr` on the RTL of this
+tree, in which every step passed except `make synth-check`, which failed on
+the source's netlist as written (see Known issues). No ECO or metal change
+was made, so the tree holds no script or patch for one. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
 `make ci`, one seed each, with the network's hop delay at 1 µs. The same
 tests also pass in Verilator, but for `top_repair` and `top_repair_full`,
@@ -277,16 +282,24 @@ compilation.
 - The message model took 125 s at a load average of about 14 and 569 s on a
   more heavily loaded machine, so on a busy machine it can pass the
   five-minute limit of `make model`.
-- `make synth`, and with it `make pnr`, fail because in the netlist as
-  written synthesis misses 96 MHz in both builds: by
-  1.306 ns on 94 endpoints of the source, from the job offered by the
-  scheduler into the read path's room bits and read-share flags, and from
-  the group field of a read slot through the other slots' same-group
-  compare into the retirement choice, and by 0.052 ns on 7 endpoints of the
-  receiver, from the APB select input through the group close pulse into
-  the aggregator's per-group state. Both builds meet the clock in the layout
-  estimate and after place and route (see Measured results), but these
-  paths were not moved into the RTL's own margin.
+- `make synth`, and with it `make pnr`, fail because the source misses
+  96 MHz in the netlist as written (ideal clock, wire loads by fan-out, no
+  sizing): by 1.485 ns on 16 endpoints, the room bits that the read path's
+  allocator registers for the scheduler. They are reached from a read
+  slot's issue count through the test of which jobs have all their reads
+  back, the count of open transmit-buffer slots and the reserve that the
+  room rule leaves to active groups (`doc/synthesis.rst`, Results). The
+  source meets the clock in the layout estimate and after place and route,
+  and the receiver meets it in all three. A restructuring that tests each
+  group against a small step chosen by the offered job, with the settled
+  slots registered, was tried and was not finished, proved or measured in
+  time, so it is not in the tree. Registering the settled slots would make
+  a job's slots count as open a cycle later, which the read checker's room
+  rule and the specification would then have to state. Two other paths
+  that failed there before, the read slots' retirement choice and the
+  receiver's APB select into the aggregator, were moved into the RTL's
+  margin. The read share flags, which failed by 0.41 ns before, do not fail
+  in this run, though their logic did not change.
 - A run of segments under 256 bytes right behind a full segment can find
   too few free receive slots while the full segment's placement holds its
   slots: in a trial run of `top_rx_run` with 64-byte segments (not a test of
@@ -400,7 +413,8 @@ compilation.
   each build was laid out with one seed. The routed netlist is proved
   against the synthesized netlist it was laid out from, and that netlist
   against the RTL, rather than the routed netlist against the RTL in one
-  proof, which had no verdict after 27 minutes.
+  proof. On this tree that proof of the source ended with no answer three
+  times, within 10, 10 and 20 minutes (`doc/synthesis.rst`, Release flow).
 - Gate-level simulation runs without timing and without the bound checkers
   and cover modules, which bind to RTL modules a flat netlist does not
   have. `top_stop_backpressure` reads an RTL flop and cannot run on
