@@ -60,10 +60,10 @@ known failure ``top_late_random`` is not merged, and ``top_repair`` and
      - Result
      - Target
    * - RTL lines
-     - 1,894 of 1,966 (96.3 %)
+     - 1,914 of 1,986 (96.4 %)
      - 90 %
    * - RTL branches
-     - 7,219 of 7,559 (95.5 %)
+     - 7,289 of 7,629 (95.5 %)
      - 90 %
    * - Cover points
      - 117 of 118 hit, 1 waived

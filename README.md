@@ -198,13 +198,13 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.9 µs upstream and 56.2 µs at one receiver, medians 12.0 µs and 31.6 µs | | `make test TESTS=top_repair` |
 | isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 58.3 µs upstream and 94.9 µs at one leaf, medians 45.1 µs and 71.0 µs, longest 95.0 µs | | `make test TESTS=top_repair_full` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 5,248 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.042 % | 0.023 % | `make test TESTS=top_idle` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.041 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.042 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.041 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.3 % (1,894 of 1,966), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.5 % (7,219 of 7,559) | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,914 of 1,986), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.5 % (7,289 of 7,629) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 117 of 118, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
 | `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 69 min on two cores (partly beside the six-core run), 30 min on six | | `.ci/run` (`make ci`) |
@@ -397,9 +397,9 @@ compilation.
   run. A monitor that reads the count at that edge before it moves then
   numbers the edge one lower, so a check of a frame against a disable can
   pass a frame offered one cycle late in such a simulator.
-- Line and branch coverage are 96.3 % and 95.5 %. The register block's
+- Line and branch coverage are 96.4 % and 95.5 %. The register block's
   functions that pick each build's fields run only at elaboration, so
-  Verilator counts their 39 lines as never run and the block shows 68.5 % of
+  Verilator counts their 39 lines as never run and the block shows 69.0 % of
   its lines. In the tracker's decide stage the join by DATA at the ring limit
   and a done event that carries a write error are not reached: the host
   DMA's stop pulse reaches the tracker before the failed job's done event,
