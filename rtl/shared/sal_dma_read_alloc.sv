@@ -31,7 +31,8 @@ module sal_dma_read_alloc
 );
 
   localparam int unsigned ROOM_W = $clog2(TX_SLOTS + 1);
-  localparam int unsigned NEED_W = $clog2((GROUPS + 1) * BLOCK_SLOTS + 1);
+  localparam int unsigned OPEN_LEVEL_OFFSET = (GROUPS + 1) * BLOCK_SLOTS;
+  localparam int unsigned OPEN_LEVEL_W = $clog2(TX_SLOTS + GROUPS * BLOCK_SLOTS + 1);
 
   typedef logic [TX_SIZE_W-1:0] size_t;
   typedef logic [ROOM_W-1:0] room_count_t;
@@ -107,14 +108,28 @@ module sal_dma_read_alloc
   // The take of the cycle is subtracted, which never passes the open slots
   // because a take needs its slots free, and counts its group as waiting. A
   // job that completes in the cycle is counted one cycle late.
-  typedef logic [NEED_W-1:0] need_t;
+  // The offered job's group and size arrive late, and a take moves each
+  // group's test only by a step of zero to four slots. Every group is
+  // therefore tested against each step from registered state, and the job
+  // only selects the step. A take by an active group with no job waiting
+  // removes from the reserve what it takes from the open slots, so the
+  // groups that wait keep their margin.
+  typedef logic [OPEN_LEVEL_W-1:0] level_t;
 
   logic        [  TX_SLOTS-1:0]                  slot_open;
   room_count_t                                   open_count;
-  need_t                                         open_next;
-  need_t                                         reserve;
-  need_t                                         spare;  // what a group with no job waiting leaves
-  logic        [    GROUPS-1:0]                  group_waiting;
+  logic        [    GROUPS-1:0]                  group_reserved;  // active with no job waiting
+  level_t                                        open_level;
+  size_t                                         size_left;  // slots of a block beyond the size
+  level_t                                        wait_need;
+  room_count_t                                   idle_need;
+  logic        [BLOCK_SLOTS-1:0]                 open_short;  // fewer slots open than the take
+  logic        [    GROUPS-1:0][BLOCK_SLOTS-1:0] wait_keep;  // waiting, reserve cut by the take
+  logic        [    GROUPS-1:0][BLOCK_SLOTS-1:0] wait_take;  // waiting, reserve unchanged
+  logic        [    GROUPS-1:0][BLOCK_SLOTS-1:0] idle_take;
+  logic        [    GROUPS-1:0]                  room_idle;  // no take this cycle
+  logic        [    GROUPS-1:0]                  room_take;
+  logic                                          take_reserved;
   logic        [    GROUPS-1:0]                  group_room_d;
   logic        [    GROUPS-1:0]                  active_seen_q;  // since the last age tick
   logic        [    GROUPS-1:0]                  active_tick_q;  // in the interval to the last tick
@@ -138,22 +153,60 @@ module sal_dma_read_alloc
     end
   end
 
+  // TESTS FROM REGISTERED STATE
+  // The open slots and the reserve are summed together from single bits,
+  // separately from the open count, because the settled slots reach both
+  // late.
+  // Each group adds the slots of a block less those it reserves, so the
+  // level is the open slots less the reserve, offset by OPEN_LEVEL_OFFSET,
+  // and never negative.
+  // A take of more slots than are open sets the bit, as the count left after
+  // the take would wrap to a large value. No take does so, and the flag only
+  // keeps the bits a plain function of their inputs.
   always_comb begin
-    group_waiting = group_fetching;
-    if (alloc_take) begin
-      group_waiting[job_group] = 1'b1;
+    group_reserved = group_active & ~group_fetching;
+    open_level = '0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      open_level += level_t'(slot_open[slot]);
     end
-    open_next = need_t'(open_count) - (alloc_take ? need_t'(alloc_size) + 1'b1 : '0);
-    reserve = need_t'(BLOCK_SLOTS);
     for (int group = 0; group < GROUPS; group++) begin
-      if (group_active[group] && !group_waiting[group]) begin
-        reserve += need_t'(group_size_q[group]) + 1'b1;
+      size_left = size_t'(BLOCK_SLOTS - 1) - group_size_q[group];
+      open_level += group_reserved[group] ? level_t'(size_left) : level_t'(BLOCK_SLOTS);
+    end
+    for (int size = 0; size < BLOCK_SLOTS; size++) begin
+      open_short[size] = open_count <= room_count_t'(size);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      wait_need = level_t'(OPEN_LEVEL_OFFSET) + level_t'(group_size_q[group]);
+      idle_need = room_count_t'(group_size_q[group]);
+      if (!reads_slow || active_before_slow_q[group]) begin
+        idle_need += room_count_t'(BLOCK_SLOTS);
+      end
+      room_idle[group] = group_fetching[group] ? (open_level > wait_need)
+                                               : (open_count > idle_need);
+      for (int size = 0; size < BLOCK_SLOTS; size++) begin
+        wait_keep[group][size] = open_short[size] || (open_level > wait_need);
+        wait_take[group][size] = open_short[size]
+            || (open_level > wait_need + level_t'(size + 1));
+        idle_take[group][size] = open_short[size]
+            || (open_count > idle_need + room_count_t'(size + 1));
       end
     end
+  end
+
+  // SELECT BY THE OFFERED JOB
+  assign take_reserved = group_reserved[job_group];
+
+  always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      spare = (reads_slow && !active_before_slow_q[group]) ? '0 : need_t'(BLOCK_SLOTS);
-      group_room_d[group] = open_next > need_t'(group_size_q[group]) + (group_waiting[group] ? reserve : spare);
+      if (group_fetching[group] || (job_group == group_t'(group))) begin
+        room_take[group] = take_reserved ? wait_keep[group][alloc_size]
+                                         : wait_take[group][alloc_size];
+      end else begin
+        room_take[group] = idle_take[group][alloc_size];
+      end
     end
+    group_room_d = alloc_take ? room_take : room_idle;
   end
 
   // ACTIVE BEFORE THE SLOW READS
