@@ -265,7 +265,7 @@ module sal_dma_read
   burst_t                                issue_burst;
   logic                                  tags_free;
   logic     [  GROUPS-1:0]               group_tag_room;
-  logic     [  GROUPS-1:0]               group_wanted;  // a job still to issue, or taken
+  logic     [  GROUPS-1:0]               group_wanted;  // a job in the table still to issue
   logic                                  tag_free_any;
   logic     [TX_SLOTS-1:0]               slot_issue_wait;
   logic     [TX_SLOTS-1:0]               slot_cancel;
@@ -381,16 +381,14 @@ module sal_dma_read
 
   // Groups that may have a job still to issue in the next cycle, for the
   // share of the tags: the jobs in the table that have not issued every read,
-  // a canceled one too until it leaves the issue order, and the job taken.
+  // a canceled one too until it leaves the issue order. The share adds the
+  // job taken itself.
   always_comb begin
     group_wanted = '0;
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       if (slot_fetch_q[slot] && !slot_issue_done_q[slot]) begin
         group_wanted |= slot_group_hot_q[slot];
       end
-    end
-    if (job_accept) begin
-      group_wanted[sched_dma_job.group] = 1'b1;
     end
   end
 
@@ -431,6 +429,8 @@ module sal_dma_read
       .tags_sched_inflight(group_inflight_q),
       .sched_tags_active  (sched_dma_active),
       .read_tags_wanted   (group_wanted),
+      .read_tags_take     (job_accept),
+      .read_tags_take_group(sched_dma_job.group),
       .tags_issue_room    (group_tag_room),
       .tags_slow          (reads_slow),
       .tags_age_tick      (read_age_tick),

@@ -16,11 +16,13 @@ module sal_dma_read_tags
     output inflight_t [                GROUPS-1:0] tags_sched_inflight,
 
     // SHARE OF THE TAGS
-    input  logic [GROUPS-1:0] sched_tags_active,  // scheduler's active groups
-    input  logic [GROUPS-1:0] read_tags_wanted,   // groups with a job to issue, or taken
-    output logic [GROUPS-1:0] tags_issue_room,    // group may take a free tag now
-    output logic              tags_slow,          // a read has waited past the memory budget
-    output logic              tags_age_tick,      // the ages step, every 256 cycles of activity
+    input  logic   [GROUPS-1:0] sched_tags_active,  // scheduler's active groups
+    input  logic   [GROUPS-1:0] read_tags_wanted,  // groups with a job in the table to issue
+    input  logic                read_tags_take,  // a job is taken this cycle
+    input  group_t              read_tags_take_group,
+    output logic   [GROUPS-1:0] tags_issue_room,  // group may take a free tag now
+    output logic                tags_slow,  // a read has waited past the memory budget
+    output logic                tags_age_tick,  // the ages step, every 256 cycles of activity
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -124,19 +126,23 @@ module sal_dma_read_tags
   // turn active later, which may find every other tag held by reads waiting
   // on slow host memory.
   logic         [GROUPS-1:0] group_idle;
-  logic         [GROUPS-1:0] active_next;
+  logic         [GROUPS-1:0] active_held;  // active without the take
   logic         [GROUPS-1:0] active_q;
   logic                      active_rise;
+  logic                      take_reading;  // the take adds a group with reads to issue
+  logic                      take_waiting;  // the take adds an active group holding no tag
   group_count_t              reading_count;
-  group_count_t              waiting_count;  // active groups that hold no tag
+  group_count_t              waiting_count;  // active groups that hold no tag, without the take
   free_t                     tags_free_q;
-  logic         [SPARE_W-1:0] spare_need;  // free tags that a holder's take must leave
-  logic                      spare_idle;
-  logic                      spare_issue;
+  logic                      holder_spare_held;
+  logic                      holder_spare_more;
   logic                      holder_spare_d;
   logic                      holder_spare_q;
   logic                      holder_take_ok;
-  cap_t                      read_cap;
+  cap_t                      read_cap_held;
+  cap_t                      read_cap_more;
+  logic         [GROUPS-1:0] below_cap_held;
+  logic         [GROUPS-1:0] below_cap_more;
   logic         [GROUPS-1:0] below_cap_d;
   logic         [GROUPS-1:0] below_cap_q;
 
@@ -158,6 +164,13 @@ module sal_dma_read_tags
       end
     end
     return cap;
+  endfunction
+
+  function automatic logic spare_of(input group_count_t waiting, input logic issue,
+                                    input free_t free);
+    logic [SPARE_W-1:0] need;
+    need = SPARE_W'(waiting) + SPARE_W'(READS_RESERVE);
+    return issue ? (SPARE_W'(free) > need + 1'b1) : (SPARE_W'(free) > need);
   endfunction
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_idle
@@ -187,24 +200,35 @@ module sal_dma_read_tags
   // four plus the active groups holding none. The cap counts only groups
   // with reads to issue, so a group whose active peers are between jobs
   // keeps its rate.
-  assign active_next    = sched_tags_active | read_tags_wanted;
-  assign reading_count  = count_of(read_tags_wanted);
-  assign waiting_count  = count_of(active_next & group_idle);
-  assign spare_need     = SPARE_W'(waiting_count) + SPARE_W'(READS_RESERVE);
-  assign spare_idle     = SPARE_W'(tags_free_q) > spare_need;
-  assign spare_issue    = SPARE_W'(tags_free_q) > spare_need + 1'b1;
-  assign holder_spare_d = issue_tags_valid ? spare_issue : spare_idle;
-  assign read_cap       = cap_of(reading_count);
+  // The job taken in the cycle arrives late, so the counts are taken
+  // without it, the flags are worked out for both counts, and the take only
+  // selects.
+  assign active_held   = sched_tags_active | read_tags_wanted;
+  assign reading_count = count_of(read_tags_wanted);
+  assign waiting_count = count_of(active_held & group_idle);
+  assign take_reading  = read_tags_take && !read_tags_wanted[read_tags_take_group];
+  assign take_waiting  = read_tags_take && !active_held[read_tags_take_group]
+      && group_idle[read_tags_take_group];
+
+  assign holder_spare_held = spare_of(waiting_count, issue_tags_valid, tags_free_q);
+  assign holder_spare_more = spare_of(waiting_count + 1'b1, issue_tags_valid, tags_free_q);
+  assign holder_spare_d    = take_waiting ? holder_spare_more : holder_spare_held;
+  assign read_cap_held     = cap_of(reading_count);
+  assign read_cap_more     = cap_of(reading_count + 1'b1);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_cap
-    logic below_idle;
-    logic below_issue;
+    logic group_issue;
 
-    assign below_idle = group_inflight_q[group] < INFLIGHT_W'(read_cap);
-    assign below_issue = group_inflight_q[group] + 1'b1 < INFLIGHT_W'(read_cap);
-    assign below_cap_d[group] = (issue_tags_valid && (issue_tags_group == group_t'(group)))
-        ? below_issue : below_idle;
+    assign group_issue = issue_tags_valid && (issue_tags_group == group_t'(group));
+    assign below_cap_held[group] = group_issue
+        ? group_inflight_q[group] + 1'b1 < INFLIGHT_W'(read_cap_held)
+        : group_inflight_q[group] < INFLIGHT_W'(read_cap_held);
+    assign below_cap_more[group] = group_issue
+        ? group_inflight_q[group] + 1'b1 < INFLIGHT_W'(read_cap_more)
+        : group_inflight_q[group] < INFLIGHT_W'(read_cap_more);
   end
+
+  assign below_cap_d = take_reading ? below_cap_more : below_cap_held;
 
   sal_reg #(
       .WIDTH      (2 * GROUPS + 1),
