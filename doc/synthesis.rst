@@ -76,13 +76,13 @@ endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 119,563
+     - 120,410
      - 177,290
    * - Registers
      - 16,524
      - 29,620
    * - Area (um2)
-     - 3,196,535
+     - 3,199,805
      - 4,702,906
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -94,13 +94,13 @@ endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.018
+     - +0.077
      - +0.002
    * - Worst setup slack, netlist as written (ns)
-     - -1.4854
+     - -0.8933
      - +0.4651
    * - Total negative slack, netlist as written (ns)
-     - -20.5980
+     - -11.1600
      - 0
    * - Failing endpoints, netlist as written
      - 16
@@ -123,9 +123,11 @@ room bits of the read path's allocator
 (``u_host_dma.g_source.u_read.u_alloc.u_room``), reached from the issue
 count of a read slot (``g_slot[*].u_issued``) through the test of which
 jobs have all their reads back, the count of open slots and the sum of the
-blocks that the room bits leave to active groups. The same endpoints lead
-the layout estimate's list from the job that the scheduler offers, at
-+0.031 ns.
+blocks that the room bits leave to active groups. Each group's room test is
+worked out from registered state for every size a take can have, and the
+offered job only selects among them, so the paths from the job into the
+room bits no longer fail. The issue count's path to the same bits failed
+behind them before, by 1.25 ns in a run of the allocator as it was.
 
 Three paths that failed in the netlist as written on earlier trees no longer
 fail. Each read slot keeps its older slots of the same group in flops, and
@@ -134,7 +136,10 @@ group compare of the slots lies between a slot's job and the segment queue.
 The group open and close pulses of the register block leave from flops,
 formed in the setup phase of the GROUP_ENABLE write, so no APB input
 reaches the units that they reset, among them the aggregator's per-group
-state. The read-share flags (``u_tags.u_share``) do not fail in this run.
+state. The read-share unit works out its cap and spare flags with and
+without the take of the cycle, and the take selects between them, so the
+offered job no longer reaches the flags (``u_tags.u_share``) through the
+share count.
 The receiver's worst path of the netlist as written lies inside the wheel's
 drain register (``u_wheel.u_drain``).
 
@@ -309,36 +314,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -1.4854
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
-   * - -1.4268
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.8933
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
-   * - -1.4105
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
-   * - -1.3850
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
-   * - -1.3790
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
-   * - -1.3306
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
-   * - -1.3151
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
-   * - -1.2757
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.8321
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[2]`` (``sal_dma_read_alloc``)
-   * - -1.2554
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
-   * - -1.2418
-     - ``u_host_dma.g_source.u_read.g_slot[11].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.8232
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[9]`` (``sal_dma_read_alloc``)
+   * - -0.8010
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
+   * - -0.7682
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
+   * - -0.7308
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
+   * - -0.7176
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
+   * - -0.7125
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -0.6818
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
+   * - -0.6723
+     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[13]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -399,11 +404,11 @@ Notes
   the producer's, so no carry chain lies between the cumulative ACK and the
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
-- In the layout estimate, the source's path with the least slack runs from
-  the repair engine's stage 3 (``u_repair.u_stage3``) into the CONFIRM
-  queue's entries (``u_repair.u_ctl.u_entry``), +0.018 ns, and the paths
-  from the scheduler's offered job into the allocator's room bits follow
-  from +0.031 ns. In the receiver's estimate the path with the least slack
+- In the layout estimate, the source's path with the least slack runs
+  inside the repair engine's pipeline, from stage 2 into stage 3
+  (``u_repair.u_stage3``), +0.077 ns, and paths from the scheduler's
+  offered job into the read-share flags and the read slots' same-group rows
+  follow from +0.092 ns. In the receiver's estimate the path with the least slack
   runs from the tracker's current pending range (``u_tracker.u_range``)
   into the write enable of the wheel's slot RAM, +0.002 ns.
 - The repair engine's stage 3 registers the pending word split at the
@@ -461,8 +466,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 60
-     - 76
+     - 95
+     - 265
    * - Compare points
      - 2,853
      - 4,687
@@ -504,9 +509,9 @@ keeps every flop.
    * - Result
      - equivalent (exit 0)
      - equivalent (exit 0)
-   * - Run time, 3 threads (s)
-     - 5
-     - 5
+   * - Run time, 3 threads, beside other runs (s)
+     - 18
+     - 22
    * - Compare points
      - 52,425
      - 93,547
@@ -591,13 +596,13 @@ Two steps run:
      - 2,151
      - 2,279
    * - Reset bench run time, compilation included
-     - 0.82 s
-     - 1.15 s
+     - 2.34 s
+     - 2.77 s
    * - ``top_stream`` on both netlists
      - passes, 102,187 checks and 1,908 capture checks
      - same run
    * - ``top_stream`` run time, compilation included, beside other runs
-     - 293 s, 327 CPU-seconds in user mode
+     - 726 s, 401 CPU-seconds in user mode
      - same run
 
 ``sal_mac_tlast`` is read from the data slots of the frame transmitter's
@@ -663,8 +668,9 @@ Results
 
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above, both
-within one run of ``make pnr`` with six cores, beside test runs on the
-others, so the run times are not those of a quiet machine.
+within one run of ``make pnr`` on four cores beside a run of ``make ci``,
+so the run times are not those of a quiet machine. An earlier run of the
+receiver from the same netlist gave the same figures.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup and hold are reported at the slow corner (1.08 V, 125 C)
 and at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros),
@@ -678,49 +684,49 @@ merge both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.774
+     - +0.492
      - +1.248
    * - Worst setup slack at 96 MHz, fast corner (ns)
-     - +3.593
+     - +3.190
      - +2.930
    * - Worst hold slack, slow corner (ns)
-     - +0.161
+     - +0.245
      - +0.153
    * - Worst hold slack, fast corner (ns)
-     - +0.092
+     - +0.119
      - +0.081
    * - Total negative setup and hold slack, both corners (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +3.29
+     - +4.39
      - +3.78
    * - Signal nets, of which unrouted
-     - 137,378, 0
+     - 136,379, 0
      - 201,891, 0
    * - Ports with a minimum and a maximum delay, ``clk`` left out
      - 811 of 811
      - 811 of 811
    * - Die (um)
-     - 2,445.4 x 2,445.4
+     - 2,446.6 x 2,446.6
      - 3,102.4 x 3,102.4
    * - Die area (um2)
-     - 5,979,980
+     - 5,986,020
      - 9,624,760
    * - Core area (um2)
-     - 5,803,140
+     - 5,805,450
      - 9,401,280
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.6 %
+     - 57.5 %
      - 51.8 %
    * - Standard-cell share of the core outside the macros
      - 43.7 %
      - 39.5 %
    * - Standard cells after layout, fillers left out
-     - 136,731
+     - 135,753
      - 200,981
    * - Flops after layout
      - 16,494
@@ -735,14 +741,14 @@ merge both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 93.8
+     - 91.9
      - 136
    * - Power estimate, fast corner (mW)
-     - 146
+     - 142
      - 210
    * - Run time of the flow (s)
-     - 145
-     - 206
+     - 356
+     - 542
 
 Both builds meet 96 MHz and hold at both corners, with every net routed
 and no DRC violation left by the router, so no path is handed back to the
@@ -820,8 +826,8 @@ Notes
   default activity, and no simulation activity was read.
 - The router repaired antenna violations with diodes in global and in
   detailed routing, and none was left after detailed routing.
-- The macro placement step took 39 s in the source and 52 s in the
-  receiver. The clock trees have 2,756 buffers in the source and 5,580 in
+- The macro placement step took 102 s in the source and 133 s in the
+  receiver, beside other runs. The clock trees have 2,746 buffers in the source and 5,580 in
   the receiver. An earlier run of the same flow on a source netlist of
   16,189 flops built 4,674 and estimated 99.6 mW at the slow corner, and
   another on one of 16,205 built 2,765 and estimated 86.8 mW, so the power

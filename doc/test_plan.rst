@@ -60,10 +60,10 @@ known failure ``top_late_random`` is not merged, and ``top_repair`` and
      - Result
      - Target
    * - RTL lines
-     - 1,914 of 1,986 (96.4 %)
+     - 1,940 of 2,012 (96.4 %)
      - 90 %
    * - RTL branches
-     - 7,289 of 7,629 (95.5 %)
+     - 7,368 of 7,709 (95.6 %)
      - 90 %
    * - Cover points
      - 117 of 118 hit, 1 waived

@@ -110,18 +110,18 @@ without a coverage file, and on a report it cannot read. A waiver in
 reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
-`.ci/run` passed on two clean clones of the same commit, one held to two
-cores (`taskset -c 0,1`) and one to the other six, started together. The
-commits after it change only figures in the documents, a comment of a
-checker, and the DMA source bench's memory settings, moved into two tasks
-(its unit tests passed again in both simulators). On six
-cores it took 30 minutes. On two it took 69 minutes, within the aim of 75,
-and for its first 30 minutes the six-core run shared the machine with it.
+`.ci/run` passed on a clean clone of the commit whose RTL and tests this
+tree holds, on all eight cores, in 48 minutes, while a run of `make pnr` on
+four cores and a Verilator build of another bench shared the machine. An
+earlier commit of this tree, whose RTL differed only in the read path's
+allocator and share unit, passed in 43 minutes on eight cores beside other
+jobs. The two-core time was not measured again on this tree: its run was
+stopped to free the cores for the final layouts. On the previous release
+tree it took 69 minutes on two cores. The commits after the measured one
+change only the documents.
 `make test` ran 238 tests, 118 in Verilator and 120 in the simulator: 236
-passed, and `top_late_random` failed in both as a listed known issue. On two
-cores its bench builds took 16 CPU-minutes and its runs 104: 63 in
-Verilator and 41 in the simulator. `make formal` passed its nine tasks and
-`make mutants` killed its 27 rows.
+passed, and `top_late_random` failed in both as a listed known issue.
+`make formal` passed its nine tasks and `make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -177,18 +177,18 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 119,563 | 177,290 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,196,535, 1,429,391 | 4,702,906, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate (target 0 or more) | +0.018 ns | +0.002 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing; target 0 or more) | -1.485 ns on 16 endpoints (missed) | +0.465 ns | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow and fast corner (target 0 or more) | +0.774 ns, +3.593 ns | +1.248 ns, +2.930 ns | `make layout` |
-| after detailed routing: worst hold slack, slow and fast corner (target 0 or more) | +0.161 ns, +0.092 ns | +0.153 ns, +0.081 ns | `make layout` |
-| unrouted signal nets, routing DRC violations, antenna violations left (target 0, 0) | 0 of 137,378, 0, 0 | 0 of 201,891, 0, 0 | `make layout` |
+| cells | 120,410 | 177,290 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,199,805, 1,429,391 | 4,702,906, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate (target 0 or more) | +0.077 ns | +0.002 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing; target 0 or more) | -0.893 ns on 16 endpoints (missed) | +0.465 ns | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow and fast corner (target 0 or more) | +0.492 ns, +3.190 ns | +1.248 ns, +2.930 ns | `make layout` |
+| after detailed routing: worst hold slack, slow and fast corner (target 0 or more) | +0.245 ns, +0.119 ns | +0.153 ns, +0.081 ns | `make layout` |
+| unrouted signal nets, routing DRC violations, antenna violations left (target 0, 0) | 0 of 136,379, 0, 0 | 0 of 201,891, 0, 0 | `make layout` |
 | ports with a minimum and a maximum delay, `clk` left out (target all) | 811 of 811 | 811 of 811 | `make layout` |
-| die, utilization with macros | 2,445.4 x 2,445.4 µm, 57.6 % | 3,102.4 x 3,102.4 µm, 51.8 % | `make layout` |
-| power estimate, vectorless, slow corner | 93.8 mW | 136 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 60 s | yes, 4,687 compare points, 76 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 52,425 compare points, 5 s (30 unread flops removed by the layout) | yes, 93,547 compare points, 5 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,446.6 x 2,446.6 µm, 57.5 % | 3,102.4 x 3,102.4 µm, 51.8 % | `make layout` |
+| power estimate, vectorless, slow corner | 91.9 mW | 136 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 95 s | yes, 4,687 compare points, 265 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 52,425 compare points, 18 s (30 unread flops removed by the layout) | yes, 93,547 compare points, 22 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,187 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -203,11 +203,11 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
 | the same after a leaf was dropped and admitted again | 0.041 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,914 of 1,986), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.5 % (7,289 of 7,629) | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,940 of 2,012), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.6 % (7,368 of 7,709) | | `make test coverage-check` |
 | cover points of the test plan hit, same runs | 117 of 118, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, two cores (aim 75 minutes) and six cores (aim for eight cores half an hour) | 69 min on two cores (partly beside the six-core run), 30 min on six | | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, eight cores (aim half an hour) and two cores (aim 75 minutes) | 48 min on eight cores beside a layout run (aim missed on a shared machine), two cores not measured on this tree (69 min on the previous one) | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. Each
 build is laid out whole and at full size, with every unit in it, from one
@@ -284,22 +284,21 @@ compilation.
   five-minute limit of `make model`.
 - `make synth`, and with it `make pnr`, fail because the source misses
   96 MHz in the netlist as written (ideal clock, wire loads by fan-out, no
-  sizing): by 1.485 ns on 16 endpoints, the room bits that the read path's
+  sizing): by 0.893 ns on 16 endpoints, the room bits that the read path's
   allocator registers for the scheduler. They are reached from a read
   slot's issue count through the test of which jobs have all their reads
   back, the count of open transmit-buffer slots and the reserve that the
   room rule leaves to active groups (`doc/synthesis.rst`, Results). The
   source meets the clock in the layout estimate and after place and route,
-  and the receiver meets it in all three. A restructuring that tests each
-  group against a small step chosen by the offered job, with the settled
-  slots registered, was tried and was not finished, proved or measured in
-  time, so it is not in the tree. Registering the settled slots would make
-  a job's slots count as open a cycle later, which the read checker's room
-  rule and the specification would then have to state. Two other paths
-  that failed there before, the read slots' retirement choice and the
-  receiver's APB select into the aggregator, were moved into the RTL's
-  margin. The read share flags, which failed by 0.41 ns before, do not fail
-  in this run, though their logic did not change.
+  and the receiver meets it in all three. Five other cycle-exact ways of
+  writing the sum and compares landed between -0.69 and -1.53 ns in trial
+  runs, and registering the settled slots, which would make a job's slots
+  count as open a cycle later, measured -0.82 ns, so neither is in the
+  tree. Moving the settled test itself ahead by a cycle was not tried. The
+  paths that failed there before from the offered job into the room bits
+  and the read-share flags, from the read slots into the retirement choice,
+  and from the receiver's APB select into the aggregator were moved into
+  the RTL's margin.
 - A run of segments under 256 bytes right behind a full segment can find
   too few free receive slots while the full segment's placement holds its
   slots: in a trial run of `top_rx_run` with 64-byte segments (not a test of
@@ -397,7 +396,7 @@ compilation.
   run. A monitor that reads the count at that edge before it moves then
   numbers the edge one lower, so a check of a frame against a disable can
   pass a frame offered one cycle late in such a simulator.
-- Line and branch coverage are 96.4 % and 95.5 %. The register block's
+- Line and branch coverage are 96.4 % and 95.6 %. The register block's
   functions that pick each build's fields run only at elaboration, so
   Verilator counts their 39 lines as never run and the block shows 69.0 % of
   its lines. In the tracker's decide stage the join by DATA at the ring limit
