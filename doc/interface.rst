@@ -301,22 +301,34 @@ Source
   host reads or transmit queue exceed them must widen them.
 - Within a group a repair goes before new data. A group with a repair pending
   takes the next free transmit slot ahead of share order, charged to its
-  share.
+  share, and leaves the slots of a claim (below) as any take does.
 - A group is eligible only while its segment can be placed in the transmit
   buffer, either now or once the frames whose data is already in the buffer
   have left. A group with a job still waiting on host data must also leave
   the block of every active group that has no such job, and four slots
-  beyond them. A group with no such job leaves the four slots too, until a
-  host read has been in flight for 513 to 770 cycles. That is past the 2 µs
-  budget of host memory even with the beats of sixteen reads queued ahead
-  of its last one. While such a read is in flight, a group that was not
-  active in the last 256-cycle interval ending at or before the read's
-  issue may take the last four slots (intervals count only cycles in which
-  a group is active or a read is in flight). A group that becomes active
-  while others wait on slow host memory therefore finds a full block free,
-  or held only by frames on their way to the MAC, within 770 cycles of the
-  slow reads' issue, unless another such group took it first. A group passed over for room keeps its share credit, and the
-  winner's job waits only for frames to leave, never for a host read.
+  beyond them. A group with no such job leaves the four slots too, unless a
+  slow read is in flight and the group is not slow itself. Such a group may
+  take the last four slots.
+- A read is slow once its age has reached three steps of a 256-cycle clock
+  that counts only cycles in which a group is active or a read is in
+  flight, so 513 to 770 cycles after its AR. That is past the 2 µs budget of
+  host memory even with the beats of sixteen reads queued ahead of its last
+  one. A group is slow while it has a slow read in flight, and from the
+  return of a read that was slow until the return of one that was not.
+  A group that becomes active while others wait on slow host memory
+  therefore finds a full block free, or held only by frames on their way to
+  the MAC, within 770 cycles of the slow reads' issue, unless a group whose
+  own reads then turned slow took it first.
+- A group passed over for room keeps its share credit, up to twice the
+  credited total of the last pick, and the winner's job waits only for frames
+  to leave, never for a host read. A group that holds that much credit and
+  has no job waiting on host data claims the transmit buffer, the lowest
+  group first if several may. Until the claimant takes a job, falls below
+  that credit, parks, or turns inactive, every other group may take slots
+  only while its take leaves open the claimant's segment and the four slots
+  that the claimant itself must leave. Slots that leaving frames free
+  therefore gather for the claimant, so a group of large segments gets its
+  share beside groups that take one slot at a time.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
   slots per group. Ties go to the group with the fewest reads in flight, then
@@ -568,11 +580,15 @@ in the host DMA. A group with no read in flight starts one whenever a read
 is free. A group with reads in flight issues another only while it has fewer
 than ceil(12 / n) of them, where n is the number of groups with a job in the
 host DMA that still has reads to issue (12 for one group), and while more
-reads are free than four plus the active groups with none. One group
-therefore has at most 12 reads (3 KiB) in flight, and groups with reads in
-flight never take the last four free reads. A group that stays active
-always finds a read while others wait on slow host memory, and so do up to
-four groups that become active while every other read waits on it.
+reads are free than the groups with reads to issue that hold none, plus four.
+A group may take those last four as well while a slow read is in flight and
+the group is not slow itself (Protocol rules, Source). One group therefore
+has at most 12 reads (3 KiB) in flight. A slow group never takes the last
+four, so a group that stays active finds a read while others wait on slow
+host memory, and so do up to four groups that become active while every
+other read waits on it, unless a group whose own reads then turned slow took
+the four first. Groups that are active but have no job with reads to issue
+hold back no read.
 
 Host memory
 -----------
@@ -1298,8 +1314,8 @@ Budgets and default timing
        MAC
    * - segments sent
      - with every host read answered after 2 µs and parking off (PARK_LIMIT
-       0), one group's segments of 256 payload bytes or more leave at the
-       line rate
+       0), segments of 256 payload bytes or more leave at the line rate,
+       from one group or from any number of groups of one segment length
    * - control frames received
      - at most one every 6.76 cycles (88 wire bytes at 13.02 bytes per
        cycle). The tracker and aggregator take one event every two cycles
