@@ -17,12 +17,14 @@ module sal_dma_read_tags
 
     // SHARE OF THE TAGS
     input  logic   [GROUPS-1:0] sched_tags_active,  // scheduler's active groups
+    input  logic   [GROUPS-1:0] read_tags_room,  // groups the scheduler may pick
     input  logic   [GROUPS-1:0] read_tags_wanted,  // groups with a job in the table to issue
     input  logic                read_tags_take,  // a job is taken this cycle
     input  group_t              read_tags_take_group,
     output logic   [GROUPS-1:0] tags_issue_room,  // group may take a free tag now
     output logic                tags_slow,  // a read has waited past the memory budget
-    output logic                tags_age_tick,  // the ages step, every 256 cycles of activity
+    output logic   [GROUPS-1:0] tags_group_slow,  // the group's own reads are slow
+    output logic   [GROUPS-1:0] tags_group_fast,  // may take the last four tags
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -122,23 +124,27 @@ module sal_dma_read_tags
   // A group that holds no tag takes any free one. A group that holds tags
   // takes another only while it holds fewer than its cap, ceil(12 / n) for n
   // groups with reads still to issue, and while more tags are free than four
-  // plus the active groups holding none. The four are left to groups that
-  // turn active later, which may find every other tag held by reads waiting
-  // on slow host memory.
+  // plus the groups holding none that have reads to issue or are active with
+  // room for a job. The four are left to groups that turn active later,
+  // which may find every other tag held by reads waiting on slow host
+  // memory. Once a read is slow, a group that has had a read back within the
+  // budget since then may take them as well. An active group without room
+  // holds back no tag, because it cannot take a job before a frame leaves.
   logic         [GROUPS-1:0] group_idle;
-  logic         [GROUPS-1:0] active_held;  // active without the take
-  logic         [GROUPS-1:0] active_q;
-  logic                      active_rise;
+  logic         [GROUPS-1:0] group_fast_q;  // a read back within the budget while one is slow
+  logic         [GROUPS-1:0] group_ready;  // active with room for a job
+  logic         [GROUPS-1:0] ready_q;
+  logic         [GROUPS-1:0] group_held;  // to issue or ready, without the take
+  logic                      ready_rise;
   logic                      take_reading;  // the take adds a group with reads to issue
-  logic                      take_waiting;  // the take adds an active group holding no tag
+  logic                      take_waiting;  // the take adds a waiting group
   group_count_t              reading_count;
-  group_count_t              waiting_count;  // active groups that hold no tag, without the take
+  group_count_t              waiting_count;  // groups to issue that hold no tag, without the take
   free_t                     tags_free_q;
-  logic                      holder_spare_held;
-  logic                      holder_spare_more;
-  logic                      holder_spare_d;
-  logic                      holder_spare_q;
-  logic                      holder_take_ok;
+  logic         [       1:0] spare_held;  // reserve kept, reserve spent
+  logic         [       1:0] spare_more;
+  logic         [       1:0] spare_d;
+  logic         [       1:0] spare_q;
   cap_t                      read_cap_held;
   cap_t                      read_cap_more;
   logic         [GROUPS-1:0] below_cap_held;
@@ -166,10 +172,10 @@ module sal_dma_read_tags
     return cap;
   endfunction
 
-  function automatic logic spare_of(input group_count_t waiting, input logic issue,
-                                    input free_t free);
+  function automatic logic spare_of(input group_count_t waiting, input logic reserve,
+                                    input logic issue, input free_t free);
     logic [SPARE_W-1:0] need;
-    need = SPARE_W'(waiting) + SPARE_W'(READS_RESERVE);
+    need = SPARE_W'(waiting) + (reserve ? SPARE_W'(READS_RESERVE) : '0);
     return issue ? (SPARE_W'(free) > need + 1'b1) : (SPARE_W'(free) > need);
   endfunction
 
@@ -190,31 +196,35 @@ module sal_dma_read_tags
 
   // The tests against the cap and of free tags against waiting groups are
   // registered from bounds on the next cycle, so the issue path reads only
-  // flops. The bounds take as active this cycle's scheduler groups and every
-  // group with a job still to issue or taken, take each group's reads and the
-  // free tags after this cycle's issue, and count no return. They can only
-  // overstate the groups and the reads held and understate the free tags,
-  // except for a group that the scheduler turns active in the next cycle, so
-  // holders take nothing in a cycle in which any group turns active. A take
-  // by a holder then never passes its cap, nor leaves fewer free tags than
-  // four plus the active groups holding none. The cap counts only groups
-  // with reads to issue, so a group whose active peers are between jobs
-  // keeps its rate.
+  // flops. The bounds take this cycle's ready groups and every group with a
+  // job still to issue or taken, each group's reads and the free tags after
+  // this cycle's issue, and count no return. A return can add a waiting
+  // group only by freeing a tag, and a group can turn ready unseen, so
+  // holders take nothing in a cycle in which a group turns ready. A take by
+  // a holder then never passes its cap, nor leaves fewer free tags than the
+  // waiting groups, plus four unless it may take the last four. The cap
+  // counts only groups with reads to issue, so a group whose active peers
+  // are between jobs keeps its rate.
   // The job taken in the cycle arrives late, so the counts are taken
   // without it, the flags are worked out for both counts, and the take only
   // selects.
-  assign active_held   = sched_tags_active | read_tags_wanted;
+  assign group_ready   = sched_tags_active & read_tags_room;
+  assign group_held    = group_ready | read_tags_wanted;
   assign reading_count = count_of(read_tags_wanted);
-  assign waiting_count = count_of(active_held & group_idle);
+  assign waiting_count = count_of(group_held & group_idle);
   assign take_reading  = read_tags_take && !read_tags_wanted[read_tags_take_group];
-  assign take_waiting  = read_tags_take && !active_held[read_tags_take_group]
+  assign take_waiting  = read_tags_take && !group_held[read_tags_take_group]
       && group_idle[read_tags_take_group];
 
-  assign holder_spare_held = spare_of(waiting_count, issue_tags_valid, tags_free_q);
-  assign holder_spare_more = spare_of(waiting_count + 1'b1, issue_tags_valid, tags_free_q);
-  assign holder_spare_d    = take_waiting ? holder_spare_more : holder_spare_held;
-  assign read_cap_held     = cap_of(reading_count);
-  assign read_cap_more     = cap_of(reading_count + 1'b1);
+  for (genvar reserve = 0; reserve < 2; reserve++) begin : g_spare
+    assign spare_held[reserve] = spare_of(waiting_count, reserve == 0, issue_tags_valid, tags_free_q);
+    assign spare_more[reserve] = spare_of(waiting_count + 1'b1, reserve == 0, issue_tags_valid,
+                                          tags_free_q);
+  end
+
+  assign spare_d       = take_waiting ? spare_more : spare_held;
+  assign read_cap_held = cap_of(reading_count);
+  assign read_cap_more = cap_of(reading_count + 1'b1);
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_cap
     logic group_issue;
@@ -231,19 +241,19 @@ module sal_dma_read_tags
   assign below_cap_d = take_reading ? below_cap_more : below_cap_held;
 
   sal_reg #(
-      .WIDTH      (2 * GROUPS + 1),
-      .RESET_VALUE({GROUPS'(0), GROUPS'('1), 1'b1})
+      .WIDTH      (2 * GROUPS + 2),
+      .RESET_VALUE({GROUPS'(0), GROUPS'('1), 2'b11})
   ) u_share (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ({sched_tags_active, below_cap_d, holder_spare_d} != {active_q, below_cap_q, holder_spare_q}),
-      .d    ({sched_tags_active, below_cap_d, holder_spare_d}),
-      .q    ({active_q, below_cap_q, holder_spare_q})
+      .en   ({group_ready, below_cap_d, spare_d} != {ready_q, below_cap_q, spare_q}),
+      .d    ({group_ready, below_cap_d, spare_d}),
+      .q    ({ready_q, below_cap_q, spare_q})
   );
 
-  assign active_rise    = |(sched_tags_active & ~active_q);
-  assign holder_take_ok = holder_spare_q && !active_rise;
-  assign tags_issue_room = group_idle | (below_cap_q & {GROUPS{holder_take_ok}});
+  assign ready_rise = |(group_ready & ~ready_q);
+  assign tags_issue_room = group_idle | (below_cap_q & {GROUPS{!ready_rise}}
+      & ({GROUPS{spare_q[0]}} | ({GROUPS{spare_q[1]}} & group_fast_q)));
 
   // AGE OF THE READS
   // A read that has waited three ticks of 256 cycles is past the 2 us budget
@@ -269,7 +279,6 @@ module sal_dma_read_tags
 
   assign age_running = (|tag_valid_q) || (|sched_tags_active);
   assign age_step = (&age_tick_q) && age_running;
-  assign tags_age_tick = age_step;
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_age
     logic age_alloc;
@@ -295,6 +304,53 @@ module sal_dma_read_tags
       .d    (|tag_old),
       .q    (tags_slow)
   );
+
+  // SLOW AND FAST GROUPS
+  // A group is slow while it holds a slow read, and from the return of a
+  // slow read until the return of one that was not. It is fast from the
+  // return of a read that was not slow while another read is, until it holds
+  // a slow read or no read is slow. Reads of a group return in order, so the
+  // read that returns is its oldest.
+  logic [GROUPS-1:0] group_holds_old;
+  logic [GROUPS-1:0] group_holds_old_q;
+  logic [GROUPS-1:0] group_last_slow_d;
+  logic [GROUPS-1:0] group_last_slow_q;
+  logic [GROUPS-1:0] group_fast_d;
+  logic              return_old;
+
+  always_comb begin
+    group_holds_old = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (tag_old[tag]) begin
+        group_holds_old[tag_group_q[tag]] = 1'b1;
+      end
+    end
+  end
+
+  assign return_old = |(tag_hit & tag_old);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_speed
+    logic group_return;
+
+    assign group_return = burst_done && (beat_group == group_t'(group));
+    assign group_last_slow_d[group] = group_return ? return_old : group_last_slow_q[group];
+    assign group_fast_d[group] = tags_slow && !group_holds_old[group]
+        && (group_return ? !return_old : group_fast_q[group]);
+  end
+
+  sal_reg #(
+      .WIDTH(3 * GROUPS)
+  ) u_group_speed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   ({group_holds_old, group_last_slow_d, group_fast_d}
+             != {group_holds_old_q, group_last_slow_q, group_fast_q}),
+      .d    ({group_holds_old, group_last_slow_d, group_fast_d}),
+      .q    ({group_holds_old_q, group_last_slow_q, group_fast_q})
+  );
+
+  assign tags_group_slow = group_holds_old_q | group_last_slow_q;
+  assign tags_group_fast = group_fast_q;
 
   // READ DATA CAPTURE
   assign dma_mem_rready = running && (|tag_valid_q);
