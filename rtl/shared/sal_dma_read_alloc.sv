@@ -25,7 +25,8 @@ module sal_dma_read_alloc
     input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
     input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
     input  logic                               reads_slow,     // a read has waited past the memory budget
-    input  logic                               age_tick,       // the read ages step
+    input  logic [  GROUPS-1:0]                group_slow,     // the group's own reads are slow
+    input  logic [  GROUPS-1:0]                group_owed,     // credit at its cap, active, not parked
     output logic [  GROUPS-1:0]                group_room,
     output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
 );
@@ -102,9 +103,9 @@ module sal_dma_read_alloc
   // slow host memory. A group with a job still waiting on host data also
   // leaves the block of every active group that has none. Once a read has
   // waited past the memory budget, a group with no job waiting may take the
-  // last block, unless it was active in the tick interval that ended at or
-  // before the slow read's AR. The groups active then are the ones whose
-  // reads may be slow, and their new jobs would hold the block as long.
+  // last block unless its own reads are slow. While a claim is held, every
+  // other group also leaves the claimant's block and the reserve that the
+  // claimant must leave.
   // The take of the cycle is subtracted, which never passes the open slots
   // because a take needs its slots free, and counts its group as waiting. A
   // job that completes in the cycle is counted one cycle late.
@@ -131,12 +132,14 @@ module sal_dma_read_alloc
   logic        [    GROUPS-1:0]                  room_take;
   logic                                          take_reserved;
   logic        [    GROUPS-1:0]                  group_room_d;
-  logic        [    GROUPS-1:0]                  active_seen_q;  // since the last age tick
-  logic        [    GROUPS-1:0]                  active_tick_q;  // in the interval to the last tick
-  logic        [    GROUPS-1:0]                  active_early_q;  // in the interval before
-  logic        [    GROUPS-1:0]                  active_earlier_q;  // two intervals before
-  logic        [    GROUPS-1:0]                  active_earliest_q;  // three intervals before
-  logic        [    GROUPS-1:0]                  active_before_slow_q;
+  logic        [    GROUPS-1:0]                  group_exempt;  // may take the last block
+  logic                                          claim_valid_q;
+  group_t                                        claim_group_q;
+  room_count_t                                   claim_need;  // slots the claimant needs open
+  logic                                          claim_keep;
+  logic        [    GROUPS-1:0]                  claim_candidate;
+  logic                                          claim_valid_d;
+  group_t                                        claim_group_d;
 
   always_comb begin
     slot_open = ~slot_used;
@@ -163,6 +166,10 @@ module sal_dma_read_alloc
   // A take of more slots than are open sets the bit, as the count left after
   // the take would wrap to a large value. No take does so, and the flag only
   // keeps the bits a plain function of their inputs.
+  assign group_exempt = {GROUPS{reads_slow}} & ~group_slow;
+  assign claim_need = room_count_t'(group_size_q[claim_group_q]) + 1'b1
+      + (group_exempt[claim_group_q] ? '0 : room_count_t'(BLOCK_SLOTS));
+
   always_comb begin
     group_reserved = group_active & ~group_fetching;
     open_level = '0;
@@ -178,10 +185,11 @@ module sal_dma_read_alloc
     end
     for (int group = 0; group < GROUPS; group++) begin
       wait_need = level_t'(OPEN_LEVEL_OFFSET) + level_t'(group_size_q[group]);
-      idle_need = room_count_t'(group_size_q[group]);
-      if (!reads_slow || active_before_slow_q[group]) begin
-        idle_need += room_count_t'(BLOCK_SLOTS);
+      idle_need = group_exempt[group] ? '0 : room_count_t'(BLOCK_SLOTS);
+      if (claim_valid_q && (claim_group_q != group_t'(group)) && (claim_need > idle_need)) begin
+        idle_need = claim_need;
       end
+      idle_need += room_count_t'(group_size_q[group]);
       room_idle[group] = group_fetching[group] ? (open_level > wait_need)
                                                : (open_count > idle_need);
       for (int size = 0; size < BLOCK_SLOTS; size++) begin
@@ -209,39 +217,46 @@ module sal_dma_read_alloc
     group_room_d = alloc_take ? room_take : room_idle;
   end
 
-  // ACTIVE BEFORE THE SLOW READS
-  // A group counts as active in an interval if it was active in any cycle of
-  // it, since a streaming group can be idle for a few cycles between jobs. A
-  // read turns slow the second cycle after the third tick of its age, so in
-  // the cycle before, the fourth interval back ended at or before its AR.
-  sal_reg #(
-      .WIDTH(GROUPS)
-  ) u_active_seen (
+  // CLAIM
+  // A group whose credit has reached its cap while it had no room claims the
+  // slots that frames free as they leave, so groups of smaller blocks cannot
+  // keep it out by taking them one at a time. The claim holds until the
+  // claimant takes a job, starts to wait on host data or is owed no more.
+  assign claim_keep = claim_valid_q && group_owed[claim_group_q] && !group_fetching[claim_group_q]
+      && !(alloc_take && (job_group == claim_group_q));
+
+  always_comb begin
+    claim_candidate = group_owed & ~group_fetching & ~group_room;
+    if (alloc_take) begin
+      claim_candidate[job_group] = 1'b0;
+    end
+    claim_group_d = claim_group_q;
+    if (!claim_keep) begin
+      for (int group = GROUPS - 1; group >= 0; group--) begin
+        if (claim_candidate[group]) begin
+          claim_group_d = group_t'(group);
+        end
+      end
+    end
+    claim_valid_d = claim_keep || (claim_candidate != '0);
+  end
+
+  sal_reg u_claim_valid (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (age_tick || ((group_active & ~active_seen_q) != '0)),
-      .d    (age_tick ? group_active : (active_seen_q | group_active)),
-      .q    (active_seen_q)
+      .en   (claim_valid_d != claim_valid_q),
+      .d    (claim_valid_d),
+      .q    (claim_valid_q)
   );
 
   sal_reg #(
-      .WIDTH(4 * GROUPS)
-  ) u_active_ticks (
+      .WIDTH(GROUP_W)
+  ) u_claim_group (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (age_tick),
-      .d    ({active_seen_q | group_active, active_tick_q, active_early_q, active_earlier_q}),
-      .q    ({active_tick_q, active_early_q, active_earlier_q, active_earliest_q})
-  );
-
-  sal_reg #(
-      .WIDTH(GROUPS)
-  ) u_active_before_slow (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (!reads_slow && (active_earliest_q != active_before_slow_q)),
-      .d    (active_earliest_q),
-      .q    (active_before_slow_q)
+      .en   (claim_group_d != claim_group_q),
+      .d    (claim_group_d),
+      .q    (claim_group_q)
   );
 
   sal_reg #(
