@@ -22,6 +22,7 @@ module sal_sched
     input  group_t                 dma_sched_error_group,
     output epoch_t    [GROUPS-1:0] sched_dma_epoch,
     output logic      [GROUPS-1:0] sched_dma_active,
+    output logic      [GROUPS-1:0] sched_dma_owed,
     input  logic      [GROUPS-1:0] dma_sched_room,
     output logic                   sched_repair_req_valid,
     output group_t                 sched_repair_req_group,
@@ -101,6 +102,7 @@ module sal_sched
   logic          [  GROUPS-1:0]              eligible;
   logic          [  GROUPS-1:0]              no_room;
   logic          [  GROUPS-1:0]              credited;
+  logic          [  GROUPS-1:0]              owed;
   logic          [  GROUPS-1:0]              active_q;
   logic          [  GROUPS-1:0]              last_ready;
   logic          [  GROUPS-1:0][SHARE_W-1:0] weight;
@@ -263,6 +265,10 @@ module sal_sched
         || (credit_q[g][CREDIT_W-2:0] < (CREDIT_W - 1)'({last_total_q, 1'b0}));
     assign no_room[g] = group_active[g] && !parked[g] && !dma_sched_room[g];
     assign credited[g] = eligible[g] || (no_room[g] && below_cap);
+
+    // A positive credit at the cap is owed slots, which the DMA claims for
+    // the group while it has no room.
+    assign owed[g] = group_active[g] && !parked[g] && !below_cap && (credit_q[g] != '0);
   end
 
   // ACTIVE GROUPS
@@ -277,6 +283,16 @@ module sal_sched
   );
 
   assign sched_dma_active = active_q;
+
+  sal_reg #(
+      .WIDTH(GROUPS)
+  ) u_owed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (owed != sched_dma_owed),
+      .d    (owed),
+      .q    (sched_dma_owed)
+  );
 
   // PICK CONTROL
   assign pick_start = (state_q == PICK_IDLE) && dma_sched_job_ready && (|eligible);
