@@ -428,6 +428,7 @@ module sal_receiver_top
     .dma_unit_error_group     (dma_track_error_group),
     .dma_repair_busy          (dma_unused_busy),
     .sched_dma_active         ('0),
+    .sched_dma_owed           ('0),
     .dma_sched_room           (dma_unused_room),
     .dma_buf_wr_en            (dma_unused_buf_wr_en),
     .dma_buf_wr_addr          (dma_unused_buf_wr_addr),

@@ -17,6 +17,7 @@ module sal_dma_read
     output group_t                   dma_sched_done_group,
     output psn_hold_t [TX_SLOTS-1:0] dma_repair_busy,
     input  logic      [  GROUPS-1:0] sched_dma_active,
+    input  logic      [  GROUPS-1:0] sched_dma_owed,
     output logic      [  GROUPS-1:0] dma_sched_room,
 
     // ERROR EVENTS
@@ -154,16 +155,17 @@ module sal_dma_read
   // The offered job is taken once its group's count of slots is free. The
   // scheduler offers a group only while its block fits in slots that no host
   // read holds, so the offer waits only for frames on their way to the MAC.
-  // The slots in use and the block and group sizes are read only by the bound
-  // checker.
+  // The slots in use, the block and group sizes and the fast groups are read
+  // only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TX_SLOTS-1:0]                slot_used;
   logic [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size;
   logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size;
+  logic [  GROUPS-1:0]                group_fast;  // may take the last four tags
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  GROUPS-1:0]                group_fetching;  // a job still waiting on host data
   logic                               reads_slow;  // a read has waited past the memory budget
-  logic                               read_age_tick;
+  logic [  GROUPS-1:0]                group_slow;  // the group's own reads are slow
 
 
   sal_dma_read_alloc u_alloc (
@@ -184,7 +186,8 @@ module sal_dma_read
       .group_active    (sched_dma_active),
       .group_fetching  (group_fetching),
       .reads_slow      (reads_slow),
-      .age_tick        (read_age_tick),
+      .group_slow      (group_slow),
+      .group_owed      (sched_dma_owed),
       .group_room      (dma_sched_room),
       .group_size      (group_size)
   );
@@ -428,12 +431,14 @@ module sal_dma_read
       .tags_valid         (tag_valid_q),
       .tags_sched_inflight(group_inflight_q),
       .sched_tags_active  (sched_dma_active),
+      .read_tags_room     (dma_sched_room),
       .read_tags_wanted   (group_wanted),
       .read_tags_take     (job_accept),
       .read_tags_take_group(sched_dma_job.group),
       .tags_issue_room    (group_tag_room),
       .tags_slow          (reads_slow),
-      .tags_age_tick      (read_age_tick),
+      .tags_group_slow    (group_slow),
+      .tags_group_fast    (group_fast),
       .mem_dma_rid        (mem_dma_rid),
       .mem_dma_rdata      (mem_dma_rdata),
       .mem_dma_rresp      (mem_dma_rresp),

@@ -22,6 +22,7 @@ module sal_host_dma
     output group_t                    dma_unit_error_group,
     output psn_hold_t [ TX_SLOTS-1:0] dma_repair_busy,
     input  logic      [   GROUPS-1:0] sched_dma_active,
+    input  logic      [   GROUPS-1:0] sched_dma_owed,
     output logic      [   GROUPS-1:0] dma_sched_room,
 
     // TRANSMIT BUFFER AND FRAME ENGINE
@@ -141,6 +142,7 @@ module sal_host_dma
         .dma_sched_done_group(dma_sched_done_group),
         .dma_repair_busy     (dma_repair_busy),
         .sched_dma_active    (sched_dma_active),
+        .sched_dma_owed      (sched_dma_owed),
         .dma_sched_room      (dma_sched_room),
         .read_error_valid    (read_error_valid),
         .read_error_group    (read_error_group),
@@ -295,6 +297,7 @@ module sal_host_dma
     logic unused_inputs;
     assign unused_inputs = ^{
       sched_dma_active,
+      sched_dma_owed,
       sched_dma_job_valid,
       sched_dma_job,
       sched_dma_epoch,

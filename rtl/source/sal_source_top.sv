@@ -145,6 +145,7 @@ module sal_source_top
   logic [BUF_ADDR_W-1:0]    buf_wr_addr;
   logic [BUF_ADDR_W-1:0]    buf_rd_addr;
   logic [GROUPS-1:0]        sched_dma_active;
+  logic [GROUPS-1:0]        sched_dma_owed;
   logic [GROUPS-1:0]        dma_sched_room;
 
   // CONTROL FRAMES
@@ -286,6 +287,7 @@ module sal_source_top
     .dma_sched_error_group   (dma_sched_error_group),
     .sched_dma_epoch         (sched_dma_epoch),
     .sched_dma_active        (sched_dma_active),
+    .sched_dma_owed          (sched_dma_owed),
     .dma_sched_room          (dma_sched_room),
     .sched_repair_req_valid  (sched_repair_req_valid),
     .sched_repair_req_group  (sched_repair_req_group),
@@ -366,6 +368,7 @@ module sal_source_top
     .dma_unit_error_group     (dma_sched_error_group),
     .dma_repair_busy          (dma_repair_busy),
     .sched_dma_active         (sched_dma_active),
+    .sched_dma_owed           (sched_dma_owed),
     .dma_sched_room           (dma_sched_room),
     .dma_buf_wr_en            (dma_buf_wr_en),
     .dma_buf_wr_addr          (dma_buf_wr_addr),
