@@ -24,7 +24,9 @@ module sal_dma_read_checker
     input logic       [READS_MAX-1:0]                tag_valid,
     input inflight_t  [   GROUPS-1:0]                inflight,
     input logic                                      reads_slow,
-    input logic                                      age_tick,
+    input logic       [   GROUPS-1:0]                group_slow,
+    input logic       [   GROUPS-1:0]                group_fast,
+    input logic       [   GROUPS-1:0]                owed,
 
     input logic                                  job_valid,
     input group_t                                job_group,
@@ -141,12 +143,12 @@ module sal_dma_read_checker
   assert property (@(posedge clk) disable iff (!checks_on) beat_valid |-> beat_hit);
 
   // SHARE OF THE TAGS
-  // A group is active while the scheduler says so or while it has a job that
-  // has not issued every read. A group that holds reads takes another only
-  // below its cap, ceil(12 / n) for n groups with a job that has not issued
-  // every read, and only while more tags are free than four plus the active
-  // groups holding none. A group that holds none takes a free tag at once.
-  logic [GROUPS-1:0] group_active;
+  // A group that holds reads takes another only below its cap, ceil(12 / n)
+  // for n groups with a job that has not issued every read, and only while
+  // more tags are free than the groups holding none that have such a job or
+  // are active with room, plus four unless the group is fast. A group that
+  // holds none takes a free tag at once.
+  logic [GROUPS-1:0] group_exempt;
   logic [GROUPS-1:0] group_reading;
   int                reading_count;
   int                waiting_count;
@@ -162,12 +164,13 @@ module sal_dma_read_checker
         group_reading[slot_job[slot].group] = 1'b1;
       end
     end
-    group_active  = sched_active | group_reading;
+    group_exempt  = {GROUPS{reads_slow}} & ~group_slow;
     reading_count = 0;
     waiting_count = 0;
     for (int group = 0; group < GROUPS; group++) begin
       reading_count += int'(group_reading[group]);
-      waiting_count += int'(group_active[group] && inflight[group] == '0);
+      waiting_count += int'((group_reading[group] || (sched_active[group] && room[group]))
+          && inflight[group] == '0);
     end
     tags_free = int'(READS_MAX) - int'(tags_open);
     read_cap = (reading_count <= 1) ? int'(READS_CAP) : (int'(READS_CAP) + reading_count - 1) / reading_count;
@@ -182,7 +185,7 @@ module sal_dma_read_checker
 
   a_holder_leaves_waiting_tags :
   assert property (@(posedge clk) disable iff (!checks_on)
-      holder_take |-> tags_free - 1 >= waiting_count + int'(READS_RESERVE));
+      holder_take |-> tags_free - 1 >= waiting_count + (group_fast[issue_group] ? 0 : int'(READS_RESERVE)));
 
   a_idle_group_takes_free_tag :
   assert property (@(posedge clk) disable iff (!checks_on) idle_may_take |-> ar_push);
@@ -304,14 +307,16 @@ module sal_dma_read_checker
   // job waiting on host data must also leave the block of each active group
   // that has none, and one full block beyond them. A group with none leaves
   // one full block too, unless a read has waited past the memory budget and
-  // the group was not active in the tick interval that ended at or before
-  // that read's AR.
+  // the group is not slow itself, and leaves the claimant's need while
+  // another group holds a claim.
   int                room_count;
   int                room_reserve;
-  logic [GROUPS-1:0] active_at_slow;  // active groups of the tick interval ended at or before the slow read's AR
-  logic [GROUPS-1:0] active_seen;
-  logic [GROUPS-1:0] active_ticks[4];
+  int                claim_need;
+  logic              claim_valid;
+  int                claim_group;
+  logic              claim_keep;
   logic [GROUPS-1:0] room_expected;
+  logic [GROUPS-1:0] group_fetching;
   logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
 
@@ -328,12 +333,13 @@ module sal_dma_read_checker
     for (int slot = 0; slot < TX_SLOTS; slot++) begin
       room_count += int'(slot_room[slot]);
     end
-    group_waiting = '0;
+    group_fetching = '0;
     for (int entry = 0; entry < TX_SLOTS; entry++) begin
       if (slot_busy[entry] && !slot_settled[entry]) begin
-        group_waiting[slot_job[entry].group] = 1'b1;
+        group_fetching[slot_job[entry].group] = 1'b1;
       end
     end
+    group_waiting = group_fetching;
     if (job_accept) begin
       group_waiting[job_group] = 1'b1;
     end
@@ -345,15 +351,28 @@ module sal_dma_read_checker
     end
   end
 
+  // CLAIM
+  // An owed group with no job waiting and no room claims, the lowest first,
+  // and keeps the claim until it takes a job, waits on host data or is owed
+  // no more.
+  assign claim_keep = claim_valid && owed[claim_group] && !group_fetching[claim_group]
+      && !(job_accept && int'(job_group) == claim_group);
+  assign claim_need = claim_valid
+      ? int'(group_size[claim_group]) + 1 + (group_exempt[claim_group] ? 0 : int'(BLOCK_SLOTS)) : 0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_seen    <= '0;
-      active_ticks   <= '{default: '0};
-      active_at_slow <= '0;
-    end else begin
-      active_seen <= age_tick ? sched_active : (active_seen | sched_active);
-      if (age_tick) active_ticks <= '{active_seen | sched_active, active_ticks[0], active_ticks[1], active_ticks[2]};
-      if (!reads_slow) active_at_slow <= active_ticks[3];
+      claim_valid <= 1'b0;
+      claim_group <= 0;
+    end else if (!claim_keep) begin
+      claim_valid <= 1'b0;
+      for (int group = GROUPS - 1; group >= 0; group--) begin
+        if (owed[group] && !group_fetching[group] && !room[group]
+            && !(job_accept && int'(job_group) == group)) begin
+          claim_valid <= 1'b1;
+          claim_group <= group;
+        end
+      end
     end
   end
 
@@ -362,9 +381,10 @@ module sal_dma_read_checker
       room_expected <= '1;
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
+        automatic int idle_need = group_exempt[group] ? 0 : int'(BLOCK_SLOTS);
+        if (claim_valid && claim_group != group && claim_need > idle_need) idle_need = claim_need;
         room_expected[group] <= room_count - (job_accept ? int'(alloc_size) + 1 : 0)
-            > int'(group_size[group]) + (group_waiting[group] ? room_reserve
-            : ((reads_slow && !active_at_slow[group]) ? 0 : int'(BLOCK_SLOTS)));
+            > int'(group_size[group]) + (group_waiting[group] ? room_reserve : idle_need);
       end
     end
   end
