@@ -580,15 +580,16 @@ in the host DMA. A group with no read in flight starts one whenever a read
 is free. A group with reads in flight issues another only while it has fewer
 than ceil(12 / n) of them, where n is the number of groups with a job in the
 host DMA that still has reads to issue (12 for one group), and while more
-reads are free than the groups with reads to issue that hold none, plus four.
-A group may take those last four as well while a slow read is in flight and
-the group is not slow itself (Protocol rules, Source). One group therefore
-has at most 12 reads (3 KiB) in flight. A slow group never takes the last
-four, so a group that stays active finds a read while others wait on slow
-host memory, and so do up to four groups that become active while every
-other read waits on it, unless a group whose own reads then turned slow took
-the four first. Groups that are active but have no job with reads to issue
-hold back no read.
+reads are free than four plus the groups holding none that have reads to
+issue or are active with room for a segment (Protocol rules, Source).
+A group may take those last four as well while it is fast, that is from
+the return of a read of its own that was not slow while another read is
+slow, until it holds a slow read or no read is slow (Protocol rules,
+Source). One group therefore has at most 12 reads (3 KiB) in flight. A group
+whose reads wait on slow host memory never takes the last four, so a group
+that stays active finds a read while others wait on slow host memory, and
+so do up to four groups that become active while every other read waits on
+it. Active groups with no room for a segment hold back no read.
 
 Host memory
 -----------
