@@ -61,7 +61,7 @@ bind sal_dma_read sal_dma_read_checker u_checker (
     .tag_valid      (tag_valid_q),
     .inflight       (group_inflight_q),
     .reads_slow     (reads_slow),
-    .group_slow     (group_slow),
+    .group_block    (group_block),
     .group_fast     (group_fast),
     .owed           (sched_dma_owed),
     .job_valid      (sched_dma_job_valid),

@@ -24,7 +24,7 @@ module sal_dma_read_checker
     input logic       [READS_MAX-1:0]                tag_valid,
     input inflight_t  [   GROUPS-1:0]                inflight,
     input logic                                      reads_slow,
-    input logic       [   GROUPS-1:0]                group_slow,
+    input logic       [   GROUPS-1:0]                group_block,
     input logic       [   GROUPS-1:0]                group_fast,
     input logic       [   GROUPS-1:0]                owed,
 
@@ -164,7 +164,7 @@ module sal_dma_read_checker
         group_reading[slot_job[slot].group] = 1'b1;
       end
     end
-    group_exempt  = {GROUPS{reads_slow}} & ~group_slow;
+    group_exempt  = group_block;
     reading_count = 0;
     waiting_count = 0;
     for (int group = 0; group < GROUPS; group++) begin
@@ -306,9 +306,8 @@ module sal_dma_read_checker
   // for slots that a job still waiting on host memory holds. A group with a
   // job waiting on host data must also leave the block of each active group
   // that has none, and one full block beyond them. A group with none leaves
-  // one full block too, unless a read has waited past the memory budget and
-  // the group is not slow itself, and leaves the claimant's need while
-  // another group holds a claim.
+  // one full block too, unless the read share lets it take the last block,
+  // and leaves the claimant's need while another group holds a claim.
   int                room_count;
   int                room_reserve;
   int                claim_need;

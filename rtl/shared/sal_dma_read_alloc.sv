@@ -24,8 +24,7 @@ module sal_dma_read_alloc
     input  logic [TX_SLOTS-1:0]                entry_settled,  // job's reads all returned
     input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
     input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
-    input  logic                               reads_slow,     // a read has waited past the memory budget
-    input  logic [  GROUPS-1:0]                group_slow,     // the group's own reads are slow
+    input  logic [  GROUPS-1:0]                group_block,    // may take the last block
     input  logic [  GROUPS-1:0]                group_owed,     // credit at its cap, active, not parked
     output logic [  GROUPS-1:0]                group_room,
     output logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size
@@ -102,8 +101,8 @@ module sal_dma_read_alloc
   // for groups that turn active later, because any job may end up waiting on
   // slow host memory. A group with a job still waiting on host data also
   // leaves the block of every active group that has none. Once a read has
-  // waited past the memory budget, a group with no job waiting may take the
-  // last block unless its own reads are slow. While a claim is held, every
+  // waited past the memory budget, some groups with no job waiting may take
+  // the last block, as the read share tells. While a claim is held, every
   // other group also leaves the claimant's block and the reserve that the
   // claimant must leave.
   // The take of the cycle is subtracted, which never passes the open slots
@@ -166,7 +165,7 @@ module sal_dma_read_alloc
   // A take of more slots than are open sets the bit, as the count left after
   // the take would wrap to a large value. No take does so, and the flag only
   // keeps the bits a plain function of their inputs.
-  assign group_exempt = {GROUPS{reads_slow}} & ~group_slow;
+  assign group_exempt = group_block;
   assign claim_need = room_count_t'(group_size_q[claim_group_q]) + 1'b1
       + (group_exempt[claim_group_q] ? '0 : room_count_t'(BLOCK_SLOTS));
 

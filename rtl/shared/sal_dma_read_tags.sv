@@ -23,8 +23,8 @@ module sal_dma_read_tags
     input  group_t              read_tags_take_group,
     output logic   [GROUPS-1:0] tags_issue_room,  // group may take a free tag now
     output logic                tags_slow,  // a read has waited past the memory budget
-    output logic   [GROUPS-1:0] tags_group_slow,  // the group's own reads are slow
     output logic   [GROUPS-1:0] tags_group_fast,  // may take the last four tags
+    output logic   [GROUPS-1:0] tags_group_block,  // may take the last transmit-buffer block
 
     // AXI READ DATA
     input  logic [AXI_ID_W-1:0] mem_dma_rid,
@@ -311,6 +311,13 @@ module sal_dma_read_tags
   // return of a read that was not slow while another read is, until it holds
   // a slow read or no read is slow. Reads of a group return in order, so the
   // read that returns is its oldest.
+  // While a read is slow, a group that is not slow may take the last block
+  // if it is fast or has not stayed active since a slow read's AR. A group
+  // active through the slowdown may have been refused room all along, and
+  // its memory may be as slow as that of the groups around it.
+  logic [  TAGS-1:0][GROUPS-1:0] tag_stayed_q;  // active at the AR and ever since
+  logic [GROUPS-1:0] group_stayed;
+  logic [GROUPS-1:0] group_stayed_q;
   logic [GROUPS-1:0] group_holds_old;
   logic [GROUPS-1:0] group_holds_old_q;
   logic [GROUPS-1:0] group_last_slow_d;
@@ -318,11 +325,29 @@ module sal_dma_read_tags
   logic [GROUPS-1:0] group_fast_d;
   logic              return_old;
 
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_stayed
+    logic stayed_alloc;
+
+    assign stayed_alloc = issue_tags_valid && (tag_free == TAG_W'(tag));
+
+    sal_reg #(
+        .WIDTH(GROUPS)
+    ) u_stayed (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (stayed_alloc || ((tag_stayed_q[tag] & ~sched_tags_active) != '0)),
+        .d    (stayed_alloc ? sched_tags_active : (tag_stayed_q[tag] & sched_tags_active)),
+        .q    (tag_stayed_q[tag])
+    );
+  end
+
   always_comb begin
     group_holds_old = '0;
+    group_stayed = '0;
     for (int tag = 0; tag < TAGS; tag++) begin
       if (tag_old[tag]) begin
         group_holds_old[tag_group_q[tag]] = 1'b1;
+        group_stayed |= tag_stayed_q[tag];
       end
     end
   end
@@ -339,18 +364,19 @@ module sal_dma_read_tags
   end
 
   sal_reg #(
-      .WIDTH(3 * GROUPS)
+      .WIDTH(4 * GROUPS)
   ) u_group_speed (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   ({group_holds_old, group_last_slow_d, group_fast_d}
-             != {group_holds_old_q, group_last_slow_q, group_fast_q}),
-      .d    ({group_holds_old, group_last_slow_d, group_fast_d}),
-      .q    ({group_holds_old_q, group_last_slow_q, group_fast_q})
+      .en   ({group_holds_old, group_last_slow_d, group_fast_d, group_stayed}
+             != {group_holds_old_q, group_last_slow_q, group_fast_q, group_stayed_q}),
+      .d    ({group_holds_old, group_last_slow_d, group_fast_d, group_stayed}),
+      .q    ({group_holds_old_q, group_last_slow_q, group_fast_q, group_stayed_q})
   );
 
-  assign tags_group_slow = group_holds_old_q | group_last_slow_q;
-  assign tags_group_fast = group_fast_q;
+  assign tags_group_fast  = group_fast_q;
+  assign tags_group_block = {GROUPS{tags_slow}} & ~group_holds_old_q & ~group_last_slow_q
+      & (group_fast_q | ~group_stayed_q);
 
   // READ DATA CAPTURE
   assign dma_mem_rready = running && (|tag_valid_q);
