@@ -328,7 +328,10 @@ Source
   only while its take leaves open the claimant's segment and the four slots
   that the claimant itself must leave. Slots that leaving frames free
   therefore gather for the claimant, so a group of large segments gets its
-  share beside groups that take one slot at a time.
+  share beside groups that take one slot at a time. Jobs waiting on slow
+  host memory can hold the slots a claimant needs, so a claim lapses after
+  2,047 cycles, and its group claims again only after it has taken a job or
+  dropped below that credit.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
   slots per group. Ties go to the group with the fewest reads in flight, then

@@ -353,9 +353,23 @@ module sal_dma_read_checker
   // CLAIM
   // An owed group with no job waiting and no room claims, the lowest first,
   // and keeps the claim until it takes a job, waits on host data or is owed
-  // no more.
+  // no more, or for 2,047 cycles. A lapsed claimant claims again only after
+  // a take or once it has been owed no more.
+  localparam int unsigned CLAIM_CYCLES = 2047;
+  int unsigned claim_age;
+  logic [GROUPS-1:0] claim_spent;
+  logic [GROUPS-1:0] claim_spent_next;
+  logic claim_lapse;
+
+  assign claim_lapse = claim_valid && claim_age == CLAIM_CYCLES;
   assign claim_keep = claim_valid && owed[claim_group] && !group_fetching[claim_group]
-      && !(job_accept && int'(job_group) == claim_group);
+      && !(job_accept && int'(job_group) == claim_group) && !claim_lapse;
+
+  always_comb begin
+    claim_spent_next = claim_spent & owed;
+    if (job_accept) claim_spent_next[job_group] = 1'b0;
+    if (claim_lapse) claim_spent_next[claim_group] = 1'b1;
+  end
   assign claim_need = claim_valid
       ? int'(group_size[claim_group]) + 1 + (group_exempt[claim_group] ? 0 : int'(BLOCK_SLOTS)) : 0;
 
@@ -363,13 +377,19 @@ module sal_dma_read_checker
     if (!rst_n) begin
       claim_valid <= 1'b0;
       claim_group <= 0;
-    end else if (!claim_keep) begin
-      claim_valid <= 1'b0;
-      for (int group = GROUPS - 1; group >= 0; group--) begin
-        if (owed[group] && !group_fetching[group] && !room[group]
-            && !(job_accept && int'(job_group) == group)) begin
-          claim_valid <= 1'b1;
-          claim_group <= group;
+      claim_age   <= 0;
+      claim_spent <= '0;
+    end else begin
+      claim_spent <= claim_spent_next;
+      claim_age   <= claim_keep ? claim_age + 1 : 0;
+      if (!claim_keep) begin
+        claim_valid <= 1'b0;
+        for (int group = GROUPS - 1; group >= 0; group--) begin
+          if (owed[group] && !group_fetching[group] && !room[group] && !claim_spent_next[group]
+              && !(job_accept && int'(job_group) == group)) begin
+            claim_valid <= 1'b1;
+            claim_group <= group;
+          end
         end
       end
     end

@@ -33,6 +33,7 @@ module sal_dma_read_alloc
   localparam int unsigned ROOM_W = $clog2(TX_SLOTS + 1);
   localparam int unsigned OPEN_LEVEL_OFFSET = (GROUPS + 1) * BLOCK_SLOTS;
   localparam int unsigned OPEN_LEVEL_W = $clog2(TX_SLOTS + GROUPS * BLOCK_SLOTS + 1);
+  localparam int unsigned CLAIM_AGE_W = 11;  // a claim lapses after 2,047 cycles
 
   typedef logic [TX_SIZE_W-1:0] size_t;
   typedef logic [ROOM_W-1:0] room_count_t;
@@ -139,6 +140,10 @@ module sal_dma_read_alloc
   logic        [    GROUPS-1:0]                  claim_candidate;
   logic                                          claim_valid_d;
   group_t                                        claim_group_d;
+  logic        [ CLAIM_AGE_W-1:0]                claim_age_q;
+  logic                                          claim_lapse;
+  logic        [    GROUPS-1:0]                  claim_spent_d;  // lapsed, no claim until a take
+  logic        [    GROUPS-1:0]                  claim_spent_q;
 
   always_comb begin
     slot_open = ~slot_used;
@@ -221,11 +226,22 @@ module sal_dma_read_alloc
   // slots that frames free as they leave, so groups of smaller blocks cannot
   // keep it out by taking them one at a time. The claim holds until the
   // claimant takes a job, starts to wait on host data or is owed no more.
+  // Jobs waiting on slow host memory can hold the slots a claimant needs
+  // for a long time, so a claim lapses after 2,047 cycles, and its group
+  // claims again only after it has taken a job or been owed no more.
+  assign claim_lapse = claim_valid_q && (&claim_age_q);
   assign claim_keep = claim_valid_q && group_owed[claim_group_q] && !group_fetching[claim_group_q]
-      && !(alloc_take && (job_group == claim_group_q));
+      && !(alloc_take && (job_group == claim_group_q)) && !claim_lapse;
 
   always_comb begin
-    claim_candidate = group_owed & ~group_fetching & ~group_room;
+    claim_spent_d = claim_spent_q & group_owed;
+    if (alloc_take) begin
+      claim_spent_d[job_group] = 1'b0;
+    end
+    if (claim_lapse) begin
+      claim_spent_d[claim_group_q] = 1'b1;
+    end
+    claim_candidate = group_owed & ~group_fetching & ~group_room & ~claim_spent_d;
     if (alloc_take) begin
       claim_candidate[job_group] = 1'b0;
     end
@@ -246,6 +262,26 @@ module sal_dma_read_alloc
       .en   (claim_valid_d != claim_valid_q),
       .d    (claim_valid_d),
       .q    (claim_valid_q)
+  );
+
+  sal_reg #(
+      .WIDTH(CLAIM_AGE_W)
+  ) u_claim_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (claim_valid_q || claim_valid_d),
+      .d    (claim_keep ? claim_age_q + 1'b1 : '0),
+      .q    (claim_age_q)
+  );
+
+  sal_reg #(
+      .WIDTH(GROUPS)
+  ) u_claim_spent (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (claim_spent_d != claim_spent_q),
+      .d    (claim_spent_d),
+      .q    (claim_spent_q)
   );
 
   sal_reg #(
