@@ -685,6 +685,27 @@ The test column names the unit tests that hit the point in the last run.
      - Interrupts
      - ``regs_receiver``, ``regs_source``
 
+Slow host reads
+---------------
+
+These tests keep a fixed stimulus in which some groups wait on host reads
+of 30,000 cycles while another group streams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``top_late_again``
+     - group 5 (256-byte segments) sends 64 segments alone and goes idle,
+       groups 1 and 2 post two full segments each whose reads are slow, and
+       1,500 cycles after their first read group 5 streams again
+     - group 5's first DATA within 324 cycles of its DOORBELL write, and at
+       least half the rate it had alone over the next 20,000 cycles, before
+       a slow read returns
+
 Randomized top-level tests
 --------------------------
 

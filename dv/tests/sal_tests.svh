@@ -72,6 +72,7 @@
 `include "sal_test_reopen_source_ack.svh"
 `include "sal_test_late_reads.svh"
 `include "sal_test_late_random.svh"
+`include "sal_test_late_again.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -145,6 +146,7 @@ task automatic run_test(input string name);
     "reopen_source_ack": fork test_reopen_source_ack(); join_none
     "late_reads": fork test_late_reads(); join_none
     "late_random": fork test_late_random(); join_none
+    "late_again": fork test_late_again(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
