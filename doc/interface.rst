@@ -329,9 +329,10 @@ Source
   that the claimant itself must leave. Slots that leaving frames free
   therefore gather for the claimant, so a group of large segments gets its
   share beside groups that take one slot at a time. Jobs waiting on slow
-  host memory can hold the slots a claimant needs, so a claim lapses after
-  2,047 cycles, and its group claims again only after it has taken a job or
-  dropped below that credit.
+  host memory can hold the slots a claimant needs, so while a read is slow
+  only a group that may take the last four slots claims, and a claim lapses
+  after 2,047 cycles. Its group claims again only after it has taken a job
+  or dropped below that credit.
 - Shares: over any interval in which a set of groups stays eligible, their
   slots are in proportion to their SHARE values (0 counts as 1) within two
   slots per group. Ties go to the group with the fewest reads in flight, then

@@ -353,8 +353,9 @@ module sal_dma_read_checker
   // CLAIM
   // An owed group with no job waiting and no room claims, the lowest first,
   // and keeps the claim until it takes a job, waits on host data or is owed
-  // no more, or for 2,047 cycles. A lapsed claimant claims again only after
-  // a take or once it has been owed no more.
+  // no more, or for 2,047 cycles. While a read is slow only a group that may
+  // take the last block claims. A lapsed claimant claims again only after a
+  // take or once it has been owed no more.
   localparam int unsigned CLAIM_CYCLES = 2047;
   int unsigned claim_age;
   logic [GROUPS-1:0] claim_spent;
@@ -386,7 +387,7 @@ module sal_dma_read_checker
         claim_valid <= 1'b0;
         for (int group = GROUPS - 1; group >= 0; group--) begin
           if (owed[group] && !group_fetching[group] && !room[group] && !claim_spent_next[group]
-              && !(job_accept && int'(job_group) == group)) begin
+              && (group_block[group] || !reads_slow) && !(job_accept && int'(job_group) == group)) begin
             claim_valid <= 1'b1;
             claim_group <= group;
           end

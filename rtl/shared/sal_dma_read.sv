@@ -155,15 +155,15 @@ module sal_dma_read
   // The offered job is taken once its group's count of slots is free. The
   // scheduler offers a group only while its block fits in slots that no host
   // read holds, so the offer waits only for frames on their way to the MAC.
-  // The slots in use, the block and group sizes, the fast groups and the
-  // slow flag are read only by the bound checker.
+  // The slots in use, the block and group sizes and the fast groups are read
+  // only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TX_SLOTS-1:0]                slot_used;
   logic [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size;
   logic [  GROUPS-1:0][TX_SIZE_W-1:0] group_size;
   logic [  GROUPS-1:0]                group_fast;  // may take the last four tags
-  logic                               reads_slow;  // a read has waited past the memory budget
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               reads_slow;  // a read has waited past the memory budget
   logic [  GROUPS-1:0]                group_fetching;  // a job still waiting on host data
   logic [  GROUPS-1:0]                group_block;  // may take the last block
 
@@ -185,6 +185,7 @@ module sal_dma_read
       .entry_settled   (slot_settled),
       .group_active    (sched_dma_active),
       .group_fetching  (group_fetching),
+      .reads_slow      (reads_slow),
       .group_block     (group_block),
       .group_owed      (sched_dma_owed),
       .group_room      (dma_sched_room),

@@ -24,6 +24,7 @@ module sal_dma_read_alloc
     input  logic [TX_SLOTS-1:0]                entry_settled,  // job's reads all returned
     input  logic [  GROUPS-1:0]                group_active,   // scheduler's active groups
     input  logic [  GROUPS-1:0]                group_fetching, // a job still waiting on host data
+    input  logic                               reads_slow,     // a read has waited past the memory budget
     input  logic [  GROUPS-1:0]                group_block,    // may take the last block
     input  logic [  GROUPS-1:0]                group_owed,     // credit at its cap, active, not parked
     output logic [  GROUPS-1:0]                group_room,
@@ -227,8 +228,10 @@ module sal_dma_read_alloc
   // keep it out by taking them one at a time. The claim holds until the
   // claimant takes a job, starts to wait on host data or is owed no more.
   // Jobs waiting on slow host memory can hold the slots a claimant needs
-  // for a long time, so a claim lapses after 2,047 cycles, and its group
-  // claims again only after it has taken a job or been owed no more.
+  // for a long time. While a read is slow only a group that may take the
+  // last block claims, and any claim lapses after 2,047 cycles, after which
+  // its group claims again only once it has taken a job or been owed no
+  // more.
   assign claim_lapse = claim_valid_q && (&claim_age_q);
   assign claim_keep = claim_valid_q && group_owed[claim_group_q] && !group_fetching[claim_group_q]
       && !(alloc_take && (job_group == claim_group_q)) && !claim_lapse;
@@ -241,7 +244,8 @@ module sal_dma_read_alloc
     if (claim_lapse) begin
       claim_spent_d[claim_group_q] = 1'b1;
     end
-    claim_candidate = group_owed & ~group_fetching & ~group_room & ~claim_spent_d;
+    claim_candidate = group_owed & ~group_fetching & ~group_room & ~claim_spent_d
+        & (group_block | {GROUPS{!reads_slow}});
     if (alloc_take) begin
       claim_candidate[job_group] = 1'b0;
     end
