@@ -727,6 +727,47 @@ These tests draw their stimulus from the seed, so a run with another
        bound of buffer drain, share order and fast fetches, well before the
        first slow read returns
 
+Read depth with several groups
+------------------------------
+
+The budget row "segments sent" holds for any number of groups of one
+segment length, and ``top_read_depth`` shows it only for one group. The
+``top_read_groups`` rows run 4,096-byte segments in one to sixteen groups,
+picked by ``+READ_GROUPS``, with PARK_LIMIT 0, PACE_RATE 0xFFFF and a MAC
+that takes every beat at once. Every host read is answered 192 cycles (2 µs)
+after its AR. The groups are every 16/n-th group up to group 15, with
+RING_LOG2 10 and a START_PSN of their own. They share 240 segments, and each
+keeps 16 posted beyond its last DATA sent.
+
+The testbench sends the ACKs of the receiver, 12 cycles after the receiver
+holds a PSN, and drops the receiver's own ACKs. An ACK sooner than that would
+let the source release a PSN that the receiver is still placing. The bound is
+95 % of the line rate, as in ``top_read_depth``, to allow for the rounding of
+the MAC credit. With 4,096-byte segments a DATA of 260 beats takes 321 cycles
+of the line, so the line rate needs 80.9 % of the bus cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``top_read_groups_2``
+     - groups 7 and 15, 120 segments each
+     - DATA fill at least 95 % of the line rate's share of the MAC bus
+       between the points where a fifth and four fifths of the segments have
+       left. Peak and mean reads in flight are printed
+   * - ``top_read_groups_4``
+     - groups 3, 7, 11 and 15, 60 segments each
+     - as for two groups
+   * - ``top_read_groups_8``
+     - the odd groups 1 to 15, 30 segments each
+     - as for two groups
+   * - ``top_read_groups_16``
+     - all sixteen groups, 15 segments each
+     - as for two groups
+
 Repair latency with full segments
 ---------------------------------
 

@@ -54,6 +54,7 @@
 `include "sal_test_disable_release.svh"
 `include "sal_test_slow_group.svh"
 `include "sal_test_read_depth.svh"
+`include "sal_test_read_groups.svh"
 `include "sal_test_data_order.svh"
 `include "sal_test_doorbell_last.svh"
 `include "sal_test_buffer_mix.svh"
@@ -127,6 +128,7 @@ task automatic run_test(input string name);
     "disable_release": fork test_disable_release(); join_none
     "slow_group": fork test_slow_group(); join_none
     "read_depth": fork test_read_depth(); join_none
+    "read_groups": fork test_read_groups(); join_none
     "data_order": fork test_data_order(); join_none
     "doorbell_last": fork test_doorbell_last(); join_none
     "buffer_mix": fork test_buffer_mix(); join_none
