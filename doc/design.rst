@@ -583,21 +583,28 @@ Host DMA:
 - The read count per group runs up to two bursts ahead of the AR handshake.
 - A group that holds no read tag takes any free one. A group that holds tags
   takes another only below its cap, ceil(12 / n) for n groups with reads to
-  issue, and while more tags are free than four plus the active groups
-  holding none. The four are kept for groups that turn active later, since
-  reads waiting on slow host memory hold their tags for any time. Active
-  groups come from the scheduler (enabled, not stopped, with data or a
-  repair to send) and from the job table. The cap counts only groups with
-  reads to issue, because with the scheduler's active groups a group of 4 KiB
-  segments among six held two reads and lost its share in ``top_buffer_mix``
-  while its peers were between jobs.
-- Both tests of the rule are registered from bounds on the next cycle: this
-  cycle's active groups, every group's reads and the free tags after this
-  cycle's issue, and no return. The bounds only overstate what is held,
-  except for a group that the scheduler turns active in the next cycle, so
-  holders take nothing in a cycle in which any group turns active. A take
-  by a holder then never leaves fewer free tags than four plus the active
-  groups holding none, which the checker asserts.
+  issue, and while more tags are free than four plus the groups holding none
+  that have reads to issue or are active with room for a segment. The four
+  are kept for groups that turn active later, since reads waiting on slow
+  host memory hold their tags for any time. An active group without room
+  cannot take a job until a frame leaves, so it holds back no tag. Counting
+  every active group left nine tags unused with eight groups of 4 KiB
+  segments, whose transmit buffer holds only three jobs, and DATA filled
+  54 % of the bus at 2 µs of memory latency.
+- A group that is fast may also take the last four tags. It becomes fast
+  when a read of its own returns within the budget while another read is
+  slow, and stops when it holds a slow read or no read is slow. A group
+  that has had no read back since the slowdown is not fast, because groups
+  whose memory slowed together have young reads for up to 770 cycles, and
+  in ``top_slow_reads`` they took the last four before a late group
+  arrived.
+- Both tests of the rule are registered from bounds on the next cycle:
+  every group with reads to issue or a job taken, this cycle's ready groups,
+  every group's reads and the free tags after this cycle's issue, and no
+  return. A return adds a waiting group only by freeing a tag. A group can
+  turn ready unseen, so holders take nothing in a cycle in which any group
+  turns ready. A take by a holder then never leaves fewer free tags than the
+  rule asks, which the checker asserts.
 - Reads issue by slot age, not from a queue. Each slot keeps a mask of the
   slots taken before it, written when its job is taken. The oldest slot that
   is canceled or has tag room issues, so a slot waiting for room does not
@@ -634,22 +641,33 @@ Host DMA:
   read has seen three ticks, 513 to 770 cycles after its AR. After two
   ticks a read at the 2 µs budget could still be waiting behind the beats
   of fifteen others, and a flag raised in fast operation would let new jobs
-  take the last block. While the flag is set, a group with no job waiting
-  may take the last block, unless it was active in the tick interval that
-  ended at or before the slow read's AR. The allocator gathers the active
-  groups of each interval and keeps the last four. Groups that were
-  streaming when host memory slowed down are the ones whose new jobs would
-  wait as long, and a group that turns active after the slowdown is taken
-  to be fast. Taking the active groups at the flag's rise instead would
-  also bar a group that turned active between the slow read's AR and the
-  flag, for as long as the reads stay slow.
-- A group that takes many reads while its peers hold none keeps them
-  through a slow wait. In ``top_slow_reads`` one group of 4 KiB segments
-  holds seven reads when host memory slows down, and the one group still
-  streaming 256-byte segments uses the four reserved reads and sends 780 DATA
-  in 29,000 cycles, 71 % of the line. Capping reads by the active groups
-  would leave more, but cost a group of 4 KiB segments its share in
-  ``top_buffer_mix`` at 2 µs of memory latency.
+  take the last block.
+- While the flag is set, a group with no job waiting may take the last
+  block if it is not slow (no slow read held, and its last read back was
+  not slow) and either is fast or has not been active ever since a slow
+  read's AR. Each tag keeps the groups that were active at its AR and
+  clears a group's bit when it turns inactive. A group that was active
+  through the slowdown may share its peers' slow memory, and in
+  ``top_late_random`` such groups took the last block as soon as the flag
+  rose. A group that went idle and turned active again, as in
+  ``top_late_again``, is taken to be fast. An earlier rule kept the block
+  from every group active in the tick interval before the slow read's AR,
+  which also barred a group that had only streamed just before.
+- A group whose credit is at its cap while it has no room and no job
+  waiting claims the transmit buffer (the scheduler reports such groups as
+  owed). Every other group must then leave open the claimant's block and
+  the reserve the claimant must leave. Without it, two groups of 256-byte
+  segments took the four open slots one at a time as their frames left, and
+  a group of 4 KiB segments beside them was never served
+  (``top_claim_room``). While a read is slow only a group that may take the
+  last block claims, and a claim lapses after 2,047 cycles, because jobs
+  waiting on slow memory can hold the slots a claimant needs. In
+  ``top_late_random`` a claimant that needed six slots beside twelve slow
+  ones stopped every group for 17,000 cycles before the lapse was added.
+- The room bits read only registered state. The owed groups, the claim,
+  the fast and block flags and the slow flag are all flops, so the claim
+  adds a select and a compare on the side of the room test that does not
+  wait for the settled slots.
 - The setup cuts a job's length to its slots. A SEG_LEN write taken up to
   two cycles after the job therefore never lets that job write past its
   slots.

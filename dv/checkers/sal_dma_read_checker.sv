@@ -315,6 +315,7 @@ module sal_dma_read_checker
   int                claim_group;
   logic              claim_keep;
   logic [GROUPS-1:0] room_expected;
+  int                idle_extra  [GROUPS];  // reserve or claim need, a cycle late
   logic [GROUPS-1:0] group_fetching;
   logic [GROUPS-1:0] group_waiting;
   logic [TX_SLOTS-1:0] slot_room;
@@ -399,12 +400,14 @@ module sal_dma_read_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_expected <= '1;
+      foreach (idle_extra[group]) idle_extra[group] <= int'(BLOCK_SLOTS);
     end else begin
       for (int group = 0; group < GROUPS; group++) begin
-        automatic int idle_need = group_exempt[group] ? 0 : int'(BLOCK_SLOTS);
-        if (claim_valid && claim_group != group && claim_need > idle_need) idle_need = claim_need;
+        automatic int extra = group_exempt[group] ? 0 : int'(BLOCK_SLOTS);
+        if (claim_valid && claim_group != group && claim_need > extra) extra = claim_need;
+        idle_extra[group] <= extra;
         room_expected[group] <= room_count - (job_accept ? int'(alloc_size) + 1 : 0)
-            > int'(group_size[group]) + (group_waiting[group] ? room_reserve : idle_need);
+            > int'(group_size[group]) + (group_waiting[group] ? room_reserve : idle_extra[group]);
       end
     end
   end

@@ -137,6 +137,8 @@ module sal_dma_read_alloc
   logic                                          claim_valid_q;
   group_t                                        claim_group_q;
   room_count_t                                   claim_need;  // slots the claimant needs open
+  room_count_t [    GROUPS-1:0]                  idle_extra_d;  // open slots left beyond the block
+  room_count_t [    GROUPS-1:0]                  idle_extra_q;
   logic                                          claim_keep;
   logic        [    GROUPS-1:0]                  claim_candidate;
   logic                                          claim_valid_d;
@@ -175,6 +177,30 @@ module sal_dma_read_alloc
   assign claim_need = room_count_t'(group_size_q[claim_group_q]) + 1'b1
       + (group_exempt[claim_group_q] ? '0 : room_count_t'(BLOCK_SLOTS));
 
+  // The reserve and the claim reach a group's test a cycle late, which only
+  // delays a claim or the use of the last block by a cycle. Selecting the
+  // claimant's size in the test itself missed 96 MHz in the netlist as
+  // written.
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      idle_extra_d[group] = group_exempt[group] ? '0 : room_count_t'(BLOCK_SLOTS);
+      if (claim_valid_q && (claim_group_q != group_t'(group)) && (claim_need > idle_extra_d[group])) begin
+        idle_extra_d[group] = claim_need;
+      end
+    end
+  end
+
+  sal_reg #(
+      .WIDTH      (GROUPS * ROOM_W),
+      .RESET_VALUE({GROUPS{ROOM_W'(BLOCK_SLOTS)}})
+  ) u_idle_extra (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (idle_extra_d != idle_extra_q),
+      .d    (idle_extra_d),
+      .q    (idle_extra_q)
+  );
+
   always_comb begin
     group_reserved = group_active & ~group_fetching;
     open_level = '0;
@@ -190,11 +216,7 @@ module sal_dma_read_alloc
     end
     for (int group = 0; group < GROUPS; group++) begin
       wait_need = level_t'(OPEN_LEVEL_OFFSET) + level_t'(group_size_q[group]);
-      idle_need = group_exempt[group] ? '0 : room_count_t'(BLOCK_SLOTS);
-      if (claim_valid_q && (claim_group_q != group_t'(group)) && (claim_need > idle_need)) begin
-        idle_need = claim_need;
-      end
-      idle_need += room_count_t'(group_size_q[group]);
+      idle_need = idle_extra_q[group] + room_count_t'(group_size_q[group]);
       room_idle[group] = group_fetching[group] ? (open_level > wait_need)
                                                : (open_count > idle_need);
       for (int size = 0; size < BLOCK_SLOTS; size++) begin
