@@ -685,11 +685,12 @@ The test column names the unit tests that hit the point in the last run.
      - Interrupts
      - ``regs_receiver``, ``regs_source``
 
-Slow host reads
----------------
+Directed slow-read tests
+------------------------
 
-These tests keep a fixed stimulus in which some groups wait on host reads
-of 30,000 cycles while another group streams.
+These tests hold the read path to a rule of the interface in one fixed
+case, in which some groups wait on host reads of 30,000 cycles while
+others stream, with figures that the test prints and checks.
 
 .. list-table::
    :header-rows: 1
@@ -705,6 +706,14 @@ of 30,000 cycles while another group streams.
      - group 5's first DATA within 324 cycles of its DOORBELL write, and at
        least half the rate it had alone over the next 20,000 cycles, before
        a slow read returns
+   * - ``top_claim_room``
+     - groups 1 and 2 post two full segments each and their reads take
+       30,000 cycles, so their jobs hold 12 of the 16 transmit-buffer slots.
+       Groups 5 and 6 (256 bytes) and group 7 (full segments) then stream
+       for 20,000 cycles with the other reads answered in 8 to 16 cycles
+     - group 7's first DATA within the bound of the room claim (about 1,160
+       cycles), and a third of the DATA of groups 5, 6 and 7 within 5, while
+       groups 1 and 2 still wait
 
 Randomized top-level tests
 --------------------------

@@ -74,6 +74,7 @@
 `include "sal_test_late_reads.svh"
 `include "sal_test_late_random.svh"
 `include "sal_test_late_again.svh"
+`include "sal_test_claim_room.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -149,6 +150,7 @@ task automatic run_test(input string name);
     "late_reads": fork test_late_reads(); join_none
     "late_random": fork test_late_random(); join_none
     "late_again": fork test_late_again(); join_none
+    "claim_room": fork test_claim_room(); join_none
     default: begin
       fail($sformatf("no test named '%s' among the tests of sal_tests.svh", name));
       $fatal(1, "TEST FAILED");
