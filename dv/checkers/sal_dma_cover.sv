@@ -30,11 +30,21 @@ module sal_dma_cover
     input logic       [TX_SLOTS-1:0]              slot_stale_held,
     input logic       [TX_SLOTS-1:0]              slot_epoch_moved,
     input logic       [TX_SLOTS-1:0][TX_SIZE_W-1:0] slot_size,
-    input slot_list_t [TX_SLOTS-1:0]              slot_list
+    input slot_list_t [TX_SLOTS-1:0]              slot_list,
+    input tx_job_t    [TX_SLOTS-1:0]              slot_job,
+    input logic       [  GROUPS-1:0][TX_SIZE_W-1:0] group_size,
+    input logic       [  GROUPS-1:0]              group_wanted,
+    input logic       [  GROUPS-1:0]              sched_active,
+    input logic                                   reads_slow,
+    input logic       [  GROUPS-1:0]              group_block,
+    input logic                                   claim_valid,
+    input group_t                                 claim_group,
+    input group_t                                 job_group
 );
 
   localparam int unsigned QUAD_SLOTS = 4;
   localparam int unsigned MANY_READS = 4;
+  localparam int unsigned READS_RESERVE = 4;
 
   // Blocks whose slots do not follow one another, one-slot jobs still
   // waiting on host memory, and groups that hold many reads
@@ -70,6 +80,54 @@ module sal_dma_cover
     for (int group = 0; group < GROUPS; group++) begin
       other_holds_many |= group_t'(group) != issue_group && int'(inflight[group]) >= MANY_READS;
     end
+  end
+
+  // Open slots, the last four of them, and the last four free reads
+  logic [TX_SLOTS-1:0] slot_open;
+  logic [  GROUPS-1:0] group_fetching;
+  logic [  GROUPS-1:0] refused_for_claim;  // would fit but for the claim
+  int unsigned         open_count;
+  int unsigned         claim_need;
+  int unsigned         reads_free;
+  int unsigned         waiting_reads;  // groups with reads to issue that hold none
+  logic                take_from_last_four;
+  logic                holder_takes_last_four;
+
+  always_comb begin
+    slot_open = ~slot_used;
+    group_fetching = '0;
+    for (int entry = 0; entry < TX_SLOTS; entry++) begin
+      if (slot_busy[entry] && (!slot_fetch[entry] || slot_complete[entry])) begin
+        for (int place = 0; place < BLOCK_SLOTS; place++) begin
+          if (place <= int'(slot_size[entry])) slot_open[slot_list[entry][place]] = 1'b1;
+        end
+      end else if (slot_busy[entry]) begin
+        group_fetching[slot_job[entry].group] = 1'b1;
+      end
+    end
+    open_count = 0;
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      open_count += int'(slot_open[slot]);
+    end
+    claim_need = int'(group_size[claim_group]) + 1
+        + (group_block[claim_group] ? 0 : BLOCK_SLOTS);
+    for (int group = 0; group < GROUPS; group++) begin
+      int unsigned own;
+      own = int'(group_size[group]) + 1 + (group_block[group] ? 0 : BLOCK_SLOTS);
+      refused_for_claim[group] = claim_valid && claim_group != group_t'(group) && sched_active[group]
+          && !group_fetching[group] && !room[group] && open_count >= own
+          && open_count < int'(group_size[group]) + 1 + claim_need;
+    end
+    take_from_last_four = job_accept && group_block[job_group]
+        && !group_fetching[job_group] && open_count < int'(job_size) + 1 + BLOCK_SLOTS;
+    reads_free = READS_MAX;
+    waiting_reads = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      reads_free -= int'(inflight[group]);
+      waiting_reads += int'(group_wanted[group] && inflight[group] == '0);
+    end
+    holder_takes_last_four = ar_push && inflight[issue_group] != '0
+        && reads_free <= waiting_reads + READS_RESERVE;
   end
 
   // CANCELED JOBS
@@ -131,5 +189,15 @@ module sal_dma_cover
 
   c_sixteen_segments :
   cover property (@(posedge clk) disable iff (!rst_n) slot_busy == '1);
+
+  // SLOW READS AND CLAIMS
+  c_claim_refuses_room :
+  cover property (@(posedge clk) disable iff (!rst_n) refused_for_claim != '0);
+
+  c_last_four_slots_beside_slow :
+  cover property (@(posedge clk) disable iff (!rst_n) take_from_last_four);
+
+  c_holder_takes_last_four_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) holder_takes_last_four);
 
 endmodule

@@ -29,5 +29,14 @@ bind sal_dma_read sal_dma_cover u_cover (
     .slot_stale_held (slot_stale_q),
     .slot_epoch_moved(slot_epoch_moved),
     .slot_size       (slot_size),
-    .slot_list       (dma_buf_entry_list)
+    .slot_list       (dma_buf_entry_list),
+    .slot_job        (slot_job_q),
+    .group_size      (group_size),
+    .group_wanted    (group_wanted),
+    .sched_active    (sched_dma_active),
+    .reads_slow      (reads_slow),
+    .group_block     (group_block),
+    .claim_valid     (u_alloc.claim_valid_q),
+    .claim_group     (u_alloc.claim_group_q),
+    .job_group       (sched_dma_job.group)
 );
