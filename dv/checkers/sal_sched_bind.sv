@@ -26,5 +26,10 @@ bind sal_sched sal_sched_checker u_checker (
     .active      (sched_dma_active),
     .pending     (repair_sched_pending),
     .blocked     (sched_repair_blocked),
-    .stopped     (sched_regs_error)
+    .stopped     (sched_regs_error),
+    .group_active(group_active),
+    .parked      (parked),
+    .credit      (credit_q),
+    .last_total  (last_total_q),
+    .owed        (sched_dma_owed)
 );

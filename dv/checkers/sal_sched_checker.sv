@@ -27,7 +27,12 @@ module sal_sched_checker
     input logic      [GROUPS-1:0]      active,
     input logic      [GROUPS-1:0]      pending,
     input logic      [GROUPS-1:0]      blocked,
-    input logic      [GROUPS-1:0]      stopped
+    input logic      [GROUPS-1:0]      stopped,
+    input logic      [GROUPS-1:0]      group_active,
+    input logic      [GROUPS-1:0]      parked,
+    input logic      [GROUPS-1:0][11:0] credit,
+    input logic      [             7:0] last_total,
+    input logic      [GROUPS-1:0]      owed
 );
 
   logic              pop_outstanding_q;
@@ -158,6 +163,18 @@ module sal_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) ##1 active[g] == $past(
         grp_ctl[g].enable && !stopped[g] && (pending[g] || !blocked[g])
     ));
+
+    // Owed follows a cycle late from a group that is active, not parked, and
+    // holds a positive credit of at least twice the credited total of the
+    // last pick.
+    a_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 owed[g] == $past(
+        group_active[g] && !parked[g] && int'($signed(credit[g])) >= 2 * int'(last_total)
+        && credit[g] != '0
+    ));
+
+    a_owed_active :
+    assert property (@(posedge clk) disable iff (!rst_n) owed[g] |-> active[g]);
 
     a_disable_done_disabled :
     assert property (@(posedge clk) disable iff (!rst_n) disable_done[g] |-> !grp_ctl[g].enable);

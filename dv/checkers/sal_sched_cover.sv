@@ -16,6 +16,7 @@ module sal_sched_cover
     input logic [GROUPS-1:0] parked,
     input logic [GROUPS-1:0] no_room,
     input logic [GROUPS-1:0] credited,
+    input logic [GROUPS-1:0] owed,
     input logic [GROUPS-1:0] enabled,
     input logic [GROUPS-1:0] error_stopped,
     input logic              error_valid,
@@ -49,6 +50,9 @@ module sal_sched_cover
 
   c_room_credit_capped :
   cover property (@(posedge clk) disable iff (!rst_n) pick_start && ((no_room & ~credited) != '0));
+
+  c_owed_without_room :
+  cover property (@(posedge clk) disable iff (!rst_n) (owed & no_room) != '0);
 
   c_offer_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n) job_withdraw && !job_repair);

@@ -15,6 +15,7 @@ bind sal_sched sal_sched_cover u_cover (
     .parked        (parked),
     .no_room       (no_room),
     .credited      (credited),
+    .owed          (sched_dma_owed),
     .enabled       (group_enabled),
     .error_stopped (error_q),
     .error_valid   (dma_sched_error_valid),
