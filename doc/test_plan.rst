@@ -404,6 +404,11 @@ The test column names the unit tests that hit the point in the last run.
      - A group passed over for room stops gaining credit at twice the last pick's total
      - E1
      - ``sched_room``, ``sched_random``
+   * - ``c_owed_without_room``
+     - sched
+     - A group passed over for room holds credit at its cap and is reported owed
+     - E1
+     - ``sched_room``, ``sched_random``
    * - ``c_offer_withdrawn``
      - sched
      - An offered DATA job is withdrawn at its group's close or error
@@ -489,6 +494,21 @@ The test column names the unit tests that hit the point in the last run.
      - An active group that holds no read takes one while another group holds many
      - E2
      - ``dma_source``, ``dma_source_share``
+   * - ``c_claim_refuses_room``
+     - dma
+     - A group that would fit has no room because the claimant's block and reserve must stay open
+     - E1
+     - ``dma_source``, ``dma_source_claim``
+   * - ``c_last_four_slots_beside_slow``
+     - dma
+     - A group that is not slow takes from the last four open slots while a read is slow
+     - E10
+     - ``dma_source``, ``dma_source_late``
+   * - ``c_holder_takes_last_four_reads``
+     - dma
+     - A group that holds reads and is not slow takes one of the four reads left while a read is slow
+     - E2
+     - ``dma_source``, ``dma_source_late``
    * - ``c_stale_epoch_matches_again``
      - dma
      - A stale job's epoch matches its group's again and the held flag keeps it stale
