@@ -175,6 +175,7 @@ module tb_sal_dma_receiver;
       .dma_unit_error_group    (error_group),
       .dma_repair_busy         (repair_busy),
       .sched_dma_active        ('0),
+      .sched_dma_owed          ('0),
       .dma_sched_room          (room),
       .dma_buf_wr_en           (buf_wr_en),
       .dma_buf_wr_addr         (buf_wr_addr),

@@ -35,7 +35,7 @@ module tb_sal_dma_source;
   localparam group_t QUAD_GROUP = group_t'(0);  // 4,096-byte segments, four slots
   localparam group_t SCATTER_GROUP = group_t'(10);  // 255-byte segments, one slot, one burst
   localparam longint unsigned SCATTER_TAKE_CYCLES = 50;
-  localparam int unsigned SHARE_SLOW_GROUPS[5] = '{3, 6, 13, 11, 4};  // 16, 16, 16, 4, 2 bursts
+  localparam int unsigned SHARE_SLOW_GROUPS[4] = '{3, 6, 13, 11};  // 16, 16, 16 and 4 bursts
   localparam group_t SHARE_FAST_GROUP = group_t'(7);
   localparam int unsigned SHARE_FAST_JOBS = 40;
   localparam int unsigned SHARE_WINDOW_CYCLES = 4000;
@@ -43,7 +43,8 @@ module tb_sal_dma_source;
   localparam int unsigned WRAP_STEPS = 1 << EPOCH_W;
   localparam int unsigned LATE_SINGLE_GROUPS[4] = '{7, 8, 5, 14};  // 256, 16, 17, 33 bytes
   localparam longint unsigned LATE_BOUND_CYCLES = 800;  // from the slow flag, 16 reads one at a time
-  localparam group_t EARLY_GROUP = group_t'(9);  // 15-byte segments, one slot
+  localparam group_t EARLY_GROUP = group_t'(6);  // 4,095-byte segments, four slots
+  localparam group_t IDLE_GROUP = group_t'(9);  // 15-byte segments, one slot
   localparam group_t MIDWAY_GROUP = group_t'(4);  // 257-byte segments, one slot, two bursts
   localparam int unsigned SLOW_EARLIEST = 513;  // AR to the rise of the slow flag
   localparam int unsigned SLOW_LATEST = 770;
@@ -139,6 +140,7 @@ module tb_sal_dma_source;
   slot_list_t  [  TX_SLOTS-1:0] entry_list;
   logic        [    GROUPS-1:0] sched_active;
   logic        [    GROUPS-1:0] room;
+  logic        [    GROUPS-1:0] owed;
   logic        [    DATA_W-1:0] buf_wr_data;
   logic                         seg_valid;
   tx_seg_t                      seg;
@@ -210,6 +212,7 @@ module tb_sal_dma_source;
       .dma_repair_busy         (repair_busy),
       .sched_dma_active        (sched_active),
       .dma_sched_room          (room),
+      .sched_dma_owed          (owed),
       .dma_buf_wr_en           (buf_wr_en),
       .dma_buf_wr_addr         (buf_wr_addr),
       .dma_buf_wr_data         (buf_wr_data),
@@ -310,6 +313,7 @@ module tb_sal_dma_source;
   group_psn_t               release_request_next;
   epoch_t      [GROUPS-1:0] epoch_next;
   logic        [GROUPS-1:0] sched_active_next;
+  logic        [GROUPS-1:0] owed_next;
 
   // SCOREBOARD STATE
   int unsigned              passed = 0;
@@ -564,6 +568,7 @@ module tb_sal_dma_source;
         if (rlast) begin
           burst_failed[rid] = 1'b0;
           void'(burst_jobs[rid].pop_front());
+          return_age[rid] = cycle - burst_ar[rid][0];
           closed_reads.push_back('{ar: burst_ar[rid].pop_front(), done: cycle});
           owner.returned++;
           rlast_count[rid]++;
@@ -1101,6 +1106,9 @@ module tb_sal_dma_source;
   logic [GROUPS-1:0] active_set = '0;
   int unsigned       active_flip_pct = 0;
 
+  // Groups that the scheduler reports owed, set by a case
+  logic [GROUPS-1:0] owed_set = '0;
+
   function automatic void drive_active();
     if (chance(active_flip_pct)) begin
       group_t group;
@@ -1136,37 +1144,40 @@ module tb_sal_dma_source;
   // its AR. The bench follows the flag and checks it against the AR and last
   // beat of every read. The tag is taken a cycle before the AR only while
   // ARs are taken at once, so a case turns the check on only then.
-  // The bench also follows the age ticks and gathers the scheduler's active
-  // groups of each tick interval. A group counts as active before the slow
-  // reads if it was active in the interval that ended at or before the slow
-  // read's AR, which is three intervals back from the tick before the rise.
+  // Each group's flag is set while the group has such a read in flight, and
+  // from the last beat of a read that was slow until the last beat of one
+  // that was not. It is checked once the bench's view has held for a few
+  // cycles, because the flag trails the last beat.
+  localparam int unsigned GROUP_SLOW_SETTLE = 4;
+
   bit                slow_watch_on = 1'b0;
   logic              reads_slow_seen = 1'b0;
   longint            slow_rise_age = -1;  // oldest read past its AR when the flag rose
-  int unsigned       age_ticks = 0;
-  logic [GROUPS-1:0] active_seen = '0;  // since the last tick
-  logic [GROUPS-1:0] active_last = '0;  // in the interval to the last tick
-  logic [GROUPS-1:0] active_early = '0;  // in the interval before
-  logic [GROUPS-1:0] active_earlier = '0;  // two intervals before
-  logic [GROUPS-1:0] active_earliest = '0;  // three intervals before
-  logic [GROUPS-1:0] active_before_slow = '0;
+  longint unsigned   return_age[GROUPS];  // AR to last beat of the group's last returned read
+  int unsigned       slow_sure_run[GROUPS];  // cycles for which the group is surely slow
+  int unsigned       fast_sure_run[GROUPS];  // cycles for which it surely is not
 
   function automatic logic reads_slow_now();
     return u_dut.g_source.u_read.reads_slow;
   endfunction
 
-  function automatic logic age_tick_now();
-    return u_dut.g_source.u_read.read_age_tick;
+  function automatic logic [GROUPS-1:0] group_slow_now();
+    return u_dut.g_source.u_read.u_tags.group_holds_old_q
+        | u_dut.g_source.u_read.u_tags.group_last_slow_q;
+  endfunction
+
+  // Groups that may take the last block while a read is slow
+  function automatic logic [GROUPS-1:0] group_block_now();
+    return u_dut.g_source.u_read.group_block;
   endfunction
 
   function automatic void clear_slow_model();
     reads_slow_seen = 1'b0;
-    active_seen = '0;
-    active_last = '0;
-    active_early = '0;
-    active_earlier = '0;
-    active_earliest = '0;
-    active_before_slow = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      return_age[group] = 0;
+      slow_sure_run[group] = 0;
+      fast_sure_run[group] = 0;
+    end
   endfunction
 
   // Cycles since the AR of the oldest read whose tag was held a cycle ago,
@@ -1191,9 +1202,11 @@ module tb_sal_dma_source;
   endfunction
 
   function automatic void monitor_slow();
-    logic   slow;
-    longint age;
+    logic              slow;
+    logic [GROUPS-1:0] group_slow;
+    longint            age;
     slow = reads_slow_now();
+    group_slow = group_slow_now();
     age  = oldest_read_age();
     if (slow_watch_on) begin
       if (slow) begin
@@ -1209,21 +1222,44 @@ module tb_sal_dma_source;
     end
     reads_slow_seen = slow;
 
-    // Active groups per interval
-    if (!slow) begin
-      active_before_slow = active_earliest;
-    end
-    if (age_tick_now()) begin
-      age_ticks++;
-      active_earliest = active_earlier;
-      active_earlier = active_early;
-      active_early = active_last;
-      active_last = active_seen | sched_active;
-      active_seen = sched_active;
-    end else begin
-      active_seen |= sched_active;
+    for (int group = 0; group < GROUPS; group++) begin
+      longint unsigned oldest;
+      oldest = (burst_ar[group].size() != 0) ? cycle - burst_ar[group][0] : 0;
+      if (oldest >= 64'(SLOW_LATEST) || return_age[group] >= 64'(SLOW_LATEST)) begin
+        slow_sure_run[group]++;
+      end else begin
+        slow_sure_run[group] = 0;
+      end
+      if (oldest + 2 < 64'(SLOW_EARLIEST) && return_age[group] + 2 < 64'(SLOW_EARLIEST)) begin
+        fast_sure_run[group]++;
+      end else begin
+        fast_sure_run[group] = 0;
+      end
+      if (slow_watch_on && slow_sure_run[group] >= GROUP_SLOW_SETTLE) begin
+        check(group_slow[group], $sformatf(
+              "group %0d not slow with a read %0d cycles past its AR, the last returned after %0d",
+              group, oldest, return_age[group]));
+      end
+      if (slow_watch_on && fast_sure_run[group] >= GROUP_SLOW_SETTLE) begin
+        check(!group_slow[group], $sformatf(
+              "group %0d slow with its reads %0d cycles past their AR, the last returned after %0d",
+              group, oldest, return_age[group]));
+      end
     end
   endfunction
+
+  // The age ticks run every 256 cycles while a group is active or a read is
+  // in flight. A case that needs the reads of several groups to turn slow
+  // together issues them early in one interval.
+  task automatic wait_age_interval_start();
+    int unsigned waited;
+    waited = 0;
+    while (u_dut.g_source.u_read.u_tags.age_tick_q != 8'd1 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_dut.g_source.u_read.u_tags.age_tick_q == 8'd1, "the age ticks do not run");
+  endtask
 
   // TESTBENCH PROCESS
   always @(posedge clk) begin
@@ -1236,6 +1272,7 @@ module tb_sal_dma_source;
     release_request_next = release_request;
     epoch_next = epoch;
     sched_active_next = sched_active;
+    owed_next = owed_set;
     if (!rst_n) begin
       check(
           !job_ready && !release_ready && !arvalid && !awvalid && !wvalid && !rready && !bready
@@ -1246,6 +1283,7 @@ module tb_sal_dma_source;
       release_valid_next = 1'b0;
       job_valid_next = 1'b0;
       sched_active_next = '0;
+      owed_next = '0;
       clear_slow_model();
       for (int group = 0; group < GROUPS; group++) begin
         epoch_next[group] = '0;
@@ -1292,6 +1330,7 @@ module tb_sal_dma_source;
     release_request <= release_request_next;
     epoch <= epoch_next;
     sched_active <= sched_active_next;
+    owed <= owed_next;
   end
 
   task automatic clear_scoreboard();
@@ -2041,7 +2080,9 @@ module tb_sal_dma_source;
   // and whose segments are not sent yet. A group with a job waiting on host
   // data needs its block, four slots and the block of every active group
   // that has none. A group with none needs its block and four slots, or only
-  // its block once the reads are slow if it was not active before them.
+  // its block while it may take the last block. While another
+  // group holds the claim, it needs its block and the claimant's block and
+  // reserve if that is more.
   function automatic int unsigned group_block(int unsigned group);
     return block_slots(SEG_LENS[group]);
   endfunction
@@ -2074,30 +2115,46 @@ module tb_sal_dma_source;
     return open;
   endfunction
 
+  function automatic int unsigned idle_reserve(int unsigned group, logic [GROUPS-1:0] exempt);
+    return exempt[group] ? 0 : BLOCK_SLOTS;
+  endfunction
+
   function automatic logic [GROUPS-1:0] room_rule(int unsigned open, logic [GROUPS-1:0] waiting,
-                                                  logic [GROUPS-1:0] active, bit slow,
-                                                  logic [GROUPS-1:0] active_before);
+                                                  logic [GROUPS-1:0] active,
+                                                  logic [GROUPS-1:0] exempt, int claimant);
     logic [GROUPS-1:0] rule;
     int unsigned       reserve;
+    int unsigned       claim_need;
     int unsigned       need;
     reserve = BLOCK_SLOTS;
     for (int group = 0; group < GROUPS; group++) begin
       if (active[group] && !waiting[group]) reserve += group_block(group);
     end
+    claim_need = (claimant < 0) ? 0
+        : group_block(claimant) + idle_reserve(claimant, exempt);
     for (int group = 0; group < GROUPS; group++) begin
-      need = group_block(group)
-          + (waiting[group] ? reserve : (slow && !active_before[group]) ? 0 : BLOCK_SLOTS);
-      rule[group] = open >= need;
+      need = idle_reserve(group, exempt);
+      if (claimant >= 0 && claimant != group && claim_need > need) need = claim_need;
+      if (waiting[group]) need = reserve;
+      rule[group] = open >= group_block(group) + need;
     end
     return rule;
   endfunction
 
-  // Checks the room bits against the case's expectation, and that against
-  // the rule for the present slots, jobs, active groups and slow flag
-  function automatic void check_room(string what, logic [GROUPS-1:0] expected);
+  // The claim of the DUT, or -1
+  function automatic int claim_now();
+    return u_dut.g_source.u_read.u_alloc.claim_valid_q
+        ? int'(u_dut.g_source.u_read.u_alloc.claim_group_q) : -1;
+  endfunction
+
+  // Checks the claim and the room bits against the case's expectation, and
+  // that against the rule for the present slots, jobs, active groups, claim
+  // and slow flags
+  function automatic void check_room(string what, logic [GROUPS-1:0] expected, int claimant = -1);
     logic [GROUPS-1:0] rule;
-    rule = room_rule(open_slots(), groups_waiting(), sched_active, reads_slow_seen,
-                     active_before_slow);
+    check(claim_now() == claimant, $sformatf(
+          "%s: claim by group %0d, expected %0d", what, claim_now(), claimant));
+    rule = room_rule(open_slots(), groups_waiting(), sched_active, group_block_now(), claimant);
     check(rule == expected, $sformatf(
           "%s: the case expects room %b, the rule gives %b with %0d slots open, reads slow %0d",
           what, expected, rule, open_slots(), reads_slow_seen));
@@ -2277,6 +2334,12 @@ module tb_sal_dma_source;
     check(slots_used() == TX_SLOTS - 3, $sformatf(
           "scatter: %0d slots in use, expected 13", slots_used()));
     check_room("scatter, three slots free, one complete segment and twelve waiting", ALL_BUT_SLOW);
+
+    // Every slow read is slow when it returns, so the group stays slow
+    while (burst_ar[SCATTER_GROUP].size() != 0
+           && cycle < burst_ar[SCATTER_GROUP][$] + 64'(SLOW_LATEST) + 8) begin
+      @(posedge clk);
+    end
     release_slow_reads();
     wait_done(SCATTER_GROUP, slow_done_mark + 12, "scatter, room");
     waited = 0;
@@ -2287,8 +2350,22 @@ module tb_sal_dma_source;
     repeat (8) @(posedge clk);
     check(!reads_slow_seen, "scatter: reads still slow after the slow reads returned");
     check_room("scatter, three slots free and thirteen complete segments", '1);
+    check(group_slow_now() == (GROUPS'(1) << SCATTER_GROUP), $sformatf(
+          "scatter: slow groups %b after the slow reads returned, expected group %0d",
+          group_slow_now(), SCATTER_GROUP));
     seg_ready_pct = 100;
     drain("scatter");
+
+    // A read that is not slow ends the group's slow flag
+    fast_job = directed_job(SCATTER_GROUP, next_psn[SCATTER_GROUP], 1'b0);
+    next_psn[SCATTER_GROUP]++;
+    order = {fast_job};
+    offer_all(order, WAIT_CYCLES, "scatter, fast read");
+    wait_done(SCATTER_GROUP, slow_done_mark + 13, "scatter, fast read");
+    repeat (8) @(posedge clk);
+    check(group_slow_now() == '0, $sformatf(
+          "scatter: slow groups %b after a fast read of group %0d", group_slow_now(), SCATTER_GROUP));
+    drain("scatter, fast read");
     slow_watch_on = 1'b0;
 
     u_mem.latency_max = 40;
@@ -2305,15 +2382,19 @@ module tb_sal_dma_source;
     return sent;
   endfunction
 
-  // TAGS FOR A SIXTH GROUP BESIDE FIVE SLOW ONES
-  // Five groups whose reads take SLOW_READ_CYCLES and a fast group are
-  // active. The first slow group offers a 4 KiB job alone, the other four
-  // then offer a job each, and the fast group then offers one-slot jobs. No
-  // slow group holds more than ceil(12 / 6) reads, and the fast group gets a
-  // tag for every job. Afterwards the first slow group, active alone, holds
-  // READS_CAP reads, and the fast group reads beside it once active.
+  // TAGS FOR A FIFTH GROUP BESIDE FOUR SLOW ONES
+  // Four groups whose reads take SLOW_READ_CYCLES and a fast group are
+  // active. The first slow group offers a 4 KiB job alone and takes READS_CAP
+  // reads, because the active groups without a job to issue hold back no
+  // read. The other three then offer a job each and take one read each,
+  // which leaves one. The fast group then offers one-slot jobs and reads
+  // through that one. Every slow read is issued early in one interval of the
+  // age ticks, so the four groups turn slow together and never take the
+  // reads that the reserve keeps. Afterwards the first slow group, active
+  // alone, holds READS_CAP reads, and the fast group reads beside it once
+  // active.
   task automatic share_case();
-    localparam int unsigned SLOW_COUNT = 5;
+    localparam int unsigned SLOW_COUNT = 4;
     logic        [GROUPS-1:0] slow_mask;
     read_job                  slow_jobs   [$];
     read_job                  fast_jobs   [$];
@@ -2336,6 +2417,7 @@ module tb_sal_dma_source;
       slow_done_mark += done_count[SHARE_SLOW_GROUPS[index]];
       slow_peak[index] = 0;
     end
+    wait_age_interval_start();
 
     // The slow jobs, the first one alone
     for (int index = 0; index < SLOW_COUNT; index++) begin
@@ -2344,13 +2426,18 @@ module tb_sal_dma_source;
       slow_jobs.push_back(directed_job(group, next_psn[group], 1'b0));
       next_psn[group]++;
       directed_jobs.push_back(slow_jobs[index]);
-      repeat (200) begin
+      repeat ((index == 0) ? 40 : 10) begin
         @(posedge clk);
         foreach (SHARE_SLOW_GROUPS[slow]) begin
           if (int'(inflight[SHARE_SLOW_GROUPS[slow]]) > slow_peak[slow]) begin
             slow_peak[slow] = int'(inflight[SHARE_SLOW_GROUPS[slow]]);
           end
         end
+      end
+      if (index == 0) begin
+        check(int'(inflight[group]) == READS_MAX - READS_RESERVE - SLOW_COUNT, $sformatf(
+              "share: group %0d holds %0d reads beside %0d active groups with room, expected %0d",
+              group, inflight[group], SLOW_COUNT, READS_MAX - READS_RESERVE - SLOW_COUNT));
       end
     end
     check(taken_count(slow_jobs) == SLOW_COUNT, $sformatf(
@@ -2375,34 +2462,53 @@ module tb_sal_dma_source;
     end
     fast_cycles = cycle - start_cycle;
     check(sent_count(fast_jobs) == SHARE_FAST_JOBS, $sformatf(
-          "share: the sixth group sent %0d of %0d segments in %0d cycles beside five slow groups",
+          "share: the fifth group sent %0d of %0d segments in %0d cycles beside four slow groups",
           sent_count(fast_jobs),
           SHARE_FAST_JOBS,
           fast_cycles
           ));
-    // The first slow group reads alone, so its cap is 12, and it stops when
-    // the free tags reach four plus the five other active groups that hold
-    // none. Each later slow group takes one tag while it holds none, which
-    // leaves five, and the sixth group takes one of them.
+    // The first slow group holds every read but the reserve and one for each
+    // active group with room, and each later slow group holds at least one.
+    // The checker holds every take to the share rule.
     foreach (SHARE_SLOW_GROUPS[slow]) begin
-      int unsigned expected;
-      expected = (slow == 0) ? READS_MAX - READS_RESERVE - SLOW_COUNT : 1;
-      check(slow_peak[slow] == expected, $sformatf(
-            "share: slow group %0d held %0d reads, expected %0d",
-            SHARE_SLOW_GROUPS[slow],
-            slow_peak[slow],
-            expected
-            ));
+      check((slow == 0) ? slow_peak[slow] == READS_MAX - READS_RESERVE - SLOW_COUNT
+                        : slow_peak[slow] >= 1, $sformatf(
+            "share: slow group %0d held %0d reads", SHARE_SLOW_GROUPS[slow], slow_peak[slow]));
+    end
+    wait_reads_slow("share");
+    check(group_slow_now() == slow_mask, $sformatf(
+          "share: slow groups %b once the reads are slow, expected %b", group_slow_now(), slow_mask));
+
+    // Once the slow groups are slow, the fast group goes on reading and they
+    // take no more reads
+    foreach (SHARE_SLOW_GROUPS[slow]) slow_peak[slow] = int'(inflight[SHARE_SLOW_GROUPS[slow]]);
+    fast_jobs = {};
+    for (int index = 0; index < 8; index++) begin
+      fast_jobs.push_back(directed_job(SHARE_FAST_GROUP, next_psn[SHARE_FAST_GROUP], 1'b0));
+      next_psn[SHARE_FAST_GROUP]++;
+    end
+    offer_all(fast_jobs, WAIT_CYCLES, "share, reads slow");
+    waited = 0;
+    while (sent_count(fast_jobs) < fast_jobs.size() && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sent_count(fast_jobs) == fast_jobs.size(), $sformatf(
+          "share: %0d of %0d fast segments sent once the reads are slow",
+          sent_count(fast_jobs), fast_jobs.size()));
+    foreach (SHARE_SLOW_GROUPS[slow]) begin
+      check(int'(inflight[SHARE_SLOW_GROUPS[slow]]) == slow_peak[slow], $sformatf(
+            "share: slow group %0d holds %0d reads once slow, %0d before",
+            SHARE_SLOW_GROUPS[slow], inflight[SHARE_SLOW_GROUPS[slow]], slow_peak[slow]));
     end
     slow_done = 0;
     foreach (SHARE_SLOW_GROUPS[index]) slow_done += done_count[SHARE_SLOW_GROUPS[index]];
     check(slow_done == slow_done_mark, "share: a slow job retired");
-    $display("share: slow groups held %0d, %0d, %0d, %0d and %0d reads, the sixth group sent %0d segments in %0d cycles",
-             slow_peak[0], slow_peak[1], slow_peak[2], slow_peak[3], slow_peak[4], sent_count(fast_jobs),
-             fast_cycles);
+    $display("share: slow groups held %0d, %0d, %0d and %0d reads, the fifth group sent %0d segments in %0d cycles",
+             slow_peak[0], slow_peak[1], slow_peak[2], slow_peak[3], sent_count(fast_jobs), fast_cycles);
     release_slow_reads();
     active_set = '0;
-    drain("share, six groups");
+    drain("share, five groups");
 
     // One slow group alone, then the fast group beside it
     slow_groups = GROUPS'(1) << SHARE_SLOW_GROUPS[0];
@@ -2449,19 +2555,22 @@ module tb_sal_dma_source;
   endtask
 
   // GROUPS THAT TURN ACTIVE ONCE THE READS ARE SLOW
-  // Two slow groups and group 9 turn active and stay so for two age ticks,
-  // and group 9 is never offered a job. The slow groups then take jobs while
-  // their room bits allow. Group 3 takes two 4 KiB jobs, because a third
+  // Two slow groups and groups 6 and 9 are active. Group 6 turns idle before
+  // the slow reads are issued, as a group does that has sent all it had, and
+  // group 9 stays active with no job. The slow groups take jobs while their
+  // room bits allow, early in one interval of the age ticks, so that their
+  // reads turn slow together. Group 3 takes two 4 KiB jobs, because a third
   // would leave fewer than four slots beyond the blocks of groups 9 and 10,
   // and group 10 then takes three one-slot jobs, which leaves five slots
-  // open. Group 3 holds reads until four tags and one each for groups 9 and
-  // 10 are free. Until the reads turn slow only a one-slot group without a
-  // job waiting has room, and group 4 turns active in that time. Once they
-  // are slow, a 4 KiB group takes four of the five open slots, and then four
-  // one-slot groups and group 4 take the last slot in turn. All six jobs are
-  // taken, read and complete within LATE_BOUND_CYCLES of the rise, long
-  // before a slow read returns. Group 9 was active before the slow reads, so
-  // it has no room while the 4 KiB job holds its slots.
+  // open. Group 3 holds READS_CAP reads, as the active groups without a job
+  // to issue hold back none, and group 10 takes one of the four left. Until
+  // the reads turn slow only a one-slot group without a job waiting has
+  // room, and group 4 turns active in that time. Once they are slow, group 6
+  // turns active again and, not slow itself, takes four of the five open
+  // slots, and then four one-slot groups and group 4 take the last slot in
+  // turn. All six jobs are taken, read and complete within LATE_BOUND_CYCLES
+  // of the rise, long before a slow read returns. The slow groups take no
+  // read meanwhile.
   function automatic int unsigned reads_open(group_t group);
     return ar_count[group] - rlast_count[group];
   endfunction
@@ -2486,19 +2595,16 @@ module tb_sal_dma_source;
     read_job                      quad_jobs     [$];
     read_job                      single_jobs   [$];
     read_job                      late_jobs     [$];
-    read_job                      quad_job;
+    read_job                      early_job;
     int unsigned                  late_done_mark[GROUPS];
     int unsigned                  slow_done_mark;
     int unsigned                  free_reads;
     int unsigned                  waited;
     int unsigned                  offered;
-    int unsigned                  ticks_mark;
     int unsigned                  room_before_slow;
-    int unsigned                  early_room;
-    int unsigned                  quad_wait;
+    int unsigned                  slow_reads_most;
     longint unsigned              first_ar;
     longint unsigned              rise_cycle;
-    longint unsigned              quad_back_cycle;
     longint unsigned              offer_cycle   [$];
     longint unsigned              take_cycle    [$];
     longint unsigned              done_cycle    [$];
@@ -2510,18 +2616,10 @@ module tb_sal_dma_source;
     slow_mask = (GROUPS'(1) << SLOW_GROUP) | (GROUPS'(1) << SCATTER_GROUP);
     slow_groups = slow_mask;
     slow_done_mark = done_count[SLOW_GROUP] + done_count[SCATTER_GROUP];
-
-    // Two full intervals with only these groups active
-    active_set = slow_mask | EARLY_MASK;
-    ticks_mark = age_ticks;
-    waited = 0;
-    while (age_ticks < ticks_mark + 2 && waited < 4 * SLOW_LATEST) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(age_ticks >= ticks_mark + 2, $sformatf(
-          "late: %0d age ticks in %0d cycles with three groups active", age_ticks - ticks_mark, waited));
-    repeat (4) @(posedge clk);
+    active_set = slow_mask | EARLY_MASK | (GROUPS'(1) << IDLE_GROUP);
+    repeat (300) @(posedge clk);
+    active_set[EARLY_GROUP] = 1'b0;
+    wait_age_interval_start();
 
     // Slow jobs while their groups have room
     offer_while_room(SLOW_GROUP, TX_SLOTS, quad_jobs);
@@ -2534,7 +2632,7 @@ module tb_sal_dma_source;
           taken_count(quad_jobs)
           ));
     check(reads_open(SLOW_GROUP) == READS_MAX - READS_RESERVE - 2, $sformatf(
-          "late: group %0d holds %0d reads beside two active groups holding none, expected %0d",
+          "late: group %0d holds %0d reads beside two active groups with room, expected %0d",
           SLOW_GROUP,
           reads_open(SLOW_GROUP),
           READS_MAX - READS_RESERVE - 2
@@ -2586,14 +2684,13 @@ module tb_sal_dma_source;
     $display("late: reads slow %0d cycles after the first AR, %0d after the oldest AR in flight",
              rise_cycle - first_ar, oldest_read_age());
 
-    // A 4 KiB group, four one-slot groups and group 4 with a job each
-    late_mask = '0;
+    // Group 6, four one-slot groups and group 4 with a job each
+    late_mask = EARLY_MASK;
     foreach (LATE_SINGLE_GROUPS[index]) late_mask[LATE_SINGLE_GROUPS[index]] = 1'b1;
-    late_mask[QUAD_GROUP] = 1'b1;
     active_set |= late_mask;
-    quad_job = directed_job(QUAD_GROUP, next_psn[QUAD_GROUP], 1'b0);
-    next_psn[QUAD_GROUP]++;
-    late_jobs.push_back(quad_job);
+    early_job = directed_job(EARLY_GROUP, next_psn[EARLY_GROUP], 1'b0);
+    next_psn[EARLY_GROUP]++;
+    late_jobs.push_back(early_job);
     foreach (LATE_SINGLE_GROUPS[index]) begin
       group_t group;
       group = group_t'(LATE_SINGLE_GROUPS[index]);
@@ -2609,20 +2706,14 @@ module tb_sal_dma_source;
       done_cycle.push_back(0);
     end
     repeat (4) @(posedge clk);
-    check(active_before_slow == (slow_mask | EARLY_MASK), $sformatf(
-          "late: groups %b active before the slow reads, expected %b",
-          active_before_slow,
-          slow_mask | EARLY_MASK
-          ));
+    check(group_slow_now() == slow_mask, $sformatf(
+          "late: slow groups %b once the reads are slow, expected %b", group_slow_now(), slow_mask));
     check_room("late, five slots open once the reads are slow", ~slow_mask);
 
     // Each job is offered in turn once its group has room, as the scheduler
-    // would. Group 9 is watched from the second cycle after the 4 KiB take
-    // until the 4 KiB reads are back, since the room bit is registered.
+    // would. The slow groups' reads are watched throughout.
     offered = 0;
-    early_room = 0;
-    quad_wait = 0;
-    quad_back_cycle = 0;
+    slow_reads_most = 0;
     do begin
       if (offered < late_jobs.size() && presented == null && directed_jobs.size() == 0
           && room[late_jobs[offered].group]) begin
@@ -2631,11 +2722,9 @@ module tb_sal_dma_source;
         offered++;
       end
       @(posedge clk);
-      if (take_cycle[0] != 0 && cycle >= take_cycle[0] + 2 && quad_job.returned < quad_job.bursts) begin
-        quad_wait++;
-        early_room += int'(room[EARLY_GROUP]);
+      if (reads_open(SLOW_GROUP) + reads_open(SCATTER_GROUP) > slow_reads_most) begin
+        slow_reads_most = reads_open(SLOW_GROUP) + reads_open(SCATTER_GROUP);
       end
-      if (quad_job.returned == quad_job.bursts && quad_back_cycle == 0) quad_back_cycle = cycle;
       late_done = 1'b1;
       foreach (late_jobs[index]) begin
         if (late_jobs[index].accepted && take_cycle[index] == 0) take_cycle[index] = cycle;
@@ -2658,21 +2747,16 @@ module tb_sal_dma_source;
             cycle - rise_cycle
             ));
     end
-    check(quad_job.accepted && take_cycle[0] - offer_cycle[0] < SCATTER_TAKE_CYCLES, $sformatf(
-          "late: 4 KiB job of group %0d taken %0d, %0d cycles after its offer",
-          QUAD_GROUP,
-          quad_job.accepted,
+    check(early_job.accepted && take_cycle[0] - offer_cycle[0] < SCATTER_TAKE_CYCLES, $sformatf(
+          "late: group %0d, active before the slow reads, taken %0d, %0d cycles after its offer",
+          EARLY_GROUP,
+          early_job.accepted,
           take_cycle[0] - offer_cycle[0]
           ));
-    check(take_cycle[late_jobs.size()-1] != 0 && take_cycle[late_jobs.size()-1] < quad_back_cycle,
-          $sformatf(
-          "late: group %0d, active after the slow ARs, not taken while the 4 KiB job held its slots",
-          MIDWAY_GROUP));
-    check(quad_wait != 0 && early_room == 0, $sformatf(
-          "late: group %0d, active before the slow reads, had room in %0d of %0d cycles with one slot open",
-          EARLY_GROUP,
-          early_room,
-          quad_wait
+    check(slow_reads_most == READS_MAX - READS_RESERVE - 1, $sformatf(
+          "late: the slow groups held up to %0d reads once slow, expected %0d",
+          slow_reads_most,
+          READS_MAX - READS_RESERVE - 1
           ));
     check(done_count[SLOW_GROUP] + done_count[SCATTER_GROUP] == slow_done_mark,
           "late: a slow job retired");
@@ -2707,6 +2791,139 @@ module tb_sal_dma_source;
     u_mem.latency_max = 40;
     u_mem.ar_ready_pct = 70;
     u_mem.r_gap_pct = 20;
+  endtask
+
+  // CLAIM OF A FOUR-SLOT GROUP BESIDE ONE-SLOT GROUPS
+  // Twelve one-slot jobs of group 10 wait on slow host memory, so four slots
+  // are left to groups 7 and 8 of one-slot segments and group 0 of 4 KiB
+  // segments. Once the reads are slow, groups 7 and 8 take a slot whenever
+  // one is open, as the scheduler offers them while they have room, and
+  // group 0 rarely finds all four open. In each round the bench reports
+  // group 0 owed, as the scheduler does once group 0 has been passed over
+  // for long. Group 0 then claims the buffer, groups 7 and 8 get no room, and
+  // the slots their segments free gather until group 0 has room and is
+  // taken. The claim ends with that take.
+  function automatic int next_single(int unsigned start, int unsigned groups[$]);
+    for (int step = 0; step < groups.size(); step++) begin
+      int unsigned group;
+      group = groups[(start + step) % groups.size()];
+      if (room[group]) return group;
+    end
+    return -1;
+  endfunction
+
+  task automatic claim_case();
+    localparam group_t CLAIM_GROUP = QUAD_GROUP;
+    localparam group_t BLOCKING_GROUP = SCATTER_GROUP;
+    localparam int unsigned CLAIM_ROUNDS = 4;
+    localparam int unsigned STREAM_CYCLES = 400;
+    localparam longint unsigned CLAIM_BOUND_CYCLES = 1500;
+    int unsigned     singles      [$] = '{7, 8};
+    read_job         slow_jobs    [$];
+    read_job         claim_job;
+    int unsigned     turn;
+    int unsigned     waited;
+    int unsigned     single_takes;
+    int unsigned     claim_cycles;
+    int unsigned     refused_cycles;
+    longint unsigned owed_cycle;
+    longint unsigned take_cycles  [$];
+    bit              claim_offered;
+
+    memory_quick(50, 8);
+    slow_watch_on = 1'b1;
+    slow_groups = GROUPS'(1) << BLOCKING_GROUP;
+    active_set = GROUPS'(1) << BLOCKING_GROUP;
+
+    // Twelve slow jobs
+    for (int index = 0; index < TX_SLOTS - BLOCK_SLOTS; index++) begin
+      slow_jobs.push_back(directed_job(BLOCKING_GROUP, next_psn[BLOCKING_GROUP], 1'b0));
+      next_psn[BLOCKING_GROUP]++;
+    end
+    offer_all(slow_jobs, WAIT_CYCLES, "claim, slow jobs");
+    check(taken_count(slow_jobs) == TX_SLOTS - BLOCK_SLOTS, $sformatf(
+          "claim: %0d of %0d slow jobs taken", taken_count(slow_jobs), TX_SLOTS - BLOCK_SLOTS));
+    wait_reads_slow("claim");
+
+    // The other groups turn active after the slow ARs, so they may take the
+    // last block
+    active_set[CLAIM_GROUP] = 1'b1;
+    foreach (singles[index]) active_set[singles[index]] = 1'b1;
+    repeat (4) @(posedge clk);
+    turn = 0;
+    for (int round = 0; round < CLAIM_ROUNDS; round++) begin
+      // The one-slot groups stream
+      single_takes = 0;
+      repeat (STREAM_CYCLES) begin
+        int group;
+        if (presented == null && directed_jobs.size() == 0) begin
+          group = next_single(turn, singles);
+          if (group >= 0) begin
+            directed_jobs.push_back(directed_job(group_t'(group), next_psn[group], 1'b0));
+            next_psn[group]++;
+            turn++;
+            single_takes++;
+          end
+        end
+        @(posedge clk);
+      end
+      check(single_takes != 0, $sformatf("claim, round %0d: no one-slot job offered", round));
+
+      // Group 0 is owed until its job is taken
+      claim_job = directed_job(CLAIM_GROUP, next_psn[CLAIM_GROUP], 1'b0);
+      next_psn[CLAIM_GROUP]++;
+      claim_offered = 1'b0;
+      claim_cycles = 0;
+      refused_cycles = 0;
+      owed_set[CLAIM_GROUP] = 1'b1;
+      owed_cycle = cycle;
+      while (!claim_job.accepted && cycle < owed_cycle + CLAIM_BOUND_CYCLES) begin
+        int group;
+        if (presented == null && directed_jobs.size() == 0) begin
+          if (room[CLAIM_GROUP] && !claim_offered) begin
+            directed_jobs.push_back(claim_job);
+            claim_offered = 1'b1;
+          end else if (!claim_offered) begin
+            group = next_single(turn, singles);
+            if (group >= 0) begin
+              directed_jobs.push_back(directed_job(group_t'(group), next_psn[group], 1'b0));
+              next_psn[group]++;
+              turn++;
+            end
+          end
+        end
+        @(posedge clk);
+        if (claim_now() == int'(CLAIM_GROUP)) begin
+          claim_cycles++;
+          refused_cycles += int'(open_slots() >= 1 && !room[singles[0]] && !room[singles[1]]);
+        end
+      end
+      owed_set[CLAIM_GROUP] = 1'b0;
+      take_cycles.push_back(cycle - owed_cycle);
+      check(claim_job.accepted, $sformatf(
+            "claim, round %0d: group %0d not taken within %0d cycles of being owed", round,
+            CLAIM_GROUP, CLAIM_BOUND_CYCLES));
+      check(claim_cycles != 0 && refused_cycles != 0, $sformatf(
+            "claim, round %0d: claim held %0d cycles, one-slot groups refused room in %0d",
+            round, claim_cycles, refused_cycles));
+      repeat (4) @(posedge clk);
+      check(claim_now() == -1, $sformatf(
+            "claim, round %0d: claim by group %0d after the take", round, claim_now()));
+      waited = 0;
+      while (!claim_job.delivered && waited < WAIT_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(claim_job.delivered, $sformatf("claim, round %0d: the 4 KiB segment was not sent", round));
+    end
+    $display("claim: group %0d taken %0d, %0d, %0d and %0d cycles after it was owed",
+             CLAIM_GROUP, take_cycles[0], take_cycles[1], take_cycles[2], take_cycles[3]);
+
+    release_slow_reads();
+    active_set = '0;
+    drain("claim");
+    slow_watch_on = 1'b0;
+    memory_default();
   endtask
 
   // A SLOW JOB THROUGH SIXTEEN EPOCH STEPS
@@ -2895,7 +3112,7 @@ module tb_sal_dma_source;
 
   // TEST SEQUENCE
   // The test runs under +TEST=source and otherwise holds its DUT in reset.
-  // +CASE=scatter, share, epoch_wrap or late runs that case alone after the reset.
+  // +CASE=scatter, share, epoch_wrap, late or claim runs that case alone after the reset.
   initial begin
     string test_name;
     string case_name;
@@ -2923,6 +3140,7 @@ module tb_sal_dma_source;
         "share": share_case();
         "epoch_wrap": epoch_wrap_case();
         "late": late_case();
+        "claim": claim_case();
         default: check(1'b0, $sformatf("unknown case '%s'", case_name));
       endcase
       finish_test();
@@ -3059,6 +3277,7 @@ module tb_sal_dma_source;
     scatter_case();
     share_case();
     late_case();
+    claim_case();
     epoch_wrap_case();
     release_queue_case();
 
