@@ -42,6 +42,7 @@ module tb_sched #(
   logic        [GROUPS-1:0] group_error;
   logic        [GROUPS-1:0] active;
   logic        [GROUPS-1:0] room;
+  logic        [GROUPS-1:0] owed;
 
   // MODEL
   int                       m_credit                                                  [GROUPS];
@@ -91,6 +92,7 @@ module tb_sched #(
       .sched_dma_epoch        (epoch),
       .sched_dma_active       (active),
       .dma_sched_room         (room),
+      .sched_dma_owed         (owed),
       .sched_repair_req_valid (req_valid),
       .sched_repair_req_group (req_group),
       .repair_sched_rsp_valid (rsp_valid),
@@ -158,6 +160,13 @@ module tb_sched #(
   function automatic bit model_credited(input int g);
     return model_eligible(g) ||
         (model_active(g) && !model_parked(g) && !room[g] && (m_credit[g] < 2 * m_last_total));
+  endfunction
+
+  // A group is owed while it is active, not parked, and its credit is
+  // positive and has reached twice the total of the last pick.
+  function automatic bit model_owed(input int g);
+    return model_active(g) && !model_parked(g) && (m_credit[g] >= 2 * m_last_total)
+        && (m_credit[g] != 0);
   endfunction
 
   function automatic bit model_any_eligible();
@@ -231,6 +240,14 @@ module tb_sched #(
     m_total_picks = 0;
     m_last_total  = 0;
     m_data_notice = 0;
+  endfunction
+
+  // The owed flags are registered, so they are checked against the model
+  // with the state held for a cycle and no pick in flight.
+  function automatic void check_owed(input string what);
+    logic [GROUPS-1:0] expected;
+    for (int g = 0; g < GROUPS; g++) expected[g] = model_owed(g);
+    `CHECK(owed == expected, $sformatf("%s: owed groups %h expected %h", what, owed, expected))
   endfunction
 
   // STIMULUS
@@ -830,9 +847,15 @@ module tb_sched #(
     room[2] = 1'b0;
     step();
     for (int slot = 0; slot < 12; slot++) serve_slot(served, 0, 1'b0);
+    repeat (2) step();
+    check_owed("passed over for room");
+    `CHECK(owed == 16'h0004, $sformatf("owed groups %h after a long wait for room, expected group 2",
+                                       owed))
     room[2] = 1'b1;
     step();
     count_picks(picks, 6, first);
+    repeat (2) step();
+    check_owed("after the wait for room");
     $display("after a long wait for room: first pick %0d, %0d %0d %0d of six", first, picks[0],
              picks[1], picks[2]);
     `CHECK(first == 2 && picks[2] <= 4, $sformatf(
@@ -1226,7 +1249,8 @@ module tb_sched #(
         if (served < 0) break;
       end
       job_ready = 1'b0;
-      step();
+      repeat (2) step();
+      check_owed("random traffic");
 
       // Reset in mid-traffic, then a doorbell, an open and a ready in the
       // first cycle after reset.
