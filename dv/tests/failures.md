@@ -476,7 +476,7 @@ cycles after its DOORBELL and it sends 71 % of the line. The REPAIR of
 194 cycles after its DOORBELL. `top_slow_reads_half_park2` passes as well,
 with 71 % of the line.
 
-## F25. Late groups still wait in a randomized mix of slow and idle groups (`top_late_random`, open)
+## F25. Late groups still wait in a randomized mix of slow and idle groups (`top_late_random`)
 
 - Stimulus: 24 rounds, each with a random PARK_LIMIT, one to eight groups
   of random segment lengths that stream from fast host memory until their
@@ -497,5 +497,68 @@ with 71 % of the line.
   hundred cycles before it count as late and take the last block, and a
   late group that sent its own segments shortly before counts as early.
 
-Outcome: open, listed in `dv/known_issues.list` and the README's known
-issues.
+The two causes were then each reduced to a fixed case, F26 and F27.
+
+Outcome: fixed with F26 and F27 (review row E11). On the final RTL all 24
+rounds pass in both simulators with the default seed, and the test has
+left `dv/known_issues.list`.
+
+## F26. A group of full segments beside groups of short ones is never served (`top_claim_room`)
+
+- Stimulus: groups 1 and 2 post two 4 KiB segments each and their reads
+  take 30,000 cycles, so their jobs hold 12 of the 16 transmit-buffer
+  slots. Groups 5 and 6 (256-byte segments) and group 7 (4 KiB) then
+  stream, with their reads answered in 8 to 16 cycles.
+- Expected: group 7's first DATA within a few hundred cycles and a third
+  of the packet slots of the three groups.
+- Seen: in 20,000 cycles groups 5 and 6 sent 378 and 377 DATA and group 7
+  none. Groups 5 and 6 took the four open slots one at a time as their
+  frames left, so four were never open at once for group 7, which kept
+  only its share credit.
+
+Outcome: a group at its credit cap with no room and no job waiting claims
+the buffer, and every other group leaves the claimant's block and reserve
+open. Group 7's first DATA now ends 867 cycles after its DOORBELL, and the
+three groups send 33, 32 and 29 DATA. A claim whose slots were held by
+slow jobs then stopped every group in round 3 of `top_late_random` for
+17,000 cycles, so while a read is slow only a group that may take the last
+block claims, and a claim lapses after 2,047 cycles.
+
+## F27. A group that streamed shortly before the slow reads began waits for them (`top_late_again`)
+
+- Stimulus: group 5 (256-byte segments) sends 64 segments and goes idle.
+  Groups 1 and 2 then post 4 KiB segments whose reads take 30,000 cycles,
+  and 1,500 cycles after their first read group 5 streams again.
+- Expected: group 5's first DATA within a few hundred cycles, and a good
+  part of the rate it has alone.
+- Seen: no read and no DATA of group 5 in 20,000 cycles. Group 5 had been
+  active in the 256-cycle interval before the slow reads' AR, so it had to
+  leave four slots beyond its own, and no more than four were open.
+
+Outcome: the last block now goes to a group that is not slow and either
+has had a read back within the budget since the slowdown or has not been
+active ever since a slow read's AR. Group 5's first DATA now leaves 70
+cycles after its DOORBELL, and it sends 511 DATA in 20,000 cycles, 67.5 %
+of its rate alone.
+
+## F28. Eight or more groups of full segments stay far below the line with 2 µs reads (`top_read_groups`)
+
+- Stimulus: PARK_LIMIT 0, PACE_RATE 0xFFFF, groups of 4 KiB segments,
+  every read answered 192 cycles after its AR.
+- Expected: DATA at the line rate, 80.9 % of the bus cycles.
+- Seen: eight groups 53.5 % with at most 7 reads in flight, sixteen groups
+  22.9 % with at most 3. Holders left four reads plus one per active group
+  holding none, though only three jobs of 4 KiB fit in the transmit
+  buffer and the other active groups could not use a read.
+
+Outcome: only groups that have reads to issue, or are active with room for
+a segment, count. Eight groups now fill 78.0 % of the bus and sixteen
+77.8 %, with 12 reads at the peak (96 % of the line rate, which the test
+accepts from 95 %). A first form that dropped every active group without
+reads to issue left no read for a group of short segments between jobs in
+`top_slow_reads` (0 DATA in 29,000 cycles). A form that let any group not
+yet slow take the last four reads let groups whose memory slowed together
+take them before their own reads aged, and `top_slow_reads` and
+`top_late_reads` failed again, so only a group with a read back within the
+budget during the slowdown may take them.
+
