@@ -587,17 +587,15 @@ Host DMA:
   that have reads to issue or are active with room for a segment. The four
   are kept for groups that turn active later, since reads waiting on slow
   host memory hold their tags for any time. An active group without room
-  cannot take a job until a frame leaves, so it holds back no tag. Counting
-  every active group left nine tags unused with eight groups of 4 KiB
-  segments, whose transmit buffer holds only three jobs, and DATA filled
-  54 % of the bus at 2 µs of memory latency.
+  cannot take a job until a frame leaves, so it holds back no tag. With
+  4 KiB segments the transmit buffer holds only three jobs, and eight or
+  sixteen active groups would otherwise keep most tags unused.
 - A group that is fast may also take the last four tags. It becomes fast
   when a read of its own returns within the budget while another read is
   slow, and stops when it holds a slow read or no read is slow. A group
   that has had no read back since the slowdown is not fast, because groups
-  whose memory slowed together have young reads for up to 770 cycles, and
-  in ``top_slow_reads`` they took the last four before a late group
-  arrived.
+  whose memory slowed together have young reads for up to 770 cycles and
+  would take the last four before a late group arrives.
 - Both tests of the rule are registered from bounds on the next cycle:
   every group with reads to issue or a job taken, this cycle's ready groups,
   every group's reads and the free tags after this cycle's issue, and no
@@ -647,27 +645,25 @@ Host DMA:
   not slow) and either is fast or has not been active ever since a slow
   read's AR. Each tag keeps the groups that were active at its AR and
   clears a group's bit when it turns inactive. A group that was active
-  through the slowdown may share its peers' slow memory, and in
-  ``top_late_random`` such groups took the last block as soon as the flag
-  rose. A group that went idle and turned active again, as in
-  ``top_late_again``, is taken to be fast. An earlier rule kept the block
-  from every group active in the tick interval before the slow read's AR,
-  which also barred a group that had only streamed just before.
+  through the slowdown may share its peers' slow memory, and such groups
+  would take the last block as soon as the flag rose. A group that went
+  idle and turned active again is taken to be fast, whatever it sent
+  before the slowdown.
 - A group whose credit is at its cap while it has no room and no job
   waiting claims the transmit buffer (the scheduler reports such groups as
   owed). Every other group must then leave open the claimant's block and
-  the reserve the claimant must leave. Without it, two groups of 256-byte
-  segments took the four open slots one at a time as their frames left, and
-  a group of 4 KiB segments beside them was never served
-  (``top_claim_room``). While a read is slow only a group that may take the
-  last block claims, and a claim lapses after 2,047 cycles, because jobs
-  waiting on slow memory can hold the slots a claimant needs. In
-  ``top_late_random`` a claimant that needed six slots beside twelve slow
-  ones stopped every group for 17,000 cycles before the lapse was added.
-- The room bits read only registered state. The owed groups, the claim,
-  the fast and block flags and the slow flag are all flops, so the claim
-  adds a select and a compare on the side of the room test that does not
-  wait for the settled slots.
+  the reserve the claimant must leave. Otherwise groups of one-slot
+  segments take the open slots one at a time as their frames leave, and a
+  group of 4 KiB segments beside them is never served. While a read is slow
+  only a group that may take the last block claims, and a claim lapses
+  after 2,047 cycles, because jobs waiting on slow memory can hold the
+  slots a claimant needs for as long as they wait, and every other group
+  would wait with it.
+- The room bits read only registered state. Each group's reserve or claim
+  need is registered from the claim and the block flags, so a claim or a
+  change of those flags reaches the room bits a cycle later. Selected in
+  the room test itself, the claimant's size made the source miss 96 MHz by
+  1.29 ns in the netlist as written.
 - The setup cuts a job's length to its slots. A SEG_LEN write taken up to
   two cycles after the job therefore never lets that job write past its
   slots.

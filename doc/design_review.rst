@@ -695,15 +695,33 @@ after it.
        reads take 4,800 cycles, and a REPAIR and another group's DATA wait
        9,600 cycles for them.
      - high
-     - Groups with reads in flight leave four free reads beyond the active
-       groups holding none. Every take of transmit-buffer slots leaves one
-       full block, beyond the blocks of active groups without a job waiting
-       for a group with one, until a host read has waited 513 to 770
-       cycles. Groups that were not active before that read's AR may then
-       take the last block.
+     - Groups with reads in flight leave four free reads beyond the groups
+       holding none that could use one. Every take of transmit-buffer slots
+       leaves one full block, beyond the blocks of active groups without a
+       job waiting for a group with one, until a host read has waited 513 to
+       770 cycles (which groups may then take the last block is row E11).
      - ``top_late_reads``, ``top_late_slots``, ``top_slow_reads``;
        ``dma_source_late``; ``a_holder_leaves_waiting_tags``,
        ``a_room_follows_slots``, ``a_slow_after_budget``,
-       ``a_slow_when_late``. ``top_late_random`` fails in 12 of its 24
-       rounds (known issue)
+       ``a_slow_when_late``
+   * - E11
+     - The reserves of row E10 kept a group of 4 KiB segments out for good
+       beside groups of 256-byte segments that took the open slots one at a
+       time, kept a group that had streamed just before the slowdown from
+       the last block until the slow reads returned, and left nine of
+       sixteen reads unused with eight groups of 4 KiB segments at 2 µs of
+       memory latency (53.5 % of the bus against 80.9 % for the line).
+     - high
+     - A group at its credit cap with no room and no job waiting claims the
+       buffer, and every other take leaves the claimant's block and reserve
+       open. While a read is slow, the last block goes to groups that are
+       not slow and either had a read back within the budget since the
+       slowdown or were not active ever since a slow read's AR, and only
+       such groups claim. A claim lapses after 2,047 cycles. Holders leave
+       four reads beyond the groups with reads to issue or active with
+       room, and fast groups may take those four too.
+     - ``top_claim_room``, ``top_late_again``, ``top_read_groups_8``,
+       ``top_read_groups_16``, ``top_late_random``; ``dma_source_claim``,
+       ``dma_source_late``, ``sched_random``; ``a_room_follows_slots``,
+       ``a_holder_leaves_waiting_tags``, ``a_owed``
 
