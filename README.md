@@ -138,10 +138,13 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 - Slot scheduler with 16 resident contexts, weighted shares, ties to the
   fewest reads in flight, repairs ahead of share order, parking, group epochs
   and the block-aligned 512-PSN window. A group is picked only when its
-  segment has room that no host read holds, and an offered job is withdrawn
-  when its group is closed or stopped. Token-bucket pacer.
+  segment has room that no host read holds, and a group passed over for room
+  claims the slots that frames free once its credit is at its cap. An
+  offered job is withdrawn when its group is closed or stopped. Token-bucket
+  pacer.
 - Host DMA with 16 reads of 256 bytes in flight (ARID = group), shared so
-  that every active group keeps one (at most 12 for one group), into a
+  that every group that can use one finds one, with four kept from groups
+  whose reads may be slow (at most 12 for one group), into a
   16 KiB transmit buffer of sixteen 1 KiB slots, where a segment takes as
   many slots as its length needs, any free ones, with each group's segments
   offered in job order. Placement writes
@@ -307,30 +310,26 @@ compilation.
   128-byte segments 3 of 400, which the repairs then recover (review row
   B5). Each short segment
   holds a whole 1 KiB slot, so taking any free slots did not change this.
-- Reads that a group took while its peers held none stay with it through a
-  slow wait, and groups that turn active meanwhile share the four reads and
-  the block of transmit-buffer slots that waiting groups leave. In
-  `top_slow_reads` a group of 4 KiB segments holds 7 reads when host memory
-  slows down to 30,000 cycles, and the one group still streaming 256-byte
-  segments sends 780 DATA in 29,000 cycles, 71 % of the line
-  (`make test TESTS=top_slow_reads`). Late groups whose own reads are slow
-  can still take the whole reserve (four reads, four slots), and a group
-  that turns active after them waits for a read to return. A group that
-  turns active within 770 cycles of the slow reads' issue waits for the
-  slow-read flag before it may take the last block.
-- `top_late_random` fails and is a known issue of `make test`. It draws
-  24 rounds of one to eight groups whose reads turn slow and one to four
-  idle groups that turn active after them, and asks each late group's first
-  frame within a bound of buffer drain, share order and fast fetches. With
-  the default seed 13 late groups of 61 in 12 rounds miss it. In about half
-  of them a late group with a larger block (three or four slots) is passed
-  over for room while smaller late groups take the slots as they free up,
-  so it waits until the slow reads return. In the others the 256-cycle
-  intervals misjudge which groups turned active after the slowdown: slow
-  groups that started streaming only a few hundred cycles before it count
-  as late, and their first jobs take the last block and hold it, while a
-  late group that sent its own segments shortly before counts as early and
-  may not take it.
+- Slow host memory is recognised only by the age of reads. A group that is
+  not yet slow may take the last block of the transmit buffer, or a fast
+  group the last four reads, and if its own reads then turn slow, a group
+  that turns active after it waits for the slow reads to return. The
+  testbench does not exercise this case.
+- While jobs waiting on slow host memory hold twelve of the sixteen
+  transmit-buffer slots, a group of 4 KiB segments gets its share of the
+  packet slots through a claim, but its fetch and its frame take the four
+  open slots in turn, and the groups of short segments beside it wait for
+  them. In `top_claim_room` groups 5 and 6 (256 bytes) and group 7 (4 KiB)
+  send 33, 32 and 29 DATA in 20,000 cycles, about half the line, where
+  groups 5 and 6 sent 378 and 377 without the claim and group 7 nothing.
+  A claim lapses after 2,047 cycles, so a claimant refused room that long
+  keeps only its credit until it takes a job, and a REPAIR of another group
+  waits behind a claim like any take.
+- With every read answered after 2 µs, eight and sixteen groups of 4 KiB
+  segments fill 78.0 % and 77.8 % of the bus cycles in `top_read_groups`,
+  96 % of the 80.9 % that the line needs, with 12 reads at the peak. The
+  test accepts 95 % of the line rate, as `top_read_depth` does. Two and four
+  groups reach 80.9 %.
 - The tracker paces the LOST records of a sweep by the done events it
   takes, since a job counts as outstanding until its done event leaves the
   done queue. A sweep writes about one record every five cycles, where the
