@@ -307,15 +307,21 @@ Source
   have left. A group with a job still waiting on host data must also leave
   the block of every active group that has no such job, and four slots
   beyond them. A group with no such job leaves the four slots too, unless a
-  slow read is in flight and the group is not slow itself. Such a group may
-  take the last four slots.
+  slow read is in flight, the group is not slow itself, and it is fast or
+  has not been active ever since the AR of a slow read in flight. Such a
+  group may take the last four slots. A group active through the slowdown
+  may share the slow groups' memory, while one that turned active again
+  after it is taken to be fast.
 - A read is slow once its age has reached three steps of a 256-cycle clock
   that counts only cycles in which a group is active or a read is in
   flight, so 513 to 770 cycles after its AR. That is past the 2 µs budget of
   host memory even with the beats of sixteen reads queued ahead of its last
   one. A group is slow while it has a slow read in flight, and from the
-  return of a read that was slow until the return of one that was not.
-  A group that becomes active while others wait on slow host memory
+  return of a read that was slow until the return of one that was not. It
+  is fast from the return of a read of its own that was not slow while
+  another read is slow, until it holds a slow read or no read is slow.
+  Each of these states, the claim below and the reserve it sets reach the
+  room test a cycle after they change. A group that becomes active while others wait on slow host memory
   therefore finds a full block free, or held only by frames on their way to
   the MAC, within 770 cycles of the slow reads' issue, unless a group whose
   own reads then turned slow took it first.
@@ -325,8 +331,8 @@ Source
   has no job waiting on host data claims the transmit buffer, the lowest
   group first if several may. Until the claimant takes a job, falls below
   that credit, parks, or turns inactive, every other group may take slots
-  only while its take leaves open the claimant's segment and the four slots
-  that the claimant itself must leave. Slots that leaving frames free
+  only while its take leaves open the claimant's segment and the four slots,
+  if the claimant itself must leave them. Slots that leaving frames free
   therefore gather for the claimant, so a group of large segments gets its
   share beside groups that take one slot at a time. Jobs waiting on slow
   host memory can hold the slots a claimant needs, so while a read is slow
@@ -586,9 +592,7 @@ than ceil(12 / n) of them, where n is the number of groups with a job in the
 host DMA that still has reads to issue (12 for one group), and while more
 reads are free than four plus the groups holding none that have reads to
 issue or are active with room for a segment (Protocol rules, Source).
-A group may take those last four as well while it is fast, that is from
-the return of a read of its own that was not slow while another read is
-slow, until it holds a slow read or no read is slow (Protocol rules,
+A group may take those last four as well while it is fast (Protocol rules,
 Source). One group therefore has at most 12 reads (3 KiB) in flight. A group
 whose reads wait on slow host memory never takes the last four, so a group
 that stays active finds a read while others wait on slow host memory, and
