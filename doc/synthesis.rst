@@ -76,13 +76,13 @@ endpoints in both builds.
      - Source build
      - Receiver build
    * - Cells
-     - 120,410
+     - 124,766
      - 177,290
    * - Registers
-     - 16,524
+     - 16,861
      - 29,620
    * - Area (um2)
-     - 3,199,805
+     - 3,253,716
      - 4,702,906
    * - Of which SRAM macros (um2)
      - 1,429,391
@@ -94,13 +94,13 @@ endpoints in both builds.
      - 0
      - 0
    * - Worst setup slack, layout estimate (ns)
-     - +0.077
+     - +0.032
      - +0.002
    * - Worst setup slack, netlist as written (ns)
-     - -0.8933
+     - -0.8008
      - +0.4651
    * - Total negative slack, netlist as written (ns)
-     - -11.1600
+     - -8.9725
      - 0
    * - Failing endpoints, netlist as written
      - 16
@@ -177,10 +177,10 @@ that holds them (``registers.tsv`` of each build).
      - 1,591
      - 4,261
    * - ``u_host_dma`` (``sal_host_dma``)
-     - 4,449
+     - 4,770
      - 2,612
    * - ``u_sched`` (``sal_sched``)
-     - 1,320
+     - 1,336
      - \
    * - ``u_frame_tx`` (``sal_frame_tx``)
      - 1,235
@@ -192,7 +192,7 @@ that holds them (``registers.tsv`` of each build).
      - 10
      - 10
    * - Total
-     - 16,524
+     - 16,861
      - 29,620
 
 These units hold more than 2,000 flops. The breakdowns were counted on the
@@ -314,36 +314,36 @@ Results.
    * - Slack (ns)
      - Startpoint
      - Endpoint
-   * - -0.8933
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.8008
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[15]`` (``sal_dma_read_alloc``)
+   * - -0.6751
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[0]`` (``sal_dma_read_alloc``)
+   * - -0.6701
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[11]`` (``sal_dma_read_alloc``)
+   * - -0.6645
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[6]`` (``sal_dma_read_alloc``)
-   * - -0.8321
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[2]`` (``sal_dma_read_alloc``)
-   * - -0.8232
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[9]`` (``sal_dma_read_alloc``)
-   * - -0.8010
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[3]`` (``sal_dma_read_alloc``)
-   * - -0.7682
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
-   * - -0.7308
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[5]`` (``sal_dma_read_alloc``)
-   * - -0.7176
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.6467
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[12]`` (``sal_dma_read_alloc``)
-   * - -0.7125
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
-   * - -0.6818
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
+   * - -0.6288
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[1]`` (``sal_dma_read_alloc``)
+   * - -0.6074
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
      - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[14]`` (``sal_dma_read_alloc``)
-   * - -0.6723
-     - ``u_host_dma.g_source.u_read.g_slot[14].u_issued.q[3]`` (``sal_dma_read``)
-     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[13]`` (``sal_dma_read_alloc``)
+   * - -0.5695
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[8]`` (``sal_dma_read_alloc``)
+   * - -0.5661
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[7]`` (``sal_dma_read_alloc``)
+   * - -0.5186
+     - ``u_host_dma.g_source.u_read.g_slot[6].u_issued.q[3]`` (``sal_dma_read``)
+     - ``u_host_dma.g_source.u_read.u_alloc.u_room.q[4]`` (``sal_dma_read_alloc``)
 
 .. list-table:: Receiver build (``make synth``)
    :header-rows: 1
@@ -404,11 +404,9 @@ Notes
   the producer's, so no carry chain lies between the cumulative ACK and the
   pick snapshot. That path does not fail in the netlist as written, and its
   slack was not measured on this tree.
-- In the layout estimate, the source's path with the least slack runs
-  inside the repair engine's pipeline, from stage 2 into stage 3
-  (``u_repair.u_stage3``), +0.077 ns, and paths from the scheduler's
-  offered job into the read-share flags and the read slots' same-group rows
-  follow from +0.092 ns. In the receiver's estimate the path with the least slack
+- In the layout estimate, the source's path with the least slack is the
+  one that fails in the netlist as written, from a read slot's issue count
+  into the allocator's room bits, +0.032 ns. In the receiver's estimate the path with the least slack
   runs from the tracker's current pending range (``u_tracker.u_range``)
   into the write enable of the wheel's slot RAM, +0.002 ns.
 - The repair engine's stage 3 registers the pending word split at the
@@ -466,8 +464,8 @@ Both builds are proved whole.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 95
-     - 265
+     - 89
+     - 130
    * - Compare points
      - 2,853
      - 4,687
@@ -478,7 +476,7 @@ Both builds are proved whole.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Flops in the netlist
-     - 16,524
+     - 16,861
      - 29,620
 
 ``make eqcheck-routed-source`` and ``make eqcheck-routed-receiver`` prove
@@ -510,10 +508,10 @@ keeps every flop.
      - equivalent (exit 0)
      - equivalent (exit 0)
    * - Run time, 3 threads, beside other runs (s)
-     - 18
-     - 22
+     - 11
+     - 10
    * - Compare points
-     - 52,425
+     - 53,436
      - 93,547
    * - Of which outputs of the top
      - 461
@@ -522,10 +520,10 @@ keeps every flop.
      - 2,392 (8 macros)
      - 4,226 (15 macros)
    * - Of which flop input pins
-     - 49,572
+     - 50,583
      - 88,860
    * - Flops paired
-     - 16,494 of 16,524
+     - 16,831 of 16,861
      - 29,620 of 29,620
 
 We check that the proof can fail with ``make eqcheck-selftest``. It copies
@@ -669,8 +667,9 @@ Results
 Every figure comes from one run of ``make layout-source`` and one of ``make
 layout-receiver`` on the netlists of the ``make synth`` run above, both
 within one run of ``make pnr`` on four cores beside a run of ``make ci``,
-so the run times are not those of a quiet machine. An earlier run of the
-receiver from the same netlist gave the same figures.
+so the run times are not those of a quiet machine. The receiver's netlist
+gave the same cell count and slacks as on the previous tree, and its
+layout the same figures.
 Slacks are taken after detailed routing, with parasitics extracted from the
 routed wires. Setup and hold are reported at the slow corner (1.08 V, 125 C)
 and at the fast corner (1.32 V, -40 C for the cells, -55 C for the macros),
@@ -684,52 +683,52 @@ merge both corners.
      - Source build
      - Receiver build
    * - Worst setup slack at 96 MHz, slow corner (ns)
-     - +0.492
+     - +0.649
      - +1.248
    * - Worst setup slack at 96 MHz, fast corner (ns)
-     - +3.190
+     - +2.833
      - +2.930
    * - Worst hold slack, slow corner (ns)
-     - +0.245
+     - +0.233
      - +0.153
    * - Worst hold slack, fast corner (ns)
-     - +0.119
+     - +0.139
      - +0.081
    * - Total negative setup and hold slack, both corners (ns)
      - 0
      - 0
    * - Least recovery slack of the reset tree, flow's finish report (ns)
-     - +4.39
+     - +3.22
      - +3.78
    * - Signal nets, of which unrouted
-     - 136,379, 0
+     - 144,073, 0
      - 201,891, 0
    * - Ports with a minimum and a maximum delay, ``clk`` left out
      - 811 of 811
      - 811 of 811
    * - Die (um)
-     - 2,446.6 x 2,446.6
+     - 2,466.9 x 2,466.9
      - 3,102.4 x 3,102.4
    * - Die area (um2)
-     - 5,986,020
+     - 6,085,470
      - 9,624,760
    * - Core area (um2)
-     - 5,805,450
+     - 5,899,940
      - 9,401,280
    * - Core utilization setting
      - 55 %
      - 50 %
    * - Utilization, macros included
-     - 57.5 %
+     - 57.4 %
      - 51.8 %
    * - Standard-cell share of the core outside the macros
-     - 43.7 %
+     - 43.8 %
      - 39.5 %
    * - Standard cells after layout, fillers left out
-     - 135,753
+     - 143,420
      - 200,981
    * - Flops after layout
-     - 16,494
+     - 16,831
      - 29,620
    * - Macros
      - 8
@@ -741,14 +740,14 @@ merge both corners.
      - 0
      - 0
    * - Power estimate, slow corner (mW)
-     - 91.9
+     - 102.0
      - 136
    * - Power estimate, fast corner (mW)
-     - 142
+     - 159
      - 210
    * - Run time of the flow (s)
-     - 356
-     - 542
+     - 181
+     - 537
 
 Both builds meet 96 MHz and hold at both corners, with every net routed
 and no DRC violation left by the router, so no path is handed back to the
@@ -864,7 +863,7 @@ each step with PASS or FAIL and its run time, and the target fails if any
 step failed.
 
 A proof of the routed source netlist against the RTL in one step was tried
-on this tree and ended with no answer each time: within 10 minutes with the
+on an earlier tree and ended with no answer each time: within 10 minutes with the
 synthesis stages as hints, within 10 with the synthesized netlist added to
 them as a further stage, and within 20 with the reset named as well. The
 proof therefore goes through the synthesized netlist.

@@ -139,7 +139,7 @@ module sal_dma_read_tags
   logic                      take_reading;  // the take adds a group with reads to issue
   logic                      take_waiting;  // the take adds a waiting group
   group_count_t              reading_count;
-  group_count_t              waiting_count;  // groups to issue that hold no tag, without the take
+  group_count_t              waiting_count;  // groups to issue or ready holding no tag, without the take
   free_t                     tags_free_q;
   logic         [       1:0] spare_held;  // reserve kept, reserve spent
   logic         [       1:0] spare_more;

@@ -180,18 +180,18 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 
 | Figure | Source build | Receiver build | Make target |
 | --- | --- | --- | --- |
-| cells | 120,410 | 177,290 | `make synth` |
-| area, of which SRAM macros (µm²) | 3,199,805, 1,429,391 | 4,702,906, 1,909,889 | `make synth` |
-| worst setup slack at 96 MHz, slow corner, layout estimate (target 0 or more) | +0.077 ns | +0.002 ns | `make synth` |
-| worst setup slack, netlist as written (ideal clock, no sizing; target 0 or more) | -0.893 ns on 16 endpoints (missed) | +0.465 ns | `make synth` |
-| after detailed routing: worst setup slack at 96 MHz, slow and fast corner (target 0 or more) | +0.492 ns, +3.190 ns | +1.248 ns, +2.930 ns | `make layout` |
-| after detailed routing: worst hold slack, slow and fast corner (target 0 or more) | +0.245 ns, +0.119 ns | +0.153 ns, +0.081 ns | `make layout` |
-| unrouted signal nets, routing DRC violations, antenna violations left (target 0, 0) | 0 of 136,379, 0, 0 | 0 of 201,891, 0, 0 | `make layout` |
+| cells | 124,766 | 177,290 | `make synth` |
+| area, of which SRAM macros (µm²) | 3,253,716, 1,429,391 | 4,702,906, 1,909,889 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, layout estimate (target 0 or more) | +0.032 ns | +0.002 ns | `make synth` |
+| worst setup slack, netlist as written (ideal clock, no sizing; target 0 or more) | -0.801 ns on 16 endpoints (missed) | +0.465 ns | `make synth` |
+| after detailed routing: worst setup slack at 96 MHz, slow and fast corner (target 0 or more) | +0.649 ns, +2.833 ns | +1.248 ns, +2.930 ns | `make layout` |
+| after detailed routing: worst hold slack, slow and fast corner (target 0 or more) | +0.233 ns, +0.139 ns | +0.153 ns, +0.081 ns | `make layout` |
+| unrouted signal nets, routing DRC violations, antenna violations left (target 0, 0) | 0 of 144,073, 0, 0 | 0 of 201,891, 0, 0 | `make layout` |
 | ports with a minimum and a maximum delay, `clk` left out (target all) | 811 of 811 | 811 of 811 | `make layout` |
-| die, utilization with macros | 2,446.6 x 2,446.6 µm, 57.5 % | 3,102.4 x 3,102.4 µm, 51.8 % | `make layout` |
-| power estimate, vectorless, slow corner | 91.9 mW | 136 mW | `make layout` |
-| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 95 s | yes, 4,687 compare points, 265 s | `make eqcheck` |
-| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 52,425 compare points, 18 s (30 unread flops removed by the layout) | yes, 93,547 compare points, 22 s | `make eqcheck-routed-<build>` |
+| die, utilization with macros | 2,466.9 x 2,466.9 µm, 57.4 % | 3,102.4 x 3,102.4 µm, 51.8 % | `make layout` |
+| power estimate, vectorless, slow corner | 102 mW | 136 mW | `make layout` |
+| synthesized netlist proved equal to the RTL, macros compared at their pins | yes, 2,853 compare points, 89 s | yes, 4,687 compare points, 130 s | `make eqcheck` |
+| routed netlist proved equal, register by register, to the synthesized netlist it was laid out from | yes, 53,436 compare points, 11 s (30 unread flops removed by the layout) | yes, 93,547 compare points, 10 s | `make eqcheck-routed-<build>` |
 | netlist from unknown state: every control output known after reset, no transfer before initialisation | passes, 11 outputs over 2,151 cycles | passes, 11 outputs over 2,279 cycles | `make gls` |
 | `top_stream` on both synthesized netlists, started from unknown state | passes, 102,187 checks | | `make gls` |
 | formal proofs of `doc/formal.rst` (nine tasks, bounded ones with their depth) | 9 of 9 pass | | `make formal` |
@@ -216,10 +216,13 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 build is laid out whole and at full size, with every unit in it, from one
 config (`syn/config.mk`) and one SDC (`syn/sal.sdc`), so neither is laid
 out at a reduced size or unit by unit. The synthesis, layout, equivalence
-and gate-level figures come from one run of `make pnr` on the RTL of this
-tree, in which every step passed except `make synth-check`, which failed on
-the source's netlist as written (see Known issues). No ECO or metal change
-was made, so the tree holds no script or patch for one. The
+and gate-level figures come from one run of `make pnr` on the RTL of commit
+5c4e3c9 (later commits change only comments, tests and documents), in which
+every step passed except `make synth-check`, which failed on the source's
+netlist as written (see Known issues). Both builds were laid out again in
+full runs of the flow. The receiver's netlist gave the same figures as
+before, and so did its layout. No ECO or metal change was made, so the tree
+holds no script or patch for one. The
 goodput, repair, idle and ACK-load figures come from the simulator's runs in
 `make ci`, one seed each, with the network's hop delay at 1 µs. The same
 tests also pass in Verilator, but for `top_repair` and `top_repair_full`,
@@ -287,13 +290,13 @@ compilation.
   five-minute limit of `make model`.
 - `make synth`, and with it `make pnr`, fail because the source misses
   96 MHz in the netlist as written (ideal clock, wire loads by fan-out, no
-  sizing): by 0.893 ns on 16 endpoints, the room bits that the read path's
+  sizing): by 0.801 ns on 16 endpoints, the room bits that the read path's
   allocator registers for the scheduler. They are reached from a read
   slot's issue count through the test of which jobs have all their reads
   back, the count of open transmit-buffer slots and the reserve that the
   room rule leaves to active groups (`doc/synthesis.rst`, Results). The
-  source meets the clock in the layout estimate and after place and route,
-  and the receiver meets it in all three. Five other cycle-exact ways of
+  source meets the clock in the layout estimate (+0.032 ns) and after place
+  and route, and the receiver meets it in all three. Five other cycle-exact ways of
   writing the sum and compares landed between -0.69 and -1.53 ns in trial
   runs, and registering the settled slots, which would make a job's slots
   count as open a cycle later, measured -0.82 ns, so neither is in the
@@ -301,7 +304,9 @@ compilation.
   paths that failed there before from the offered job into the room bits
   and the read-share flags, from the read slots into the retirement choice,
   and from the receiver's APB select into the aggregator were moved into
-  the RTL's margin.
+  the RTL's margin. The claim's reserve is registered per group, because
+  selecting the claimant's size in the room test made this path miss by
+  1.29 ns.
 - A run of segments under 256 bytes right behind a full segment can find
   too few free receive slots while the full segment's placement holds its
   slots: in a trial run of `top_rx_run` with 64-byte segments (not a test of
