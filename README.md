@@ -201,16 +201,16 @@ Built and exercised by the tests listed in `dv/unit/*/tests.list` and
 | isolated single losses repaired at every receiver within 100 µs, same run, 304 upstream and 304 at one receiver (target at least 99 %) | 100 % (608 of 608), 95 % lower bound 99.51 %, 99th percentile 21.9 µs upstream and 56.2 µs at one receiver, medians 12.0 µs and 31.6 µs | | `make test TESTS=top_repair` |
 | isolated single losses placed at every receiver within 100 µs with 4,096-byte segments at line rate, reference tree, 4 groups sharing the line, 152 upstream and 152 at one leaf, timed to the completion record, 1 µs hops (target at least 99 %) | 100 % (304 of 304), 95 % lower bound 99.02 %, 99th percentile 58.3 µs upstream and 94.9 µs at one leaf, medians 45.1 µs and 71.0 µs, longest 95.0 µs | | `make test TESTS=top_repair_full` |
 | peak queue at an aggregator's port in the goodput and reference-tree runs | | at most 5,248 bytes, no drop | `make test TESTS="top_goodput top_repair top_repair_loss top_repair_full"` |
-| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.041 % | 0.023 % | `make test TESTS=top_idle` |
+| idle flop enables asserted per cycle, 16 groups open, 300 µs measured after 300 µs without traffic (target under 1 %) | 0.040 % | 0.023 % | `make test TESTS=top_idle` |
 | idle RAM accesses per µs in that window (target at most 1) | 0 | 0 | `make test TESTS=top_idle` |
 | only the time base moves when idle | yes | yes | `make test TESTS=top_idle` |
-| the same after a leaf was dropped and admitted again | 0.041 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
+| the same after a leaf was dropped and admitted again | 0.040 %, no RAM access | 0.023 %, no RAM access | `make test TESTS=top_idle_readmit` |
 | ACK load at an aggregator of 8 children, 16 groups fed one segment at a time to 90 % of the line, PACE_RATE 0x0C01 (F = 8, G = 16), 768 µs measured | | peak queue 14,592 bytes with no drop, ACKs 5.28 % of the port against the pacer rule's 7.30 % | `make test TESTS=top_ack_load` |
-| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,940 of 2,012), both builds' RTL together | | `make test coverage-check` |
-| RTL branches taken, same runs (target 90 %) | 95.6 % (7,368 of 7,709) | | `make test coverage-check` |
-| cover points of the test plan hit, same runs | 117 of 118, 1 waived with its reason | | `make test coverage-check` |
+| RTL lines run by the unit and top-level tests in Verilator (target 90 %) | 96.4 % (1,967 of 2,040), both builds' RTL together | | `make test coverage-check` |
+| RTL branches taken, same runs (target 90 %) | 95.6 % (7,463 of 7,807) | | `make test coverage-check` |
+| cover points of the test plan hit, same runs | 121 of 122, 1 waived with its reason | | `make test coverage-check` |
 | mutants of `dv/mutants.tsv` killed by their tests (30 in the table, at most two waived) | 27 of the 27 rows run; rows 30 to 32 proved equivalent | | `make mutants` |
-| `.ci/run` on a clean clone, eight cores (aim half an hour) and two cores (aim 75 minutes) | 48 min on eight cores beside a layout run (aim missed on a shared machine), two cores not measured on this tree (69 min on the previous one) | | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, eight cores (aim half an hour) and two cores (aim 75 minutes) | 47 min on eight cores beside a layout run for its first half (aim missed on a shared machine), two cores not measured on this tree (69 min on an earlier one) | | `.ci/run` (`make ci`) |
 
 `doc/synthesis.rst` has the worst paths and the flops of each unit. Each
 build is laid out whole and at full size, with every unit in it, from one
