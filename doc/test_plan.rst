@@ -48,10 +48,9 @@ must be hit or waived.
 Results
 -------
 
-The figures below come from ``make ci`` on a clean clone, over the 48 unit
-tests and the 69 top-level tests that ran in Verilator and passed. The
-known failure ``top_late_random`` is not merged, and ``top_repair`` and
-``top_repair_full`` run in the simulator only.
+The figures below come from ``make ci`` on a clean clone, over the 49 unit
+tests and the 76 top-level tests that ran in Verilator and passed.
+``top_repair`` and ``top_repair_full`` run in the simulator only.
 
 .. list-table::
    :header-rows: 1
@@ -60,13 +59,13 @@ known failure ``top_late_random`` is not merged, and ``top_repair`` and
      - Result
      - Target
    * - RTL lines
-     - 1,940 of 2,012 (96.4 %)
+     - 1,967 of 2,040 (96.4 %)
      - 90 %
    * - RTL branches
-     - 7,368 of 7,709 (95.6 %)
+     - 7,463 of 7,807 (95.6 %)
      - 90 %
    * - Cover points
-     - 117 of 118 hit, 1 waived
+     - 121 of 122 hit, 1 waived
      - every point hit or waived
 
 One point is waived:

@@ -111,16 +111,13 @@ reason. The report builds and runs nothing, so `make ci` calls it after
 `make test`.
 
 `.ci/run` passed on a clean clone of the commit whose RTL and tests this
-tree holds, on all eight cores, in 48 minutes, while a run of `make pnr` on
-four cores and a Verilator build of another bench shared the machine. An
-earlier commit of this tree, whose RTL differed only in the read path's
-allocator and share unit, passed in 43 minutes on eight cores beside other
-jobs. The two-core time was not measured again on this tree: its run was
-stopped to free the cores for the final layouts. On the previous release
-tree it took 69 minutes on two cores. The commits after the measured one
-change only the documents.
-`make test` ran 238 tests, 118 in Verilator and 120 in the simulator: 236
-passed, and `top_late_random` failed in both as a listed known issue.
+tree holds, on all eight cores, in 47 minutes, while a run of `make pnr` on
+four cores shared the machine for its first half. The commits after the
+measured one change only documents and one comment of the RTL. On an
+earlier release tree `.ci/run` took 69 minutes on two cores.
+`make test` ran 252 tests, 125 in Verilator and 127 in the simulator, and
+all passed. `top_late_random` took 1,317 s of wall time in Verilator on the
+loaded machine (855 s of CPU), against 65 s in the simulator.
 `make formal` passed its nine tasks and `make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
