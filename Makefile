@@ -73,7 +73,7 @@ VERILATOR_SKIPPED ?=
 # The two repair-latency measurements run in the simulator only. In Verilator
 # they took 13 and 14 CPU-minutes against 8 and 9 in the simulator, and the
 # coverage of the other Verilator runs stays the same without them.
-VERILATOR_SKIPPED_TESTS ?= top_repair top_repair_full
+VERILATOR_SKIPPED_TESTS ?= top_repair top_repair_full top_late_random
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Only a seed given to make reaches the testbench, so that each test keeps its own default.
 # TEST_PLUSARGS go to every test run.

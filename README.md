@@ -88,8 +88,8 @@ with `setup()`. Its build differs from the unit benches' in four ways:
   less and `top_repair_loss` runs 6.5 times as long.
 
 The bench builds in about 7 CPU-minutes. `top_repair` and
-`top_repair_full`, the two repair-latency measurements, run in the simulator
-only (`VERILATOR_SKIPPED_TESTS`). In Verilator they took 13 and 14
+`top_repair_full`, the two repair-latency measurements, and `top_late_random`
+run in the simulator only (`VERILATOR_SKIPPED_TESTS`). In Verilator they took 13 and 14
 CPU-minutes against 8 and 9 in the simulator, and the line, branch and cover
 point figures of the other Verilator runs were the same without them.
 
@@ -117,7 +117,11 @@ measured one change only documents and one comment of the RTL. On an
 earlier release tree `.ci/run` took 69 minutes on two cores.
 `make test` ran 252 tests, 125 in Verilator and 127 in the simulator, and
 all passed. `top_late_random` took 1,317 s of wall time in Verilator on the
-loaded machine (855 s of CPU), against 65 s in the simulator.
+loaded machine (855 s of CPU), against 65 s in the simulator, so it now
+runs in the simulator only, like `top_repair` and `top_repair_full`. That
+change was made after the measured run and has not been through `.ci/run`.
+A two-core run of `.ci/run` on this tree was still in its simulator tests
+after 79 minutes, so the two-core aim of 75 minutes is missed.
 `make formal` passed its nine tasks and `make mutants` killed its 27 rows.
 
 The tools and their versions are listed in `tools/README.rst`.
