@@ -2375,6 +2375,16 @@ module tb_sal_dma_source;
     hold_max = 40;
   endtask
 
+  // Waits until every job of the list has been sent, or WAIT_CYCLES
+  task automatic wait_all_sent(read_job jobs[$]);
+    int unsigned waited;
+    waited = 0;
+    while (sent_count(jobs) < jobs.size() && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   function automatic int unsigned sent_count(read_job jobs[$]);
     int unsigned sent;
     sent = 0;
@@ -2404,7 +2414,6 @@ module tb_sal_dma_source;
     int unsigned              slow_done;
     longint unsigned          start_cycle;
     longint unsigned          fast_cycles;
-    int unsigned              waited;
 
     memory_quick(100, 4);
 
@@ -2488,11 +2497,7 @@ module tb_sal_dma_source;
       next_psn[SHARE_FAST_GROUP]++;
     end
     offer_all(fast_jobs, WAIT_CYCLES, "share, reads slow");
-    waited = 0;
-    while (sent_count(fast_jobs) < fast_jobs.size() && waited < WAIT_CYCLES) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_all_sent(fast_jobs);
     check(sent_count(fast_jobs) == fast_jobs.size(), $sformatf(
           "share: %0d of %0d fast segments sent once the reads are slow",
           sent_count(fast_jobs), fast_jobs.size()));
@@ -2531,11 +2536,7 @@ module tb_sal_dma_source;
       next_psn[SHARE_FAST_GROUP]++;
     end
     offer_all(fast_jobs, WAIT_CYCLES, "share, beside one slow group");
-    waited = 0;
-    while (sent_count(fast_jobs) < fast_jobs.size() && waited < WAIT_CYCLES) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_all_sent(fast_jobs);
     check(sent_count(fast_jobs) == fast_jobs.size()
               && int'(inflight[SHARE_SLOW_GROUPS[0]]) == READS_CAP, $sformatf(
           "share: %0d of %0d fast segments sent beside %0d slow reads",
